@@ -1,0 +1,333 @@
+Microarchitecture
+=================
+
+The engine is one synchronous block on ``clk`` (390.625 MHz) with one
+synchronous active-high reset ``rst``. This note fixes the units, the buses
+between them and the cycle at which each bus is valid. A designer of one unit
+must be able to build and test it against the tables here without reading the
+other units. Widths, codes and region bases are named in
+``rtl/include/mst_defs.vh``.
+
+Conventions
+-----------
+
+* An edge is a rising edge of ``clk``. "Registered" means the signal is a flop
+  output. "Comb" means the signal may depend combinationally on the inputs of
+  the same cycle. A comb output must never depend on a comb input of the
+  other side of the same bus, so no bus closes a loop.
+* A ``*_valid``/``*_ready`` pair transfers on the edge where both are high.
+  A valid never waits for ready, and the payload is stable while valid is high
+  and ready is low.
+* A pulse (``*_stb``) is high for exactly one cycle.
+* Per-session arrays are read through a synchronous port: the index is
+  sampled on edge k and the data is valid in the cycle after k, unless the
+  table says "comb read".
+* Cross-unit names start with the producing unit's short name: ``mtx``
+  (MAC transmit), ``mrx`` (MAC receive), ``bld`` (frame builder), ``sch``
+  (scheduler), ``pt`` (patcher), ``ord`` (order control), ``tpl``
+  (template store), ``sqa`` (sequence accounting), ``rtb`` (retransmit
+  buffer), ``prs`` (parser), ``rxf`` (RX FIFO), ``eng`` (session engine),
+  ``tmr`` (timers), ``stb`` (session table), ``reg`` (register file),
+  ``dma``, ``ins`` (instrumentation).
+
+Units
+-----
+
+=====================  ===================================  ==========================================
+folder                 modules                              job
+=====================  ===================================  ==========================================
+rtl/common             mst_ram_sp, mst_ram_1r1w,            RAM wrappers and macro models, FIFOs,
+                       mst_fakeram_*, mst_fifo,             arbiters
+                       mst_rr_arb
+rtl/mac                mst_mac_tx, mst_mac_rx,              25GMII framing, CRC-32, error
+                       mst_crc32_d64                        termination, start lane alignment
+rtl/checksum           mst_csum_*                           modulo 2^16-1 and 2^64-1 arithmetic
+rtl/template           mst_tmpl_store                       templates, metadata, sums at commit
+rtl/order              mst_order_ctrl                       strategy port, slots, start decision
+rtl/patcher            mst_patcher, mst_dec_fmt             late fields, decimal conversion, TCP
+                                                            checksum of order frames
+rtl/rtx                mst_tx_sched, mst_frame_builder,     scheduling, headers, payload streaming,
+                       mst_seq_acct, mst_rtx_buf            SND.NXT, retransmit store
+rtl/rx                 mst_rx_parser, mst_tuple_cam,        receive parsing and payload FIFO
+                       mst_rx_fifo
+rtl/tcp                mst_tcp_engine, mst_timers,          connection state, timers, RTT estimator
+                       mst_rtt_est
+rtl/session            mst_session_table                    session configuration and ARP cache
+rtl/host               mst_axil_regs, mst_dma,              registers and DMA rings
+                       mst_axi_iso
+rtl/instr              mst_instr                            counters, timestamps, trace buffer
+=====================  ===================================  ==========================================
+
+Transmit word stream
+--------------------
+
+Three buses carry frames as 64-bit words already placed in wire lanes: the
+builder output (``bld_*``), the patch point (``pt_*``, comb from the
+patcher's registers) and the MAC output pins. Frame byte 0 sits in lane 0 of
+the first data word after a lane-0 start, or in lane 4 of the first data word
+after a lane-4 start (lanes 0 to 3 of that word then carry the last preamble
+bytes, which the MAC fills in). The start word itself is made by the MAC.
+
+=================  =====  ============================================================
+signal             width  meaning
+=================  =====  ============================================================
+``*_valid``        1      word present; high every cycle from first to last, no bubble
+``*_data``         64     lane 0 in bits 7:0
+``*_keep``         8      lanes that carry frame bytes
+``*_first``        1      first data word of a frame
+``*_last``         1      last data word of a frame (before padding and FCS)
+``*_lane4``        1      start lane of this frame, valid with first
+``*_abort``        1      end the frame now with an error (pt only)
+=================  =====  ============================================================
+
+Sideband on ``bld_*``, valid with ``bld_first`` and held for the frame:
+
+=======================  =====  ======================================================
+signal                   width  meaning
+=======================  =====  ======================================================
+``bld_order``            1      order frame: the patcher applies the slot's late fields
+``bld_tag``              2      order slot
+``bld_payload_pos``      7      wire byte position of payload byte 0, counted from lane 0
+                                of the first data word (lane shift included)
+``bld_csum_pos``         7      wire byte position of the TCP checksum field
+``bld_tcp_sum``          16     order frames: modulo 2^16-1 sum of pseudo-header, TCP
+                                header with a zero checksum field and the template's
+                                placeholder payload, not inverted. Valid with first
+=======================  =====  ======================================================
+
+The MAC has exactly two registers from the patch point to the pins. The
+first data word of a frame is loaded into the first MAC register on the edge
+that loads the start word into the output register, so the start word
+"leaves" on that edge and data word i leaves one edge per word later. The MAC
+never stalls a frame and pads a frame shorter than 60 bytes itself.
+
+MAC transmit status, all registered:
+
+===================  =====  ==============================================================
+signal               width  meaning
+===================  =====  ==============================================================
+``mtx_link_ready``   1      a first word may be presented at the patch point this cycle
+``mtx_next_lane4``   1      the lane that a first word presented this cycle must use
+``mtx_sof_stb``      1      the start word left on this edge (pulse aligned to the pins)
+``mtx_eof_stb``      1      the terminate word left on this edge
+``mtx_eof_good``     1      with ``mtx_eof_stb``: 1 for a normal FCS, 0 for an error end
+===================  =====  ==============================================================
+
+An abort (``pt_abort`` with or without ``pt_valid``) inside a frame makes the
+MAC load a word of /E/ characters into its first register in place of the
+word at the patch point, then a /T/ word. No word of the aborted frame after
+that is sent and its FCS is never placed.
+
+Orders
+------
+
+``mst_order_ctrl`` makes the start decision and owns the four slots. The
+scheduler keeps the link free for it.
+
+=======================  ==========  =====  ==========================================================
+signal                   dir         width  meaning
+=======================  ==========  =====  ==========================================================
+``sch_order_ok``         sch to ord  1      registered. An order start registered on the next edge
+                                            will be taken. While high the scheduler starts no other
+                                            frame on the next edge
+``ord_pending``          ord to sch  1      registered. Some order could start but for the link
+``ord_start``            ord to bld  1      registered pulse, only on an edge after a cycle with
+                                            ``sch_order_ok``. The builder presents the first word of
+                                            the order frame at the patch point in this cycle
+``ord_start_tag``        ord to bld  2      slot
+``ord_start_session``    ord to bld  6
+``ord_start_tmpl``       ord to bld  3
+``ord_start_len``        ord to bld  9      template payload length
+``ord_start_psum``       ord to bld  16     template placeholder payload sum
+``ord_start_lane4``      ord to bld  1      equals ``mtx_next_lane4`` of the cycle before
+=======================  ==========  =====  ==========================================================
+
+The template payload is read by the builder through the store's row port:
+``bld_tpl_rd_en`` and ``bld_tpl_rd_addr`` (session, template, row of 32
+bytes; 12 bits) sampled on edge k give ``tpl_rd_data`` (256 bits, byte 0 in
+bits 7:0) in the cycle after k. The store gives this port priority over host
+writes.
+
+Order decisions
+---------------
+
+An order is decided on the edge that places its last data word into the
+first MAC register with its commit taken on or before that edge, or on the
+edge of its abort. At the good decision the sequence accounting advances
+SND.NXT by the payload length and pushes the descriptor. Until then every
+abort is honoured and nothing has to be undone. The patcher reports to the
+builder and to the retransmit buffer through the patch-point bus and:
+
+======================  =====  ==================================================================
+signal                  width  meaning
+======================  =====  ==================================================================
+``pt_payload_sum``      16     valid with ``pt_last``: modulo 2^16-1 sum of the payload as sent
+``pt_copy``             1      with ``pt_first``: the payload of this frame is copied to the
+                               retransmit buffer (order frames)
+``pt_payload_pos``      7      with ``pt_first``: copy of ``bld_payload_pos``
+``pt_payload_len``      9      with ``pt_first``: payload length
+``pt_tag``              2      with ``pt_first``: order slot
+``pt_session``          6      with ``pt_first``
+======================  =====  ==================================================================
+
+Order control and the session
+-----------------------------
+
+======================  ==========  =====  =============================================================
+signal                  dir         width  meaning
+======================  ==========  =====  =============================================================
+``eng_sendable``        eng to ord  64     registered: session is ESTABLISHED or CLOSE-WAIT and no close
+                                           has been requested
+``stb_spec_mode``       stb to ord  64     registered: session mode register selects speculative starts
+``eng_reset_stb``       eng to ord  1      pulse: the session is reset (RST accepted, host abort); every
+                                           open order of it aborts, a frame of it on the wire included
+``eng_reset_session``   eng to ord  6
+``ord_busy``            ord to eng  64     registered: the session has an order armed and not yet final.
+                                           The engine holds a FIN while this bit or the session's pending
+                                           host segments are set
+``ord_evt_valid``       ord to ins  1      pulse per order event
+``ord_evt_kind``        ord to ins  3      0 arm accepted, 1 commit, 2 abort, 3 late-field miss,
+                                           4 sent, 5 rejected
+``ord_evt_tag``         ord to ins  2
+``ord_evt_session``     ord to ins  6
+``ord_evt_order_id``    ord to ins  16
+``ord_evt_status``      ord to ins  4      final status code where the event is final
+======================  ==========  =====  =============================================================
+
+The order reserve is a register of the retransmit buffer (``ORDER_RESERVE``,
+default 1,024 blocks). The DMA allocates only while more blocks than the
+reserve are free. At one 64-byte order frame per 10.5 words (26.9 ns) with
+one block each, the default reserve holds the orders of a round trip of up to
+27.5 us. An ARM that finds no credit is rejected with ``MST_ST_REJ_BLOCKS``.
+
+A template's balance slot must start at least 16 payload bytes after the last
+byte of any late field, which leaves two words for the slot sum in both start
+lanes and with or without the VLAN tag and timestamps.
+
+Order blocks
+------------
+
+The retransmit buffer grants order blocks by credit. ``ord_rsv_req`` with
+``ord_rsv_count`` (1 or 2) is answered in the same cycle by ``rtb_rsv_ok``
+(comb from registers). Both high on an edge takes the credit. A credit taken
+for an order that is aborted or rejected later is returned with
+``ord_rsv_release`` and ``ord_rsv_release_count``. A credit is consumed when
+the copied payload becomes a descriptor and comes back when the peer
+acknowledges the segment.
+
+Transmit events
+---------------
+
+The builder reports every frame that it ends on the patch-point bus, on the
+edge after the last data word or the abort was at the patch point.
+
+=======================  =====  ================================================
+signal                   width  meaning
+=======================  =====  ================================================
+``bld_txe_valid``        1      pulse
+``bld_txe_session``      6
+``bld_txe_kind``         3      ``MST_TXE_*``
+``bld_txe_ctrl``         3      control kind for ``MST_TXE_CTRL``
+``bld_txe_flags``        8      TCP flags sent
+``bld_txe_seq``          32     SEQ of the segment
+``bld_txe_len``          11     payload length (SYN and FIN count one each in
+                                the engine, not here)
+``bld_txe_ack``          32     ACK carried
+``bld_txe_wnd``          16     window field carried (scaled)
+``bld_txe_tsval``        32     TSval carried, 0 without timestamps
+``bld_txe_good``         1      0 for an aborted frame
+``bld_txe_psum``         16     payload sum as sent
+=======================  =====  ================================================
+
+``MST_TXE_BLOCKED`` is raised by the scheduler for a session whose head order
+or host segment is refused by the peer window while nothing is in flight, once
+per blocking, so that the engine starts the persist timer.
+
+Sequence accounting
+-------------------
+
+``mst_seq_acct`` owns SND.NXT and, from the engine's SND.UNA, SND.WND and
+cwnd, keeps a usable-window register per session,
+min(SND.WND, cwnd) - (SND.NXT - SND.UNA), saturated at zero. It exposes two
+comb read ports (``*_uw_session`` in, ``sqa_uw_*`` out) and the SND.NXT of a
+session by a comb read port (``bld_sqa_session`` in, ``sqa_snd_nxt`` out).
+It takes the good transmit events of new data to advance SND.NXT and the
+engine's updates:
+
+=========================  =====  ============================================
+signal                     width  meaning
+=========================  =====  ============================================
+``eng_una_valid``          1      pulse
+``eng_una_session``        6
+``eng_una``                32     new SND.UNA
+``eng_wnd``                32     new min(SND.WND scaled, cwnd)
+``eng_snd_init_valid``     1      pulse: session opened, SND.NXT = ISS + 1
+``eng_snd_init``           32
+=========================  =====  ============================================
+
+Session engine
+--------------
+
+The engine requests control segments with per-session request bits,
+``eng_ctrl_req`` (64 x 8, registered, index session x 8 + kind). The
+scheduler picks one, the builder sends it, and the engine clears the bit on
+the good transmit event that satisfies it. ``eng_retx_req`` (64, registered)
+asks for the retransmission of the first unacknowledged segment.
+
+The builder reads the engine's per-session view through a synchronous port
+(``bld_eng_session`` in):
+
+=====================  =====  =================================================
+signal                 width  meaning
+=====================  =====  =================================================
+``eng_rcv_nxt``        32     ACK to send
+``eng_rcv_wnd``        16     window field to send, already scaled
+``eng_ts_recent``      32     TSecr to send
+``eng_ts_on``          1      timestamps negotiated
+``eng_snd_una``        32
+``eng_state``          4      TCP state
+``eng_iss``            32     for SYN and SYN-ACK
+``eng_mss``            16     peer MSS (effective)
+=====================  =====  =================================================
+
+The session table gives the header of a session through the same kind of
+port (``bld_stb_session`` in): peer MAC (from the ARP cache), local MAC,
+VLAN present and tag, local and peer IP, local and peer port, the IPv4
+header constant sum and the TCP pseudo-header and port constant sum, and the
+session options (MSS, window scale, timestamps offered).
+
+Receive path
+------------
+
+The MAC receive output is a word stream with lane 0 holding frame byte 0:
+``mrx_valid``, ``mrx_data``, ``mrx_keep``, ``mrx_first``, ``mrx_last``,
+``mrx_bad`` (with last: FCS, framing or length error). The FCS bytes are not
+passed on. No backpressure.
+
+The parser sends one summary per TCP segment that matched a session, at the
+end of the frame: ``prs_sum_valid`` with session, SEQ, ACK, flags, window,
+payload length, option fields (MSS, window scale, TSval, TSecr and their
+presence bits), the payload's FIFO handle and the verdict. ARP replies update
+the session table's ARP cache directly (``prs_arp_*``).
+
+Register bus
+------------
+
+``mst_axil_regs`` turns AXI4-Lite into one request at a time on an internal
+bus and decodes the region:
+
+==================  ==========  =====  ==============================================
+signal              dir         width  meaning
+==================  ==========  =====  ==============================================
+``reg_req``         reg to all  1      pulse, one request outstanding at a time
+``reg_we``          reg to all  1
+``reg_addr``        reg to all  20     byte address
+``reg_wdata``       reg to all  32
+``reg_wstrb``       reg to all  4
+``reg_sel_*``       reg to one  1      region select, valid with ``reg_req``
+``*_reg_ack``       one to reg  1      pulse, one or more cycles after the request
+``*_reg_rdata``     one to reg  32     valid with ack
+``*_reg_err``       one to reg  1      with ack: SLVERR
+==================  ==========  =====  ==============================================
+
+A region answers every request that selects it exactly once.
