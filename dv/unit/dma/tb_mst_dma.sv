@@ -1,0 +1,500 @@
+// Unit testbench of the DMA rings behind the AXI isolation stage.
+module tb_mst_dma;
+
+  localparam real CLK_PERIOD = 2.56;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic rst_bus = 1'b1;
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  int checks = 0;
+  int orphan_cycles = 0;
+  always @(posedge clk) if (!quiet) orphan_cycles++;
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) $error("check failed: %s", what);
+  endtask
+
+  // REGISTER BUS
+  logic reg_req = 0, reg_we = 0;
+  logic [19:0] reg_addr = 0;
+  logic [31:0] reg_wdata = 0;
+  logic [3:0] reg_wstrb = 0;
+  logic dma_reg_ack, dma_reg_err;
+  logic [31:0] dma_reg_rdata;
+
+  // DMA TO ISOLATION STAGE
+  logic [3:0] d_awid, d_arid;
+  logic [63:0] d_awaddr, d_araddr;
+  logic [7:0] d_awlen, d_arlen;
+  logic d_awvalid, d_awready, d_wlast, d_wvalid, d_wready, d_bvalid, d_bready;
+  logic d_arvalid, d_arready, d_rlast, d_rvalid, d_rready;
+  logic [127:0] d_wdata, d_rdata;
+  logic [15:0] d_wstrb;
+  logic [1:0] d_bresp, d_rresp;
+  logic quiet;
+
+  // LINK
+  logic [3:0] awid, arid;
+  logic [63:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic awvalid, awready, wlast, wvalid, wready, bvalid, bready;
+  logic arvalid, arready, rlast, rvalid, rready;
+  logic [127:0] wdata, rdata;
+  logic [15:0] wstrb;
+  logic [1:0] bresp, rresp;
+
+  // RETRANSMIT BUFFER SIDE
+  logic seg_valid, seg_ready = 1'b1;
+  logic [5:0] seg_session;
+  logic [10:0] seg_len;
+  logic [7:0] seg_flags;
+  logic dat_valid, dat_ready = 1'b1, dat_last;
+  logic [127:0] dat_data;
+  logic [5:0] mss_session;
+  logic [15:0] mss_value = 16'd1460;
+
+  // RX FIFO SIDE
+  logic rx_valid = 0, rx_ready, rx_last = 0;
+  logic [127:0] rx_data = 0;
+  logic [15:0] rx_keep = 0;
+  logic [5:0] rx_session = 0;
+  logic [10:0] rx_len = 0;
+  logic [31:0] rx_seq = 0;
+
+  // EVENTS
+  logic eng_evt_valid = 0;
+  logic [5:0] eng_evt_session = 0;
+  logic [3:0] eng_evt_state = 0;
+  logic ins_rec_valid = 0;
+  logic irq_rx, irq_evt, irq_error;
+
+  mst_dma #(
+      .SESSIONS(64)
+  ) dut (
+      .clk             (clk),
+      .rst             (rst),
+      .reg_req         (reg_req),
+      .reg_we          (reg_we),
+      .reg_addr        (reg_addr),
+      .reg_wdata       (reg_wdata),
+      .reg_wstrb       (reg_wstrb),
+      .reg_sel_dma     (1'b1),
+      .dma_reg_ack     (dma_reg_ack),
+      .dma_reg_rdata   (dma_reg_rdata),
+      .dma_reg_err     (dma_reg_err),
+      .m_axi_awid      (d_awid),
+      .m_axi_awaddr    (d_awaddr),
+      .m_axi_awlen     (d_awlen),
+      .m_axi_awvalid   (d_awvalid),
+      .m_axi_awready   (d_awready),
+      .m_axi_wdata     (d_wdata),
+      .m_axi_wstrb     (d_wstrb),
+      .m_axi_wlast     (d_wlast),
+      .m_axi_wvalid    (d_wvalid),
+      .m_axi_wready    (d_wready),
+      .m_axi_bresp     (d_bresp),
+      .m_axi_bvalid    (d_bvalid),
+      .m_axi_bready    (d_bready),
+      .m_axi_arid      (d_arid),
+      .m_axi_araddr    (d_araddr),
+      .m_axi_arlen     (d_arlen),
+      .m_axi_arvalid   (d_arvalid),
+      .m_axi_arready   (d_arready),
+      .m_axi_rdata     (d_rdata),
+      .m_axi_rresp     (d_rresp),
+      .m_axi_rlast     (d_rlast),
+      .m_axi_rvalid    (d_rvalid),
+      .m_axi_rready    (d_rready),
+      .bus_quiet       (quiet),
+      .dma_seg_valid   (seg_valid),
+      .dma_seg_ready   (seg_ready),
+      .dma_seg_session (seg_session),
+      .dma_seg_len     (seg_len),
+      .dma_seg_flags   (seg_flags),
+      .dma_dat_valid   (dat_valid),
+      .dma_dat_ready   (dat_ready),
+      .dma_dat_data    (dat_data),
+      .dma_dat_last    (dat_last),
+      .dma_mss_session (mss_session),
+      .dma_mss_value   (mss_value),
+      .rxf_c2h_valid   (rx_valid),
+      .rxf_c2h_ready   (rx_ready),
+      .rxf_c2h_data    (rx_data),
+      .rxf_c2h_keep    (rx_keep),
+      .rxf_c2h_last    (rx_last),
+      .rxf_c2h_session (rx_session),
+      .rxf_c2h_len     (rx_len),
+      .rxf_c2h_seq     (rx_seq),
+      .eng_evt_valid   (eng_evt_valid),
+      .eng_evt_session (eng_evt_session),
+      .eng_evt_state   (eng_evt_state),
+      .ins_rec_valid   (ins_rec_valid),
+      .ins_rec_order_id(16'h1234),
+      .ins_rec_session (6'd9),
+      .ins_rec_template(3'd5),
+      .ins_rec_status  (4'd0),
+      .ins_rec_arm_ts  (64'd100),
+      .ins_rec_first_ts(64'd103),
+      .ins_rec_last_ts (64'd111),
+      .irq_rx          (irq_rx),
+      .irq_evt         (irq_evt),
+      .irq_error       (irq_error)
+  );
+
+  mst_axi_iso u_iso (
+      .clk          (clk),
+      .rst          (rst),
+      .rst_bus      (rst_bus),
+      .s_axi_awid   (d_awid),
+      .s_axi_awaddr (d_awaddr),
+      .s_axi_awlen  (d_awlen),
+      .s_axi_awvalid(d_awvalid),
+      .s_axi_awready(d_awready),
+      .s_axi_wdata  (d_wdata),
+      .s_axi_wstrb  (d_wstrb),
+      .s_axi_wlast  (d_wlast),
+      .s_axi_wvalid (d_wvalid),
+      .s_axi_wready (d_wready),
+      .s_axi_bresp  (d_bresp),
+      .s_axi_bvalid (d_bvalid),
+      .s_axi_bready (d_bready),
+      .s_axi_arid   (d_arid),
+      .s_axi_araddr (d_araddr),
+      .s_axi_arlen  (d_arlen),
+      .s_axi_arvalid(d_arvalid),
+      .s_axi_arready(d_arready),
+      .s_axi_rdata  (d_rdata),
+      .s_axi_rresp  (d_rresp),
+      .s_axi_rlast  (d_rlast),
+      .s_axi_rvalid (d_rvalid),
+      .s_axi_rready (d_rready),
+      .m_axi_awid   (awid),
+      .m_axi_awaddr (awaddr),
+      .m_axi_awlen  (awlen),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata  (wdata),
+      .m_axi_wstrb  (wstrb),
+      .m_axi_wlast  (wlast),
+      .m_axi_wvalid (wvalid),
+      .m_axi_wready (wready),
+      .m_axi_bresp  (bresp),
+      .m_axi_bvalid (bvalid),
+      .m_axi_bready (bready),
+      .m_axi_arid   (arid),
+      .m_axi_araddr (araddr),
+      .m_axi_arlen  (arlen),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_rdata  (rdata),
+      .m_axi_rresp  (rresp),
+      .m_axi_rlast  (rlast),
+      .m_axi_rvalid (rvalid),
+      .m_axi_rready (rready),
+      .quiet        (quiet)
+  );
+
+  // HOST MEMORY
+  // Byte memory with random ready delays. It is not reset with the DMA, so bursts cut by a
+  // reset keep arriving, as they would from a real interconnect.
+  byte unsigned memory[longint];
+  int unsigned stall_percent = 30;
+
+  function automatic byte unsigned mem_read(longint address);
+    return memory.exists(address) ? memory[address] : 8'(address * 7 + 3);
+  endfunction
+
+  typedef struct {
+    longint address;
+    int beats;
+  } burst_t;
+  burst_t read_queue[$];
+  burst_t write_queue[$];
+  int write_beats_seen = 0;
+  int writes_open = 0;
+
+  always @(posedge clk) begin
+    if (rst_bus) begin
+      arready <= 0;
+      awready <= 0;
+      wready <= 0;
+      rvalid <= 0;
+      bvalid <= 0;
+      read_queue.delete();
+      write_queue.delete();
+      writes_open = 0;
+    end else begin
+      arready <= ($urandom_range(99) >= stall_percent);
+      awready <= ($urandom_range(99) >= stall_percent);
+      // The memory takes write data only behind an accepted address, which AXI allows.
+      wready  <= ($urandom_range(99) >= stall_percent) && (write_queue.size() > (wvalid && wready && wlast ? 1 : 0) || (awvalid && awready));
+
+      if (arvalid && arready) read_queue.push_back('{araddr, int'(arlen) + 1});
+      if (awvalid && awready) begin
+        write_queue.push_back('{awaddr, int'(awlen) + 1});
+        writes_open++;
+      end
+
+      if (wvalid && wready) begin
+        if (write_queue.size() == 0) $error("W beat without an address");
+        else begin
+          for (int lane = 0; lane < 16; lane++)
+          if (wstrb[lane]) memory[write_queue[0].address+lane] = wdata[8*lane+:8];
+          write_queue[0].address += 16;
+          write_queue[0].beats--;
+          if ((write_queue[0].beats == 0) != wlast) $error("WLAST out of place");
+          if (write_queue[0].beats == 0) begin
+            void'(write_queue.pop_front());
+            bvalid <= 1'b1;
+            bresp  <= 2'b00;
+          end
+        end
+      end else if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        writes_open--;
+      end
+
+      if (rvalid && rready) begin
+        read_queue[0].beats--;
+        read_queue[0].address += 16;
+        if (read_queue[0].beats == 0) void'(read_queue.pop_front());
+        rvalid <= 1'b0;
+      end else if (!rvalid && read_queue.size() > 0 && $urandom_range(99) >= stall_percent) begin
+        rvalid <= 1'b1;
+        rresp  <= 2'b00;
+        rlast  <= (read_queue[0].beats == 1);
+        for (int lane = 0; lane < 16; lane++) rdata[8*lane+:8] <= mem_read(read_queue[0].address + lane);
+      end
+    end
+  end
+
+  // REGISTER TASKS
+  task automatic reg_write(input logic [11:0] offset, input logic [31:0] value, input bit expect_err = 0);
+    @(posedge clk);
+    reg_req   <= 1;
+    reg_we    <= 1;
+    reg_addr  <= 20'h80000 | offset;
+    reg_wdata <= value;
+    reg_wstrb <= 4'hf;
+    @(posedge clk);
+    reg_req <= 0;
+    do @(posedge clk); while (!dma_reg_ack);
+    check(dma_reg_err == expect_err, $sformatf("write %h error %0d", offset, dma_reg_err));
+  endtask
+
+  task automatic reg_read(input logic [11:0] offset, output logic [31:0] value);
+    @(posedge clk);
+    reg_req  <= 1;
+    reg_we   <= 0;
+    reg_addr <= 20'h80000 | offset;
+    @(posedge clk);
+    reg_req <= 0;
+    do @(posedge clk); while (!dma_reg_ack);
+    value = dma_reg_rdata;
+  endtask
+
+  // RING SET-UP
+  localparam longint H2C_BASE = 64'h1_0000_0000;
+  localparam longint RX_BASE = 64'h2_0000_0000;
+  localparam longint EVT_BASE = 64'h3_0000_0000;
+
+  task automatic setup_rings();
+    reg_write(12'h010, H2C_BASE[31:0]);
+    reg_write(12'h014, H2C_BASE[63:32]);
+    reg_write(12'h018, 32'd3);
+    reg_write(12'h030, RX_BASE[31:0]);
+    reg_write(12'h034, RX_BASE[63:32]);
+    reg_write(12'h038, 32'd2);
+    reg_write(12'h050, EVT_BASE[31:0]);
+    reg_write(12'h054, EVT_BASE[63:32]);
+    reg_write(12'h058, 32'd2);
+    reg_write(12'h000, 32'd7);
+  endtask
+
+  task automatic put_descriptor(input int index, input longint address, input int length,
+                                input int session);
+    longint at = H2C_BASE + 16 * (index % 8);
+    for (int i = 0; i < 8; i++) memory[at+i] = address[8*i+:8];
+    memory[at+8]  = length[7:0];
+    memory[at+9]  = length[15:8];
+    memory[at+10] = session[7:0];
+    memory[at+11] = 8'h08;
+    for (int i = 12; i < 16; i++) memory[at+i] = 0;
+  endtask
+
+  // SEGMENT SINK
+  byte unsigned got_bytes[$];
+  int got_segments = 0;
+  int got_session;
+  int got_len;
+  always @(posedge clk) begin
+    if (seg_valid && seg_ready) begin
+      got_session = seg_session;
+      got_len = seg_len;
+    end
+    if (dat_valid && dat_ready) begin
+      for (int lane = 0; lane < 16; lane++) got_bytes.push_back(dat_data[8*lane+:8]);
+      if (dat_last) got_segments++;
+    end
+  end
+
+  task automatic expect_segment(input longint address, input int length, input int session);
+    int segments_before = got_segments;
+    got_bytes.delete();
+    while (got_segments == segments_before) @(posedge clk);
+    check(got_session == session, "segment session");
+    check(got_len == length, $sformatf("segment length %0d, expected %0d", got_len, length));
+    for (int i = 0; i < length; i++)
+    check(got_bytes[i] == mem_read(address + i), $sformatf("payload byte %0d", i));
+  endtask
+
+  task automatic wait_cons(input int value);
+    logic [31:0] cons;
+    do reg_read(12'h020, cons); while (cons != value);
+  endtask
+
+  // RECEIVED PAYLOAD SOURCE
+  task automatic send_rx(input int session, input int length, input int seq);
+    int beats = (length + 15) / 16;
+    @(posedge clk);
+    rx_session <= session;
+    rx_len <= length;
+    rx_seq <= seq;
+    for (int beat = 0; beat < beats; beat++) begin
+      rx_valid <= 1;
+      for (int lane = 0; lane < 16; lane++) rx_data[8*lane+:8] <= 8'(seq + 16 * beat + lane);
+      rx_keep <= (beat == beats - 1 && length % 16 != 0) ? 16'((1 << (length % 16)) - 1) : 16'hffff;
+      rx_last <= (beat == beats - 1);
+      do @(posedge clk); while (!rx_ready);
+    end
+    rx_valid <= 0;
+    rx_last  <= 0;
+  endtask
+
+  task automatic check_rx_entry(input int index, input int session, input int length, input int seq);
+    longint entry = RX_BASE + 2048 * (index % 4);
+    check(mem_read(entry) == length[7:0] && mem_read(entry + 1) == length[15:8], "rx entry length");
+    check(mem_read(entry + 2) == session, "rx entry session");
+    check({mem_read(entry + 7), mem_read(entry + 6), mem_read(entry + 5), mem_read(entry + 4)} == seq,
+          "rx entry sequence");
+    for (int i = 0; i < length; i++)
+    check(mem_read(entry + 16 + i) == 8'(seq + i), $sformatf("rx entry byte %0d", i));
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    repeat (5) @(posedge clk);
+    rst <= 0;
+    rst_bus <= 0;
+
+    // FIRST ACCESS AFTER RESET
+    reg_read(12'h018, value);
+    check(value == 1, "ring size reset value");
+    reg_write(12'h0ff, 32'd0, 1);
+
+    setup_rings();
+    reg_write(12'h010, 32'd0, 1);  // base locked while enabled
+
+    // TRANSMIT RING
+    put_descriptor(0, 64'h5000_0000, 100, 3);
+    put_descriptor(1, 64'h5000_0ff0, 300, 4);  // crosses a 4 KiB page
+    put_descriptor(2, 64'h5000_2000, 1500, 5);  // longer than the MSS
+    put_descriptor(3, 64'h5000_3008, 64, 6);  // misaligned
+    put_descriptor(4, 64'h5000_4000, 1460, 63);
+    reg_write(12'h01c, 32'd2);
+    expect_segment(64'h5000_0000, 100, 3);
+    expect_segment(64'h5000_0ff0, 300, 4);
+    wait_cons(2);
+    reg_write(12'h01c, 32'd5);
+    expect_segment(64'h5000_4000, 1460, 63);
+    wait_cons(5);
+    reg_read(12'h004, value);
+    check(value[1] == 1'b1, "descriptor error flag");
+
+    // RECEIVE RING WITH BACKPRESSURE
+    stall_percent = 60;
+    send_rx(7, 200, 32'h1000);
+    send_rx(8, 17, 32'h2000);
+    send_rx(9, 1460, 32'h3000);
+    do reg_read(12'h03c, value); while (value != 3);
+    check_rx_entry(0, 7, 200, 32'h1000);
+    check_rx_entry(1, 8, 17, 32'h2000);
+    check_rx_entry(2, 9, 1460, 32'h3000);
+    check(irq_rx, "receive interrupt");
+
+    // EVENTS, RING OF FOUR ENTRIES
+    // Four H2C completions are already waiting, so only one more record fits.
+    reg_write(12'h060, 32'd0);
+    @(posedge clk);
+    eng_evt_valid <= 1;
+    eng_evt_session <= 12;
+    eng_evt_state <= 4;
+    @(posedge clk);
+    eng_evt_valid <= 0;
+    ins_rec_valid <= 1;
+    @(posedge clk);
+    ins_rec_valid <= 0;
+    repeat (400) @(posedge clk);
+    reg_read(12'h05c, value);
+    check(value == 4, $sformatf("event ring holds four records, prod %0d", value));
+    reg_read(12'h008, value);
+    check(value >= 1, "dropped records counted");
+    reg_read(12'h004, value);
+    check(value[0], "drop flag set");
+    check(mem_read(EVT_BASE) == 2, "first record is a completion");
+
+    // RESET OF THE DMA ALONE DURING A PAYLOAD BURST
+    stall_percent = 10;
+    put_descriptor(5, 64'h6000_0000, 1024, 2);
+    reg_write(12'h01c, 32'd6);
+    wait (dat_valid);
+    repeat (3) @(posedge clk);
+    rst <= 1;
+    repeat (4) @(posedge clk);
+    rst <= 0;
+    check(!quiet || read_queue.size() == 0, "stale read beats are drained before new reads");
+    wait (quiet);
+    check(orphan_cycles > 0, "the cut read burst was drained");
+    orphan_cycles = 0;
+    check(read_queue.size() == 0 && write_queue.size() == 0, "link idle when quiet");
+    setup_rings();
+    put_descriptor(0, 64'h7000_0000, 80, 1);
+    reg_write(12'h01c, 32'd1);
+    expect_segment(64'h7000_0000, 80, 1);
+
+    // RESET DURING A RECEIVE WRITE BURST
+    fork
+      send_rx(10, 1000, 32'h4000);
+      begin
+        wait (wvalid && wready && u_iso.w_beats_reg > 4);
+        repeat (2) @(posedge clk);
+        rst <= 1;
+        @(posedge clk);
+        rst <= 0;
+      end
+    join_any
+    disable fork;
+    rx_valid <= 0;
+    @(posedge clk);
+    wait (quiet);
+    check(orphan_cycles > 0, "the cut write burst was finished");
+    check(write_queue.size() == 0, "open write burst finished with empty strobes");
+    setup_rings();
+    send_rx(11, 40, 32'h5000);
+    do reg_read(12'h03c, value); while (value != 1);
+    check_rx_entry(0, 11, 40, 32'h5000);
+
+    $display("PASS tb_mst_dma: %0d checks", checks);
+    $finish;
+  end
+
+endmodule
