@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Applies each mutant of mutants.tsv to its own copy of the tree and runs the test named in its row.
+# A row is killed when that test fails. A mutant that does not build is reported, never counted as killed.
+# Usage: run.sh [ID...]   (default: every row)
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+work=build/mutants
+mkdir -p "$work"
+jobs=${MUTANT_JOBS:-$(nproc)}
+
+ids=("$@")
+[ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+
+run_one() {
+  local id=$1
+  local row
+  row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
+  IFS=$'\t' read -r _ file line _ old new test <<<"$row"
+  local copy=build/mutants/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 -I{} cp --parents {} "$copy"/
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "$id LINE-GONE $test"
+    return
+  fi
+  python3 - "$copy/$file" "$line" "$new" <<'PY'
+import sys
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  if ! make -C "$copy" --no-print-directory "$test" SIM_EXTRA='$(SIM_BUILD_ONLY)' >"$copy/build.log" 2>&1; then
+    echo "$id NO-BUILD $test"
+    return
+  fi
+  if make -C "$copy" --no-print-directory "$test" >"$copy/test.log" 2>&1; then
+    echo "$id SURVIVED $test"
+  else
+    echo "$id KILLED $test"
+    rm -rf "$copy"
+  fi
+}
+export -f run_one
+
+results=$(printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} bash -c 'run_one {}' | sort)
+echo "$results"
+killed=$(grep -c ' KILLED ' <<<"$results" || true)
+survived=$(grep -c ' SURVIVED ' <<<"$results" || true)
+broken=$(grep -cE ' (NO-BUILD|LINE-GONE) ' <<<"$results" || true)
+waived=$(awk -F'\t' 'NR > 1 && $8 != ""' "$table" | cut -f1)
+unwaived=0
+while read -r id verdict _; do
+  [ "$verdict" = SURVIVED ] || continue
+  grep -qx "$id" <<<"$waived" || unwaived=$((unwaived + 1))
+done <<<"$results"
+echo "mutants: $killed killed, $survived survived ($unwaived not waived), $broken not built or line gone"
+[ "$unwaived" -eq 0 ] && [ "$broken" -eq 0 ]
