@@ -1,0 +1,54 @@
+// Handshake and occupancy assertions for mst_fifo.
+module mst_fifo_chk #(
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 16
+) (
+    input wire                       clk,
+    input wire                       rst,
+    input wire                       s_valid,
+    input wire                       s_ready,
+    input wire [          WIDTH-1:0] s_data,
+    input wire                       m_valid,
+    input wire                       m_ready,
+    input wire [          WIDTH-1:0] m_data,
+    input wire [$clog2(DEPTH+1)-1:0] count,
+    input wire [$clog2(DEPTH+1)-1:0] free
+);
+
+  // Reset is sampled in disable iff, because the condition is otherwise read
+  // after the edge that raises or drops it.
+
+  // RESET
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) rst |-> !s_ready);
+  a_empty_after_reset :
+  assert property (@(posedge clk) rst |=> !m_valid && count == 0);
+
+  // OUTPUT HANDSHAKE
+  a_valid_held :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_valid && !m_ready |=> m_valid);
+  a_data_held :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_valid && !m_ready |=> $stable(m_data));
+
+  // OCCUPANCY
+  a_count_range :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) count <= DEPTH);
+  a_count_free :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) count + free == DEPTH);
+  a_ready_full :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) s_ready == (count != DEPTH));
+  a_valid_count :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_valid |-> count != 0);
+  a_count_step :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      count == $past(count) + ($past(s_valid && s_ready) ? 1 : 0) - ($past(m_valid && m_ready) ? 1 : 0)
+      || $past(rst));
+
+endmodule
+
+bind mst_fifo mst_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_chk (
+    .*
+);

@@ -1,0 +1,5 @@
++incdir+../../../rtl/include
+-F ../../../rtl/common/common.f
+-F ../../../rtl/common/macro_models.f
+../../checkers/mst_fifo_chk.sv
+tb_mst_common.sv

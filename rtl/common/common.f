@@ -1,0 +1,6 @@
+mst_ram_sp.v
+mst_ram_1r1w.v
+mst_onehot_enc.v
+mst_prio_enc.v
+mst_rr_arb.v
+mst_fifo.v
