@@ -1,0 +1,90 @@
+// Stream, start and event assertions for mst_frame_builder.
+module mst_frame_builder_chk (
+    input wire       clk,
+    input wire       rst,
+    input wire       ord_start,
+    input wire       sch_prep_stb,
+    input wire       sch_prep_cancel,
+    input wire       sch_start,
+    input wire       bld_prep_idle,
+    input wire       bld_prep_ready,
+    input wire       bld_prep_drop,
+    input wire       bld_free,
+    input wire       sch_blk_valid,
+    input wire       bld_blk_ready,
+    input wire       bld_seg_req,
+    input wire       rtb_seg_ack,
+    input wire       bld_pay_start,
+    input wire       rtb_pay_valid,
+    input wire       bld_valid,
+    input wire [7:0] bld_keep,
+    input wire       bld_first,
+    input wire       bld_last,
+    input wire       pt_valid,
+    input wire       pt_last,
+    input wire       pt_abort,
+    input wire       bld_txe_valid,
+    input wire       drain_valid_reg,
+    input wire       run_active_reg,
+    input wire       loading,
+    input wire       is_last,
+    input wire       drain_end
+);
+
+  // STARTS
+  a_one_start :
+  assert property (@(posedge clk) disable iff (rst) !(ord_start && sch_start));
+  a_start_when_free :
+  assert property (@(posedge clk) disable iff (rst) ord_start || sch_start |-> bld_free);
+  a_start_prepared :
+  assert property (@(posedge clk) disable iff (rst) sch_start |-> bld_prep_ready);
+  a_no_back_to_back_order :
+  assert property (@(posedge clk) disable iff (rst) ord_start |=> !ord_start);
+
+  // PREPARATION HANDSHAKE
+  a_prep_when_idle :
+  assert property (@(posedge clk) disable iff (rst) sch_prep_stb |-> bld_prep_idle);
+  a_cancel_when_ready :
+  assert property (@(posedge clk) disable iff (rst) sch_prep_cancel |-> bld_prep_ready);
+  a_ack_after_request :
+  assert property (@(posedge clk) disable iff (rst) bld_seg_req |-> !rtb_seg_ack);
+  a_drop_pulse :
+  assert property (@(posedge clk) disable iff (rst) bld_prep_drop |=> !bld_prep_drop);
+  a_states_exclusive :
+  assert property (@(posedge clk) disable iff (rst) !(bld_prep_idle && bld_prep_ready));
+  a_blocked_when_ready :
+  assert property (@(posedge clk) disable iff (rst) sch_blk_valid |-> bld_blk_ready);
+
+  // PAYLOAD STREAM
+  a_payload_latency :
+  assert property (@(posedge clk) disable iff (rst) bld_pay_start |-> ##4 rtb_pay_valid);
+
+  // WORD STREAM
+  a_first_only_when_valid :
+  assert property (@(posedge clk) disable iff (rst) bld_first || bld_last |-> bld_valid);
+  a_keep_present :
+  assert property (@(posedge clk) disable iff (rst) bld_valid |-> bld_keep != 8'd0);
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (rst)
+      bld_valid && !bld_first |-> ((bld_keep + 8'd1) & bld_keep) == 8'd0);
+  a_first_keep :
+  assert property (@(posedge clk) disable iff (rst)
+      bld_valid && bld_first |-> bld_keep == 8'hff || bld_keep == 8'hf0);
+  a_no_bubble :
+  assert property (@(posedge clk) disable iff (rst)
+      bld_valid && !bld_last && run_active_reg && !pt_abort |=> bld_valid);
+
+  // EVENTS
+  a_event_after_end :
+  assert property (@(posedge clk) disable iff (rst)
+      (pt_valid && pt_last || pt_abort) && (drain_valid_reg || run_active_reg) |=> bld_txe_valid);
+  a_drain_free_at_last :
+  assert property (@(posedge clk) disable iff (rst) loading && is_last |-> !drain_valid_reg || drain_end);
+
+  // RESET
+  a_idle_after_reset :
+  assert property (@(posedge clk) rst |=> !bld_valid && !bld_txe_valid && bld_prep_idle);
+
+endmodule
+
+bind mst_frame_builder mst_frame_builder_chk u_chk (.*);

@@ -1,0 +1,92 @@
+// Start, promise and handshake assertions for mst_tx_sched.
+module mst_tx_sched_chk (
+    input wire         clk,
+    input wire         rst,
+    input wire         ord_start,
+    input wire [ 63:0] ord_busy,
+    input wire         sch_order_ok,
+    input wire [511:0] eng_ctrl_req,
+    input wire [ 63:0] rtb_host_pending,
+    input wire         mtx_link_ready,
+    input wire         mtx_next_lane4,
+    input wire         sch_prep_stb,
+    input wire [  1:0] sch_prep_class,
+    input wire [  5:0] sch_prep_session,
+    input wire [  2:0] sch_prep_ctrl,
+    input wire         sch_prep_arp_reply,
+    input wire         sch_prep_cancel,
+    input wire         sch_start,
+    input wire         sch_start_lane4,
+    input wire         bld_prep_idle,
+    input wire         bld_prep_ready,
+    input wire         bld_free,
+    input wire         sch_blk_valid,
+    input wire         bld_blk_ready,
+    input wire         prep_valid_reg,
+    input wire [  1:0] prep_class_reg,
+    input wire [  5:0] prep_session_reg,
+    input wire [  2:0] prep_ctrl_reg,
+    input wire         prep_arp_reply_reg
+);
+
+  localparam [1:0] CLASS_CTRL = 2'd1;
+  localparam [2:0] CTRL_FIN = 3'd3;
+
+  // ORDER PROMISE
+  a_no_start_after_ok :
+  assert property (@(posedge clk) disable iff (rst) sch_order_ok |=> !sch_start);
+  a_ok_needs_free_builder :
+  assert property (@(posedge clk) disable iff (rst) sch_order_ok |-> $past(
+      bld_free && mtx_link_ready
+  ));
+
+  // OWN STARTS
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (rst) sch_start |=> !sch_start);
+  a_start_conditions :
+  assert property (@(posedge clk) disable iff (rst) sch_start |-> $past(
+      bld_prep_ready && bld_free && mtx_link_ready && !ord_start
+  ));
+  a_start_lane :
+  assert property (@(posedge clk) disable iff (rst) sch_start |-> sch_start_lane4 == $past(
+      mtx_next_lane4
+  ));
+  a_no_start_with_order :
+  assert property (@(posedge clk) disable iff (rst) !(sch_start && ord_start));
+
+  // PREPARATION HANDSHAKE
+  a_prep_when_idle :
+  assert property (@(posedge clk) disable iff (rst) sch_prep_stb |-> bld_prep_idle);
+  a_prep_pulse :
+  assert property (@(posedge clk) disable iff (rst) sch_prep_stb |=> !sch_prep_stb);
+  a_cancel_when_ready :
+  assert property (@(posedge clk) disable iff (rst) sch_prep_cancel |-> bld_prep_ready);
+  a_blocked_when_ready :
+  assert property (@(posedge clk) disable iff (rst) sch_blk_valid |-> bld_blk_ready);
+
+  // FIN ORDERING
+  // The index is taken in the current cycle, so the vectors are sampled apart.
+  reg [63:0] busy_before;
+  reg [63:0] pending_before;
+
+  always @(posedge clk) begin
+    busy_before    <= ord_busy;
+    pending_before <= rtb_host_pending;
+  end
+
+  a_fin_prep_held :
+  assert property (@(posedge clk) disable iff (rst)
+      sch_prep_stb && sch_prep_class == CLASS_CTRL && sch_prep_ctrl == CTRL_FIN && !sch_prep_arp_reply
+      |-> !busy_before[sch_prep_session] && !pending_before[sch_prep_session]);
+  a_fin_start_held :
+  assert property (@(posedge clk) disable iff (rst)
+      sch_start && prep_class_reg == CLASS_CTRL && prep_ctrl_reg == CTRL_FIN && !prep_arp_reply_reg
+      |-> !busy_before[prep_session_reg] && !pending_before[prep_session_reg]);
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |=> !sch_start && !sch_prep_stb && !sch_order_ok && !sch_blk_valid);
+
+endmodule
+
+bind mst_tx_sched mst_tx_sched_chk u_chk (.*);

@@ -1,0 +1,688 @@
+// Unit test of the transmit scheduler with models of its neighbours.
+`timescale 1ns / 1ps
+
+module tb_mst_tx_sched;
+
+  `include "mst_defs.vh"
+
+  localparam integer SESSIONS = 64;
+  localparam integer WATCHDOG_CYCLES = 300_000;
+  localparam integer ENGINE_LATENCY = 3;  // transmit event to request bit cleared
+  localparam integer PT_LATENCY = 3;  // last builder word to transmit event
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.28 clk = ~clk;
+
+  integer cycle = 0;
+  integer checks = 0;
+  integer errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 30) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic check_eq(input string what, input longint got, input longint expected);
+    checks++;
+    if (got != expected) fail($sformatf("%s: got %0d expected %0d", what, got, expected));
+  endtask
+
+  task automatic check_true(input string what, input bit condition);
+    checks++;
+    if (!condition) fail(what);
+  endtask
+
+  // DUT SIGNALS
+  logic [7:0] cfg_starve_limit = 8'd16;
+  logic ord_pending = 0;
+  logic ord_start = 0;
+  logic [63:0] ord_busy = 0;
+  logic ord_blocked_valid = 0;
+  logic [5:0] ord_blocked_session = 0;
+  wire sch_order_ok;
+  logic [511:0] eng_ctrl_req = 0;
+  logic [63:0] eng_retx_req = 0;
+  wire [63:0] rtb_host_pending;
+  wire [5:0] sch_host_session;
+  wire [10:0] rtb_host_head_len;
+  wire [5:0] sch_uw_session;
+  wire [16:0] sqa_uw_bytes;
+  wire sqa_uw_idle;
+  logic mtx_link_ready = 0;
+  logic mtx_next_lane4 = 0;
+  wire sch_prep_stb;
+  wire [1:0] sch_prep_class;
+  wire [5:0] sch_prep_session;
+  wire [2:0] sch_prep_ctrl;
+  wire sch_prep_arp_reply;
+  wire sch_prep_cancel;
+  wire sch_start;
+  wire sch_start_lane4;
+  wire bld_prep_idle;
+  wire bld_prep_ready;
+  logic bld_prep_drop = 0;
+  wire bld_free;
+  logic bld_arp_reply_pending = 0;
+  wire sch_blk_valid;
+  wire [5:0] sch_blk_session;
+  wire bld_blk_ready;
+  logic bld_txe_valid = 0;
+  logic [5:0] bld_txe_session = 0;
+  logic [2:0] bld_txe_kind = 0;
+  logic [2:0] bld_txe_ctrl = 0;
+
+  mst_tx_sched u_dut (.*);
+
+  // RETRANSMIT BUFFER AND SEQUENCE ACCOUNTING MODELS
+  int host_count[SESSIONS];
+  logic [10:0] head_len[SESSIONS];
+  logic [16:0] usable[SESSIONS];
+  logic idle_flight[SESSIONS];
+
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_pending
+    assign rtb_host_pending[s] = host_count[s] > 0;
+  end
+  assign rtb_host_head_len = head_len[sch_host_session];
+  assign sqa_uw_bytes = usable[sch_uw_session];
+  assign sqa_uw_idle = idle_flight[sch_uw_session];
+
+  // FRAME RECORD
+  typedef struct {
+    int cls;  // MST_CLASS_*
+    int session;
+    int ctrl;
+    bit arp_reply;
+    int cycle;
+  } start_t;
+
+  start_t starts[$];
+
+  // BUILDER MODEL
+  typedef enum int {
+    IDLE,
+    WAIT,
+    READY
+  } prep_state_t;
+  prep_state_t prep_state = IDLE;
+  int prep_wait;
+  start_t prep;
+  bit drop_enable = 0;
+  int drops = 0;
+  bit running = 0;
+  int remaining = 0;
+  start_t run;
+  int run_words_min = 7;
+  int run_words_max = 12;
+  bit blocked_hold = 0;
+  logic [5:0] blocked_hold_session;
+  start_t txe_q[$];
+  int txe_due_q[$];
+  int blocked_events[SESSIONS];
+  int cancels = 0;
+
+  assign bld_prep_idle = prep_state == IDLE;
+  assign bld_prep_ready = prep_state == READY;
+  assign bld_free = !running || remaining == 1;
+  assign bld_blk_ready = !blocked_hold;
+
+  task automatic begin_run(start_t f);
+    running   <= 1;
+    remaining <= $urandom_range(run_words_min, run_words_max) - 1;
+    run       <= f;
+    starts.push_back(f);
+  endtask
+
+  always @(posedge clk) begin
+    bld_prep_drop <= 0;
+    bld_txe_valid <= 0;
+    if (rst) begin
+      prep_state   <= IDLE;
+      running      <= 0;
+      blocked_hold <= 0;
+      txe_q.delete();
+      txe_due_q.delete();
+    end else begin
+      // preparation
+      case (prep_state)
+        IDLE:
+        if (sch_prep_stb) begin
+          prep.cls       <= sch_prep_class;
+          prep.session   <= sch_prep_session;
+          prep.ctrl      <= sch_prep_ctrl;
+          prep.arp_reply <= sch_prep_arp_reply;
+          if (sch_prep_arp_reply) bld_arp_reply_pending <= 0;
+          if (sch_prep_class == MST_CLASS_RETX || sch_prep_class == MST_CLASS_HOST) begin
+            prep_state <= WAIT;
+            prep_wait  <= $urandom_range(1, 8);
+          end else begin
+            prep_state <= READY;
+          end
+        end
+        WAIT:
+        if (prep_wait == 1) begin
+          if (drop_enable && $urandom_range(0, 9) == 0) begin
+            prep_state    <= IDLE;
+            bld_prep_drop <= 1;
+            drops++;
+          end else begin
+            prep_state <= READY;
+          end
+        end else begin
+          prep_wait <= prep_wait - 1;
+        end
+        READY:   if (sch_start || sch_prep_cancel) prep_state <= IDLE;
+        default: ;
+      endcase
+      if (sch_prep_cancel) cancels++;
+      if (sch_prep_stb || sch_start || ord_start) checks++;
+      if (sch_prep_stb && prep_state != IDLE) fail("preparation while the builder is busy");
+      if (sch_start && prep_state != READY) fail("start without a prepared frame");
+
+      // frames
+      if (ord_start && sch_start) fail("order and scheduler start together");
+      if ((ord_start || sch_start) && !bld_free) fail("start while the builder is busy");
+      if (running) begin
+        remaining <= remaining - 1;
+        if (remaining == 1) begin
+          running <= 0;
+          txe_q.push_back(run);
+          txe_due_q.push_back(cycle + PT_LATENCY);
+        end
+      end
+      if (ord_start) begin
+        start_t f;
+        f.cls = MST_CLASS_ORDER;
+        f.session = 0;
+        f.ctrl = 0;
+        f.arp_reply = 0;
+        f.cycle = cycle;
+        begin_run(f);
+      end else if (sch_start) begin
+        start_t f;
+        f = prep;
+        f.cycle = cycle;
+        begin_run(f);
+      end
+
+      // events
+      if (sch_blk_valid) begin
+        if (blocked_hold) fail("blocked event while the hold is full");
+        blocked_hold         <= 1;
+        blocked_hold_session <= sch_blk_session;
+      end
+      if (txe_due_q.size() > 0 && txe_due_q[0] == cycle) begin
+        start_t f;
+        void'(txe_due_q.pop_front());
+        f = txe_q.pop_front();
+        bld_txe_valid   <= 1;
+        bld_txe_session <= f.session;
+        bld_txe_ctrl    <= f.arp_reply ? MST_CTRL_ARP : f.ctrl;
+        case (f.cls)
+          MST_CLASS_ORDER: bld_txe_kind <= MST_TXE_ORDER;
+          MST_CLASS_CTRL:  bld_txe_kind <= MST_TXE_CTRL;
+          MST_CLASS_RETX:  bld_txe_kind <= MST_TXE_RETX;
+          default:         bld_txe_kind <= MST_TXE_HOST;
+        endcase
+        engine_serve(f);
+      end else if (blocked_hold) begin
+        blocked_hold    <= 0;
+        bld_txe_valid   <= 1;
+        bld_txe_session <= blocked_hold_session;
+        bld_txe_kind    <= MST_TXE_BLOCKED;
+        blocked_events[blocked_hold_session]++;
+      end
+    end
+  end
+
+  // ORDER CONTROL MODEL
+  int orders_left = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ord_pending <= 0;
+      ord_start   <= 0;
+    end else begin
+      ord_pending <= orders_left > 0;
+      ord_start   <= sch_order_ok && orders_left > 0 && !ord_start;
+      if (sch_order_ok && orders_left > 0 && !ord_start) orders_left--;
+    end
+  end
+
+  // MAC MODEL
+  int gap = 0;
+  always @(posedge clk) begin
+    mtx_next_lane4 <= $urandom_range(0, 1);
+    if (rst) begin
+      mtx_link_ready <= 0;
+      gap = 0;
+    end else begin
+      if (running && remaining == 1) gap = 2;
+      else if (gap > 0 && !running) gap--;
+      mtx_link_ready <= !running && gap == 0 && !(ord_start || sch_start);
+    end
+  end
+
+  // ENGINE MODEL
+  // A served request bit drops ENGINE_LATENCY cycles after its event, and may come back later.
+  bit served_ctrl[SESSIONS][8];
+  bit served_retx[SESSIONS];
+  bit served_host[SESSIONS];
+  bit repeat_ctrl = 0;
+  int clear_due_q[$];
+  start_t clear_q[$];
+
+  task automatic engine_serve(start_t f);
+    clear_due_q.push_back(cycle + ENGINE_LATENCY);
+    clear_q.push_back(f);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      clear_due_q.delete();
+      clear_q.delete();
+    end else begin
+      while (clear_due_q.size() > 0 && clear_due_q[0] <= cycle) begin
+        start_t f;
+        void'(clear_due_q.pop_front());
+        f = clear_q.pop_front();
+        case (f.cls)
+          MST_CLASS_CTRL:
+          if (!f.arp_reply) begin
+            if (!repeat_ctrl) eng_ctrl_req[f.session*8+f.ctrl] = 0;
+            served_ctrl[f.session][f.ctrl] = 0;
+          end
+          MST_CLASS_RETX: begin
+            eng_retx_req[f.session] = 0;
+            served_retx[f.session]  = 0;
+          end
+          MST_CLASS_HOST: begin
+            host_count[f.session]--;
+            served_host[f.session] = 0;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // duplicate detection at every start
+  always @(posedge clk) begin
+    if (!rst && sch_start) begin
+      checks++;
+      case (prep.cls)
+        MST_CLASS_CTRL:
+        if (!prep.arp_reply) begin
+          if (served_ctrl[prep.session][prep.ctrl] && !repeat_ctrl)
+            fail("control frame sent twice");
+          served_ctrl[prep.session][prep.ctrl] = 1;
+          if (prep.ctrl == MST_CTRL_FIN && (ord_busy[prep.session] || host_count[prep.session] > 0))
+            fail("FIN started while an order or host segment of the session waits");
+        end
+        MST_CLASS_RETX: begin
+          if (served_retx[prep.session]) fail("retransmission sent twice");
+          served_retx[prep.session] = 1;
+        end
+        MST_CLASS_HOST: begin
+          if (served_host[prep.session]) fail("host segment sent twice");
+          if (head_len[prep.session] > usable[prep.session]) fail("host segment beyond the window");
+          served_host[prep.session] = 1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // HELPERS
+  // Stimulus changes on the falling edge, away from the sampling edge.
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic clear_all();
+    eng_ctrl_req = 0;
+    eng_retx_req = 0;
+    ord_busy     = 0;
+    orders_left  = 0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      host_count[s]  = 0;
+      head_len[s]    = 100;
+      usable[s]      = 17'd65535;
+      idle_flight[s] = 0;
+    end
+  endtask
+
+  task automatic wait_quiet();
+    int guard = 0;
+    while ((running || prep_state != IDLE || txe_q.size() != 0 || clear_q.size() != 0 ||
+            orders_left != 0 || ord_start || sch_start || eng_ctrl_req != 0 || eng_retx_req != 0 ||
+            rtb_host_pending != 0 || blocked_hold) && guard < 20000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 20000) begin
+      fail("traffic did not drain");
+      $display("ctrl %h retx %h host %h running %0d prep %0d orders %0d hold %0d", eng_ctrl_req,
+               eng_retx_req, rtb_host_pending, running, prep_state, orders_left, blocked_hold);
+      $display("ctrl wait %h host wait %h retx wait %h", u_dut.ctrl_wait_reg, u_dut.host_wait_reg,
+               u_dut.retx_wait_reg);
+    end
+    wait_cycles(20);
+  endtask
+
+  function automatic string class_list(int from);
+    string text = "";
+    for (int i = from; i < starts.size(); i++) text = {text, $sformatf("%0d", starts[i].cls)};
+    return text;
+  endfunction
+
+  // DIRECTED TESTS
+  task automatic test_priority();
+    int first = starts.size();
+    int last_class = -1;
+    cfg_starve_limit = 0;
+    // hold the link until every class has work, so the pick order is visible
+    force mtx_link_ready = 0;
+    orders_left = 12;
+    eng_ctrl_req[5*8+MST_CTRL_ACK] = 1;
+    eng_ctrl_req[9*8+MST_CTRL_SYN] = 1;
+    eng_retx_req[7] = 1;
+    eng_retx_req[8] = 1;
+    host_count[11] = 1;
+    host_count[12] = 1;
+    wait_cycles(30);
+    release mtx_link_ready;
+    wait_quiet();
+    for (int i = first; i < starts.size(); i++) begin
+      check_true($sformatf("class order %s", class_list(first)), starts[i].cls >= last_class);
+      last_class = starts[i].cls;
+    end
+    check_eq("frames in the priority test", starts.size() - first, 18);
+    cfg_starve_limit = 16;
+  endtask
+
+  task automatic test_starvation(input int limit, input int orders);
+    int first = starts.size();
+    int run_length = 0;
+    int runs = 0;
+    cfg_starve_limit = limit;
+    orders_left = orders;
+    wait_cycles(5);
+    // lower classes keep waiting during the whole order burst
+    for (int s = 0; s < 10; s++) eng_ctrl_req[(20+s)*8+MST_CTRL_ACK] = 1;
+    for (int s = 0; s < 4; s++) eng_retx_req[30+s] = 1;
+    wait_quiet();
+    for (int i = first; i < starts.size(); i++) begin
+      if (starts[i].cls == MST_CLASS_ORDER) begin
+        run_length++;
+      end else if (run_length > 0 || runs > 0) begin
+        if (limit == 0) begin
+          if (run_length > 0)
+            check_eq("orders before a lower class with the guard off", run_length, orders);
+        end else if (runs == 0) begin
+          check_true($sformatf("first run of %0d orders for limit %0d", run_length, limit),
+                     run_length >= limit && run_length <= limit + 1);
+        end else if (run_length > 0 && i < starts.size() - 1 && orders_remaining_after(i) > 0) begin
+          check_eq($sformatf("orders between lower frames, limit %0d", limit), run_length, limit);
+        end
+        runs++;
+        run_length = 0;
+      end
+    end
+    check_true("starvation test saw lower frames", runs > 0);
+    cfg_starve_limit = 16;
+  endtask
+
+  function automatic int orders_remaining_after(int index);
+    int count = 0;
+    for (int i = index; i < starts.size(); i++) if (starts[i].cls == MST_CLASS_ORDER) count++;
+    return count;
+  endfunction
+
+  task automatic test_fin_hold();
+    int first = starts.size();
+    int fin_at = -1;
+    ord_busy[14] = 1;
+    eng_ctrl_req[14*8+MST_CTRL_FIN] = 1;
+    wait_cycles(200);
+    check_eq("FIN held while an order is open", starts.size() - first, 0);
+    // a pending host segment that the window refuses also holds the FIN
+    head_len[14] = 1000;
+    usable[14] = 10;
+    host_count[14] = 1;
+    ord_busy[14] = 0;
+    wait_cycles(200);
+    check_eq("FIN held while a host segment waits", starts.size() - first, 0);
+    usable[14] = 5000;
+    wait_quiet();
+    for (int i = first; i < starts.size(); i++) begin
+      if (starts[i].cls == MST_CLASS_CTRL && starts[i].ctrl == MST_CTRL_FIN) fin_at = i;
+    end
+    check_eq("frames after the FIN hold", starts.size() - first, 2);
+    check_eq("FIN after the host segment", fin_at, first + 1);
+    head_len[14] = 100;
+    usable[14]   = 65535;
+  endtask
+
+  // A FIN is prepared and an order opens on the session before it starts.
+  task automatic test_fin_cancel();
+    int first = starts.size();
+    int cancels_before = cancels;
+    force mtx_link_ready = 0;
+    eng_ctrl_req[15*8+MST_CTRL_FIN] = 1;
+    wait_cycles(10);
+    check_eq("FIN prepared", prep_state, READY);
+    ord_busy[15] = 1;
+    release mtx_link_ready;
+    wait_cycles(50);
+    check_eq("FIN cancelled", cancels - cancels_before, 1);
+    check_eq("no FIN while an order is open", starts.size() - first, 0);
+    ord_busy[15] = 0;
+    wait_quiet();
+    check_eq("FIN sent after the order", starts.size() - first, 1);
+  endtask
+
+  task automatic test_blocked();
+    int blocked_before = blocked_events[21];
+    int first = starts.size();
+    head_len[21] = 800;
+    usable[21] = 100;
+    idle_flight[21] = 1;
+    host_count[21] = 1;
+    wait_cycles(300);
+    check_eq("one BLOCKED per blocking", blocked_events[21] - blocked_before, 1);
+    check_eq("no host frame into a closed window", starts.size() - first, 0);
+    usable[21] = 800;
+    wait_cycles(100);
+    check_eq("host frame once the window opens", starts.size() - first, 1);
+    host_count[21] = 1;
+    usable[21] = 0;
+    wait_cycles(300);
+    check_eq("a new blocking raises BLOCKED again", blocked_events[21] - blocked_before, 2);
+    // with data in flight the persist timer is not needed
+    idle_flight[21] = 0;
+    host_count[22] = 1;
+    head_len[22] = 900;
+    usable[22] = 0;
+    idle_flight[22] = 0;
+    wait_cycles(300);
+    check_eq("no BLOCKED with data in flight", blocked_events[22], 0);
+    usable[21] = 2000;
+    usable[22] = 2000;
+    wait_quiet();
+    // order control reports its own blocking
+    ord_blocked_valid   <= 1;
+    ord_blocked_session <= 33;
+    @(negedge clk);
+    ord_blocked_valid <= 0;
+    wait_cycles(10);
+    check_eq("order BLOCKED forwarded", blocked_events[33], 1);
+    head_len[21] = 100;
+    head_len[22] = 100;
+  endtask
+
+  task automatic test_round_robin();
+    int first = starts.size();
+    int count[3] = '{0, 0, 0};
+    int sessions[3] = '{5, 20, 40};
+    repeat_ctrl = 1;
+    for (int i = 0; i < 3; i++) eng_ctrl_req[sessions[i]*8+MST_CTRL_ACK] = 1;
+    while (starts.size() - first < 30) @(negedge clk);
+    for (int i = 0; i < 3; i++) eng_ctrl_req[sessions[i]*8+MST_CTRL_ACK] = 0;
+    repeat_ctrl = 0;
+    wait_quiet();
+    for (int i = first; i < first + 30; i++) begin
+      for (int k = 0; k < 3; k++) if (starts[i].session == sessions[k]) count[k]++;
+    end
+    for (int k = 0; k < 3; k++) begin
+      check_true($sformatf("round robin share of session %0d is %0d of 30", sessions[k], count[k]),
+                 count[k] >= 9 && count[k] <= 11);
+    end
+  endtask
+
+  int latency_ctrl = 0;
+  int latency_order = 0;
+
+  task automatic test_latency();
+    int first;
+    int t0;
+    wait_quiet();
+    first = starts.size();
+    eng_ctrl_req[2*8+MST_CTRL_ACK] = 1;
+    t0 = cycle;
+    while (starts.size() == first) @(negedge clk);
+    latency_ctrl = starts[first].cycle - t0;
+    wait_quiet();
+    first = starts.size();
+    orders_left = 1;
+    t0 = cycle;
+    while (starts.size() == first) @(negedge clk);
+    latency_order = starts[first].cycle - t0;
+    wait_quiet();
+  endtask
+
+  task automatic test_arp_reply();
+    int first = starts.size();
+    bld_arp_reply_pending <= 1;
+    eng_ctrl_req[3*8+MST_CTRL_ACK] = 1;
+    wait_quiet();
+    check_eq("ARP reply and ACK sent", starts.size() - first, 2);
+    check_eq("ARP reply first among control frames", starts[first].arp_reply, 1);
+  endtask
+
+  task automatic random_traffic(input int cycles);
+    drop_enable = 1;
+    repeat (cycles) begin
+      @(negedge clk);
+      if ($urandom_range(0, 200) == 0) orders_left += $urandom_range(1, 20);
+      if ($urandom_range(0, 60) == 0) begin
+        int s = $urandom_range(0, SESSIONS - 1);
+        int k = $urandom_range(0, 6);
+        if (!served_ctrl[s][k]) eng_ctrl_req[s*8+k] = 1;
+      end
+      if ($urandom_range(0, 100) == 0) begin
+        int s = $urandom_range(0, SESSIONS - 1);
+        if (!served_retx[s]) eng_retx_req[s] = 1;
+      end
+      if ($urandom_range(0, 80) == 0) begin
+        int s = $urandom_range(0, SESSIONS - 1);
+        host_count[s] += 1;
+        head_len[s] = $urandom_range(1, 1460);
+        usable[s] = $urandom_range(0, 3) == 0 ? $urandom_range(0, 1000) : 65535;
+        idle_flight[s] = $urandom_range(0, 1);
+      end
+      if ($urandom_range(0, 50) == 0) begin
+        int s = $urandom_range(0, SESSIONS - 1);
+        ord_busy[s] = !ord_busy[s];
+      end
+      if ($urandom_range(0, 200) == 0) begin
+        for (int s = 0; s < SESSIONS; s++) usable[s] = 65535;
+      end
+    end
+    drop_enable = 0;
+    ord_busy = 0;
+    for (int s = 0; s < SESSIONS; s++) usable[s] = 65535;
+    // retransmissions that the buffer dropped stay masked until the engine drops the request
+    wait_cycles(500);
+    eng_retx_req = 0;
+    for (int s = 0; s < SESSIONS; s++) served_retx[s] = 0;
+    wait_quiet();
+  endtask
+
+  task automatic test_reset();
+    int first;
+    fork
+      random_traffic(100_000);
+      wait_cycles($urandom_range(300, 600));
+    join_any
+    disable fork;
+    rst <= 1;
+    wait_cycles(3);
+    check_eq("no order permission in reset", sch_order_ok, 0);
+    check_eq("no start in reset", sch_start, 0);
+    check_eq("no preparation in reset", sch_prep_stb, 0);
+    clear_all();
+    for (int s = 0; s < SESSIONS; s++) begin
+      served_retx[s] = 0;
+      served_host[s] = 0;
+      for (int k = 0; k < 8; k++) served_ctrl[s][k] = 0;
+    end
+    drop_enable = 0;
+    // a request is present on the first cycle after reset
+    eng_ctrl_req[44*8+MST_CTRL_RST] = 1;
+    first = starts.size();
+    rst <= 0;
+    wait_quiet();
+    check_eq("request after reset served", starts.size() - first, 1);
+  endtask
+
+  // MAIN SEQUENCE
+  initial begin
+    clear_all();
+    wait_cycles(4);
+    rst <= 0;
+    wait_cycles(4);
+
+    test_latency();
+    $display("%0d: latency done, %0d frames so far", cycle, starts.size());
+    test_priority();
+    $display("%0d: priority done, %0d frames so far", cycle, starts.size());
+    test_starvation(16, 60);
+    $display("%0d: starvation 16, 60 done, %0d frames so far", cycle, starts.size());
+    test_starvation(4, 40);
+    $display("%0d: starvation 4, 40 done, %0d frames so far", cycle, starts.size());
+    test_starvation(0, 40);
+    $display("%0d: starvation 0, 40 done, %0d frames so far", cycle, starts.size());
+    test_fin_hold();
+    $display("%0d: fin hold done, %0d frames so far", cycle, starts.size());
+    test_fin_cancel();
+    $display("%0d: fin cancel done, %0d frames so far", cycle, starts.size());
+    test_blocked();
+    $display("%0d: blocked done, %0d frames so far", cycle, starts.size());
+    test_round_robin();
+    $display("%0d: round robin done, %0d frames so far", cycle, starts.size());
+    test_arp_reply();
+    $display("%0d: arp reply done, %0d frames so far", cycle, starts.size());
+    random_traffic(20_000);
+    $display("%0d: random traffic 20_000 done, %0d frames so far", cycle, starts.size());
+    test_reset();
+    $display("%0d: reset done, %0d frames so far", cycle, starts.size());
+    random_traffic(10_000);
+    $display("%0d: random traffic 10_000 done, %0d frames so far", cycle, starts.size());
+
+    $display("frames started %0d, descriptor drops %0d, cancels %0d", starts.size(), drops,
+             cancels);
+    $display("control request to scheduler start: %0d cycles, order pending to start: %0d cycles",
+             latency_ctrl, latency_order);
+    if (errors == 0) $display("PASS tb_mst_tx_sched: %0d checks", checks);
+    else $fatal(1, "FAIL tb_mst_tx_sched: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,838 @@
+// Frame builder that streams headers and payload of one frame at a time in wire lanes.
+module mst_frame_builder (
+    input wire        clk,
+    input wire        rst,
+    input wire [31:0] ts_clock,
+
+    // ORDER START
+    input wire        ord_start,
+    input wire [ 1:0] ord_start_tag,
+    input wire [ 5:0] ord_start_session,
+    input wire [ 2:0] ord_start_tmpl,
+    input wire [ 8:0] ord_start_len,
+    input wire [15:0] ord_start_psum,
+    input wire        ord_start_lane4,
+
+    // SCHEDULER
+    input  wire       sch_prep_stb,
+    input  wire [1:0] sch_prep_class,
+    input  wire [5:0] sch_prep_session,
+    input  wire [2:0] sch_prep_ctrl,
+    input  wire       sch_prep_arp_reply,
+    input  wire       sch_prep_cancel,
+    input  wire       sch_start,
+    input  wire       sch_start_lane4,
+    output wire       bld_prep_idle,
+    output wire       bld_prep_ready,
+    output wire       bld_prep_drop,
+    output wire       bld_free,
+    output wire       bld_arp_reply_pending,
+    input  wire       sch_blk_valid,
+    input  wire [5:0] sch_blk_session,
+    output wire       bld_blk_ready,
+
+    // TEMPLATE STORE
+    output wire         bld_tpl_rd_en,
+    output wire [ 11:0] bld_tpl_rd_addr,
+    input  wire [255:0] tpl_rd_data,
+
+    // SEQUENCE ACCOUNTING
+    output wire [ 5:0] bld_sqa_session,
+    input  wire [31:0] sqa_snd_nxt,
+
+    // SESSION TABLE
+    output wire [ 5:0] bld_stb_session,
+    input  wire [47:0] stb_peer_mac,
+    input  wire [47:0] stb_local_mac,
+    input  wire        stb_vlan_on,
+    input  wire [15:0] stb_vlan_tci,
+    input  wire [31:0] stb_local_ip,
+    input  wire [31:0] stb_peer_ip,
+    input  wire [15:0] stb_local_port,
+    input  wire [15:0] stb_peer_port,
+    input  wire [15:0] stb_ip_sum,
+    input  wire [15:0] stb_tcp_sum,
+    input  wire [15:0] stb_mss,
+    input  wire [ 3:0] stb_wscale,
+    input  wire        stb_ts_offer,
+
+    // SESSION ENGINE
+    output wire [ 5:0] bld_eng_session,
+    input  wire [31:0] eng_rcv_nxt,
+    input  wire [15:0] eng_rcv_wnd,
+    input  wire [31:0] eng_ts_recent,
+    input  wire        eng_ts_on,
+    input  wire [31:0] eng_snd_una,
+    input  wire [ 3:0] eng_state,
+    input  wire [31:0] eng_iss,
+    /* verilator lint_off UNUSEDSIGNAL */  // effective peer MSS limits host segments, not headers
+    input  wire [15:0] eng_mss,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        eng_snd_wscale_ok,
+
+    // RETRANSMIT BUFFER
+    output wire        bld_seg_req,
+    output wire [ 5:0] bld_seg_session,
+    output wire        bld_seg_kind,
+    input  wire        rtb_seg_ack,
+    input  wire        rtb_seg_found,
+    input  wire [31:0] rtb_seg_seq,
+    input  wire [10:0] rtb_seg_len,
+    input  wire [15:0] rtb_seg_psum,
+    input  wire [ 7:0] rtb_seg_flags,
+    input  wire [10:0] rtb_seg_handle,
+    output wire        bld_pay_start,
+    output wire [10:0] bld_pay_handle,
+    output wire [10:0] bld_pay_len,
+    input  wire        rtb_pay_valid,
+    input  wire [63:0] rtb_pay_data,
+    /* verilator lint_off UNUSEDSIGNAL */  // the stream length is known, the checker compares it
+    input  wire        rtb_pay_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // PARSER
+    input wire        prs_arp_req_valid,
+    input wire [ 5:0] prs_arp_req_session,
+    input wire [31:0] prs_arp_req_ip,
+    input wire [47:0] prs_arp_req_mac,
+
+    // WORD STREAM
+    output reg        bld_valid,
+    output reg [63:0] bld_data,
+    output reg [ 7:0] bld_keep,
+    output reg        bld_first,
+    output reg        bld_last,
+    output reg        bld_lane4,
+    output reg        bld_order,
+    output reg [ 1:0] bld_tag,
+    output reg [ 6:0] bld_payload_pos,
+    output reg [ 6:0] bld_csum_pos,
+    output reg [15:0] bld_tcp_sum,
+
+    // PATCH POINT
+    input wire        pt_valid,
+    input wire        pt_last,
+    input wire        pt_abort,
+    input wire [15:0] pt_payload_sum,
+
+    // TRANSMIT EVENTS
+    output reg        bld_txe_valid,
+    output reg [ 5:0] bld_txe_session,
+    output reg [ 2:0] bld_txe_kind,
+    output reg [ 2:0] bld_txe_ctrl,
+    output reg [ 7:0] bld_txe_flags,
+    output reg [31:0] bld_txe_seq,
+    output reg [10:0] bld_txe_len,
+    output reg [31:0] bld_txe_ack,
+    output reg [15:0] bld_txe_wnd,
+    output reg [31:0] bld_txe_tsval,
+    output reg        bld_txe_good,
+    output reg [15:0] bld_txe_psum
+);
+
+  `include "mst_defs.vh"
+
+  localparam integer RTB_PAY_LAT = 4;
+  localparam integer IMAGE_WORDS = 11;
+  localparam integer TCP_SUM_OPERANDS = 21;
+  localparam [7:0] FLAG_ACK = 8'h10;
+  localparam [7:0] FLAG_PSH = 8'h08;
+  localparam [7:0] FLAG_SYN = 8'h02;
+  localparam [7:0] FLAG_FIN = 8'h01;
+  localparam [7:0] FLAG_RST = 8'h04;
+  localparam [15:0] ARP_OP_REQUEST = 16'd1;
+  localparam [15:0] ARP_OP_REPLY = 16'd2;
+
+  // PREPARED FRAME
+  wire        prep_idle;
+  wire        prep_ready;
+  wire [ 1:0] prep_class;
+  wire [ 5:0] prep_session;
+  wire [ 2:0] prep_ctrl;
+  wire        prep_arp_reply;
+  wire [31:0] prep_arp_ip;
+  wire [47:0] prep_arp_mac;
+  wire [31:0] prep_seq;
+  wire [10:0] prep_len;
+  wire [15:0] prep_psum;
+  wire [ 7:0] prep_flags;
+  wire [10:0] prep_handle;
+
+  mst_frame_prep u_prep (
+      .clk                  (clk),
+      .rst                  (rst),
+      .sch_prep_stb         (sch_prep_stb),
+      .sch_prep_class       (sch_prep_class),
+      .sch_prep_session     (sch_prep_session),
+      .sch_prep_ctrl        (sch_prep_ctrl),
+      .sch_prep_arp_reply   (sch_prep_arp_reply),
+      .sch_prep_cancel      (sch_prep_cancel),
+      .sch_start            (sch_start),
+      .bld_prep_drop        (bld_prep_drop),
+      .bld_arp_reply_pending(bld_arp_reply_pending),
+      .bld_seg_req          (bld_seg_req),
+      .bld_seg_session      (bld_seg_session),
+      .bld_seg_kind         (bld_seg_kind),
+      .rtb_seg_ack          (rtb_seg_ack),
+      .rtb_seg_found        (rtb_seg_found),
+      .rtb_seg_seq          (rtb_seg_seq),
+      .rtb_seg_len          (rtb_seg_len),
+      .rtb_seg_psum         (rtb_seg_psum),
+      .rtb_seg_flags        (rtb_seg_flags),
+      .rtb_seg_handle       (rtb_seg_handle),
+      .prs_arp_req_valid    (prs_arp_req_valid),
+      .prs_arp_req_session  (prs_arp_req_session),
+      .prs_arp_req_ip       (prs_arp_req_ip),
+      .prs_arp_req_mac      (prs_arp_req_mac),
+      .prep_idle            (prep_idle),
+      .prep_ready           (prep_ready),
+      .prep_class           (prep_class),
+      .prep_session         (prep_session),
+      .prep_ctrl            (prep_ctrl),
+      .prep_arp_reply       (prep_arp_reply),
+      .prep_arp_ip          (prep_arp_ip),
+      .prep_arp_mac         (prep_arp_mac),
+      .prep_seq             (prep_seq),
+      .prep_len             (prep_len),
+      .prep_psum            (prep_psum),
+      .prep_flags           (prep_flags),
+      .prep_handle          (prep_handle)
+  );
+
+  assign bld_prep_idle = prep_idle;
+
+  // FIRST-WORD CACHE
+  // The first word of a frame is loaded on the start edge, before a session table read can
+  // return, so the destination MAC, the start of the source MAC and the layout bits of every
+  // session are copied here by a background scan of the table and engine ports.
+  reg [63:0] cache_head_reg[0:63];
+  reg [63:0] cache_vlan_reg;
+  reg [63:0] cache_ts_reg;
+  reg [5:0] scan_ptr_reg;
+  reg scan_valid_reg;
+  reg [5:0] scan_session_reg;
+  reg cache_ready_reg;  // every entry written since reset
+
+  // START
+  wire start_any = ord_start || sch_start;
+  wire [5:0] start_session = ord_start ? ord_start_session : prep_session;
+  wire start_lane4 = ord_start ? ord_start_lane4 : sch_start_lane4;
+  wire start_arp = !ord_start && prep_class == MST_CLASS_CTRL && prep_ctrl == MST_CTRL_ARP[2:0];
+  wire start_arp_reply = start_arp && prep_arp_reply;
+  wire [63:0] start_head = cache_head_reg[start_session];
+  wire start_vlan = cache_vlan_reg[start_session];
+  wire start_ts = cache_ts_reg[start_session];
+  reg [47:0] start_dst_mac;
+  reg [63:0] start_word;
+  reg [6:0] start_payload_pos;
+  reg [6:0] start_csum_pos;
+
+  always @(*) begin
+    if (start_arp_reply) start_dst_mac = prep_arp_mac;
+    else if (start_arp) start_dst_mac = 48'hffff_ffff_ffff;
+    else start_dst_mac = start_head[63:16];
+
+    // wire byte 0 is the top byte of the MAC
+    if (start_lane4) begin
+      start_word = {
+        start_dst_mac[23:16],
+        start_dst_mac[31:24],
+        start_dst_mac[39:32],
+        start_dst_mac[47:40],
+        32'd0
+      };
+    end else begin
+      start_word = {
+        start_head[7:0],
+        start_head[15:8],
+        start_dst_mac[7:0],
+        start_dst_mac[15:8],
+        start_dst_mac[23:16],
+        start_dst_mac[31:24],
+        start_dst_mac[39:32],
+        start_dst_mac[47:40]
+      };
+    end
+
+    start_csum_pos = 7'd50 + {4'd0, start_lane4, 2'b00} + {4'd0, start_vlan, 2'b00};
+    start_payload_pos = start_csum_pos + 7'd4 + {3'd0, start_ts, start_ts, 2'b00};
+  end
+
+  // SHARED READ PORTS
+  assign bld_stb_session = start_any ? start_session : scan_ptr_reg;
+  assign bld_eng_session = bld_stb_session;
+  assign bld_sqa_session = start_session;
+
+  // RUNNING FRAME
+  reg                       run_active_reg;
+  reg                       run_order_reg;
+  reg  [               1:0] run_class_reg;
+  reg  [               5:0] run_session_reg;
+  reg  [               2:0] run_ctrl_reg;
+  reg                       run_arp_reg;
+  reg                       run_arp_reply_reg;
+  reg  [              31:0] run_arp_ip_reg;
+  reg  [              47:0] run_dst_mac_reg;
+  reg                       run_lane4_reg;
+  reg  [               2:0] run_tmpl_reg;
+  reg  [              10:0] run_len_reg;
+  reg  [              15:0] run_psum_reg;
+  reg  [              10:0] run_handle_reg;
+  reg  [              31:0] run_desc_seq_reg;
+  reg  [               7:0] run_desc_flags_reg;
+  reg  [              31:0] run_snd_nxt_reg;
+  reg  [              15:0] run_ip_id_reg;
+  reg  [              31:0] run_tsval_reg;
+  reg                       run_vlan_reg;
+  reg                       run_ts_reg;
+  reg  [MST_WORD_IDX_W-1:0] word_index_reg;
+
+  // layout, from the cycle after the start
+  reg                       layout_valid_reg;
+  reg  [MST_WORD_IDX_W-1:0] last_index_reg;
+  reg  [               7:0] last_keep_reg;
+  reg  [MST_WORD_IDX_W-1:0] pay_first_word_reg;
+  reg                       pay_offset6_reg;
+  reg                       has_payload_reg;
+  reg  [IMAGE_WORDS*64-1:0] image_reg;
+  reg  [               6:0] ip_pos_reg;
+  reg  [               6:0] tcp_pos_reg;
+  reg  [              15:0] ip_const_sum_reg;
+  reg  [              15:0] ip_total_reg;
+  reg  [              15:0] tcp_const_sum_reg;
+  reg  [              15:0] tcp_seg_len_reg;
+  reg  [             287:0] tcp_words_reg;
+
+  // event record of the running frame
+  reg  [               7:0] run_flags_reg;
+  reg  [              31:0] run_seq_reg;
+  reg  [              31:0] run_ack_reg;
+  reg  [              15:0] run_wnd_reg;
+  reg  [              31:0] run_txe_tsval_reg;
+
+  // HEADER FIELDS OF THE FRAME
+  // Valid in the cycle after the start, when the table and engine reads return.
+  wire                      layout_cycle = run_active_reg && word_index_reg == 1;
+  wire                      synchronized = eng_state >= MST_STATE_SYN_RCVD;
+  reg  [              31:0] field_seq;
+  reg                       field_ack_on;
+  reg  [               7:0] field_flags;
+  reg                       field_mss_on;
+  reg                       field_wscale_on;
+  reg                       field_ts_on;
+  reg                       field_vlan_on;
+
+  always @(*) begin
+    field_seq       = run_snd_nxt_reg;
+    field_ack_on    = 1'b1;
+    field_flags     = FLAG_ACK;
+    field_mss_on    = 1'b0;
+    field_wscale_on = 1'b0;
+    field_ts_on     = eng_ts_on;
+    field_vlan_on   = stb_vlan_on;
+    if (run_order_reg) begin
+      field_flags   = FLAG_ACK | FLAG_PSH;
+      field_ts_on   = run_ts_reg;
+      field_vlan_on = run_vlan_reg;
+    end else begin
+      case (run_class_reg)
+        MST_CLASS_RETX: begin
+          field_seq   = run_desc_seq_reg;
+          field_flags = run_desc_flags_reg | FLAG_ACK;
+        end
+        MST_CLASS_HOST: begin
+          field_flags = run_desc_flags_reg | FLAG_ACK;
+        end
+        default: begin
+          case (run_ctrl_reg)
+            MST_CTRL_SYN[2:0]: begin
+              field_seq       = eng_iss;
+              field_ack_on    = 1'b0;
+              field_flags     = FLAG_SYN;
+              field_mss_on    = 1'b1;
+              field_wscale_on = 1'b1;
+              field_ts_on     = stb_ts_offer;
+            end
+            MST_CTRL_SYNACK[2:0]: begin
+              field_seq       = eng_iss;
+              field_flags     = FLAG_SYN | FLAG_ACK;
+              field_mss_on    = 1'b1;
+              field_wscale_on = eng_snd_wscale_ok;
+            end
+            MST_CTRL_FIN[2:0]: field_flags = FLAG_FIN | FLAG_ACK;
+            MST_CTRL_RST[2:0]: begin
+              // A synchronized connection is reset as by ABORT, without ACK. Otherwise the
+              // reset answers a segment, so it carries SEQ 0 and ACKs RCV.NXT.
+              if (synchronized) begin
+                field_ack_on = 1'b0;
+                field_flags  = FLAG_RST;
+              end else begin
+                field_seq   = 32'd0;
+                field_flags = FLAG_RST | FLAG_ACK;
+              end
+            end
+            MST_CTRL_PROBE[2:0]: field_seq = eng_snd_una - 32'd1;
+            MST_CTRL_KEEPALIVE[2:0]: field_seq = run_snd_nxt_reg - 32'd1;
+            default: ;
+          endcase
+        end
+      endcase
+    end
+    if (run_arp_reg) begin
+      field_seq    = 32'd0;
+      field_ack_on = 1'b0;
+      field_flags  = run_arp_reply_reg ? ARP_OP_REPLY[7:0] : ARP_OP_REQUEST[7:0];
+    end
+  end
+
+  wire [31:0] field_ack = field_ack_on ? eng_rcv_nxt : 32'd0;
+  wire [ 31:0] field_tsecr = (run_ctrl_reg == MST_CTRL_SYN[2:0] && !run_order_reg &&
+      run_class_reg == MST_CLASS_CTRL) ? 32'd0 : eng_ts_recent;
+
+  // HEADER IMAGE
+  wire [703:0] image;
+  wire [6:0] image_header_len;
+  wire [6:0] image_ip_pos;
+  wire [6:0] image_tcp_pos;
+  wire [15:0] image_ip_total;
+  wire [15:0] image_tcp_seg_len;
+  wire [287:0] image_tcp_words;
+
+  mst_hdr_image u_image (
+      .lane4         (run_lane4_reg),
+      .vlan_on       (field_vlan_on),
+      .vlan_tci      (stb_vlan_tci),
+      .dst_mac       (run_dst_mac_reg),
+      .src_mac       (stb_local_mac),
+      .is_arp        (run_arp_reg),
+      .arp_oper      (run_arp_reply_reg ? ARP_OP_REPLY : ARP_OP_REQUEST),
+      .arp_target_mac(run_arp_reply_reg ? run_dst_mac_reg : 48'd0),
+      .arp_target_ip (run_arp_reply_reg ? run_arp_ip_reg : stb_peer_ip),
+      .src_ip        (stb_local_ip),
+      .dst_ip        (stb_peer_ip),
+      .src_port      (stb_local_port),
+      .dst_port      (stb_peer_port),
+      .ip_id         (run_ip_id_reg),
+      .payload_len   (run_len_reg),
+      .seq           (field_seq),
+      .ack           (field_ack),
+      .flags         (field_flags),
+      .window        (eng_rcv_wnd),
+      .mss_on        (field_mss_on),
+      .mss           (stb_mss),
+      .wscale_on     (field_wscale_on),
+      .wscale        (stb_wscale),
+      .ts_on         (field_ts_on),
+      .tsval         (run_tsval_reg),
+      .tsecr         (field_tsecr),
+      .image         (image),
+      .header_len    (image_header_len),
+      .ip_csum_pos   (image_ip_pos),
+      .tcp_csum_pos  (image_tcp_pos),
+      .ip_total_len  (image_ip_total),
+      .tcp_seg_len   (image_tcp_seg_len),
+      .tcp_sum_words (image_tcp_words)
+  );
+
+  wire [10:0] frame_bytes = {4'd0, image_header_len} + run_len_reg;
+  wire [10:0] frame_end = frame_bytes - 11'd1;
+
+  // CHECKSUMS
+  // Summed in the second cycle after the start from the registered fields, and written into the
+  // image before the IPv4 checksum word (word 3 at the earliest) is sent.
+  wire        sum_cycle = run_active_reg && layout_valid_reg && word_index_reg == 2 && !run_arp_reg;
+  wire [15:0] ip_sum;
+  wire [15:0] tcp_sum;
+
+  mst_csum_csa #(
+      .N    (3),
+      .WIDTH(MST_SUM_W)
+  ) u_ip_sum (
+      .operands({ip_const_sum_reg, ip_total_reg, run_ip_id_reg}),
+      .sum     (ip_sum)
+  );
+
+  mst_csum_csa #(
+      .N    (TCP_SUM_OPERANDS),
+      .WIDTH(MST_SUM_W)
+  ) u_tcp_sum (
+      .operands({tcp_const_sum_reg, tcp_seg_len_reg, run_psum_reg, tcp_words_reg}),
+      .sum     (tcp_sum)
+  );
+
+  // DRAINING FRAME
+  // The last word has left the builder and the frame waits for its end at the patch point.
+  reg drain_valid_reg;
+  reg drain_order_reg;
+  reg [5:0] drain_session_reg;
+  reg [2:0] drain_kind_reg;
+  reg [2:0] drain_ctrl_reg;
+  reg [7:0] drain_flags_reg;
+  reg [31:0] drain_seq_reg;
+  reg [10:0] drain_len_reg;
+  reg [31:0] drain_ack_reg;
+  reg [15:0] drain_wnd_reg;
+  reg [31:0] drain_tsval_reg;
+  reg [15:0] drain_psum_reg;
+
+  // WORD SELECTION
+  wire loading = run_active_reg && !(pt_abort && !drain_valid_reg);
+  wire is_last = layout_valid_reg && word_index_reg == last_index_reg;
+  wire [MST_WORD_IDX_W-1:0] pay_rel = word_index_reg - pay_first_word_reg;
+  wire [MST_WORD_IDX_W-1:0] pay_rel_next = pay_rel + 1'b1;
+  wire in_payload = layout_valid_reg && has_payload_reg && word_index_reg >= pay_first_word_reg;
+  wire at_first_payload = in_payload && word_index_reg == pay_first_word_reg;
+  reg [63:0] image_word;
+  reg [255:0] row_reg;
+  reg [47:0] prev_chunk_reg;
+  reg [63:0] chunk;
+  reg [63:0] word_data;
+  wire [7:0] word_keep = is_last ? last_keep_reg : 8'hff;
+  reg [63:0] keep_mask;
+
+  integer lane;
+  integer word;
+
+  always @(*) begin
+    image_word = 64'd0;
+    for (word = 0; word < IMAGE_WORDS; word = word + 1) begin
+      if ({24'd0, word_index_reg} == word) begin
+        image_word = (word == 1) ? image[127:64] : image_reg[64*word+:64];
+      end
+    end
+
+    if (!run_order_reg) begin
+      chunk = rtb_pay_valid ? rtb_pay_data : 64'd0;
+    end else if (pay_rel[1:0] == 2'd0) begin
+      chunk = tpl_rd_data[63:0];
+    end else begin
+      chunk = row_reg[{pay_rel[1:0], 6'd0}+:64];
+    end
+
+    if (!in_payload) begin
+      word_data = image_word;
+    end else if (pay_offset6_reg) begin
+      word_data = {chunk[15:0], at_first_payload ? image_word[47:0] : prev_chunk_reg};
+    end else begin
+      word_data = {chunk[47:0], at_first_payload ? image_word[15:0] : prev_chunk_reg[47:32]};
+    end
+
+    for (lane = 0; lane < MST_KEEP_W; lane = lane + 1) begin
+      keep_mask[8*lane+:8] = {8{word_keep[lane]}};
+    end
+  end
+
+  // PAYLOAD FETCH
+  // Template rows are read one cycle before their first chunk is sent. The buffer stream is
+  // started RTB_PAY_LAT cycles before the first payload word.
+  assign bld_tpl_rd_en = run_active_reg && run_order_reg && layout_valid_reg && has_payload_reg &&
+      word_index_reg + 1'b1 >= pay_first_word_reg && pay_rel_next[1:0] == 2'd0 &&
+      {pay_rel_next, 3'd0} < run_len_reg && !pt_abort;
+  assign bld_tpl_rd_addr = {run_session_reg, run_tmpl_reg, pay_rel_next[4:2]};
+  assign bld_pay_start = run_active_reg && !run_order_reg && layout_valid_reg && has_payload_reg &&
+      word_index_reg + RTB_PAY_LAT[MST_WORD_IDX_W-1:0] == pay_first_word_reg;
+  assign bld_pay_handle = run_handle_reg;
+  assign bld_pay_len = run_len_reg;
+
+  wire drain_end = drain_valid_reg && (pt_abort || pt_valid && pt_last);
+  wire run_abort = !drain_valid_reg && run_active_reg && pt_abort;
+  wire [2:0] run_kind = run_order_reg ? MST_TXE_ORDER : (run_class_reg == MST_CLASS_HOST ?
+      MST_TXE_HOST : (run_class_reg == MST_CLASS_RETX ? MST_TXE_RETX : MST_TXE_CTRL));
+
+  // SEQUENCE HOLD
+  // SND.NXT moves one edge after the event of an order or host frame, so a frame that reads the
+  // SND.NXT of the same session waits out the frame and two more cycles. Host frames hold every
+  // start, because order control cannot see them.
+  reg [1:0] seq_hold_count_reg;
+  reg [5:0] seq_hold_session_reg;
+  reg seq_hold_host_reg;
+  wire run_advances = run_active_reg && (run_kind == MST_TXE_ORDER || run_kind == MST_TXE_HOST);
+  wire drain_advances = drain_valid_reg &&
+      (drain_kind_reg == MST_TXE_ORDER || drain_kind_reg == MST_TXE_HOST);
+  wire hold_active = seq_hold_count_reg != 2'd0;
+  wire host_in_flight = run_active_reg && run_kind == MST_TXE_HOST ||
+      drain_valid_reg && drain_kind_reg == MST_TXE_HOST || hold_active && seq_hold_host_reg;
+  wire prep_tcp = !(prep_class == MST_CLASS_CTRL && prep_ctrl == MST_CTRL_ARP[2:0]);
+  wire prep_conflict = prep_tcp && (run_advances && run_session_reg == prep_session ||
+      drain_advances && drain_session_reg == prep_session ||
+      hold_active && seq_hold_session_reg == prep_session);
+
+  assign bld_prep_ready = prep_ready && !prep_conflict;
+
+  // No frame starts until the scan has filled the cache once after reset.
+  assign bld_free = cache_ready_reg && !host_in_flight && (!run_active_reg || is_last);
+
+  // BLOCKED EVENT HOLD
+  reg blocked_hold_reg;
+  reg [5:0] blocked_session_reg;
+  reg [15:0] ip_id_reg;
+
+  assign bld_blk_ready = !blocked_hold_reg;
+
+  // CACHE FILL
+  always @(posedge clk) begin
+    if (scan_valid_reg) begin
+      cache_head_reg[scan_session_reg] <= {stb_peer_mac, stb_local_mac[47:32]};
+    end
+  end
+
+  // REGISTERS
+  always @(posedge clk) begin
+    if (rst) begin
+      cache_vlan_reg       <= 64'd0;
+      cache_ts_reg         <= 64'd0;
+      scan_ptr_reg         <= 6'd0;
+      scan_valid_reg       <= 1'b0;
+      scan_session_reg     <= 6'd0;
+      cache_ready_reg      <= 1'b0;
+      run_active_reg       <= 1'b0;
+      run_order_reg        <= 1'b0;
+      run_class_reg        <= MST_CLASS_CTRL;
+      run_session_reg      <= 6'd0;
+      run_ctrl_reg         <= 3'd0;
+      run_arp_reg          <= 1'b0;
+      run_arp_reply_reg    <= 1'b0;
+      run_lane4_reg        <= 1'b0;
+      run_tmpl_reg         <= 3'd0;
+      run_len_reg          <= 11'd0;
+      run_vlan_reg         <= 1'b0;
+      run_ts_reg           <= 1'b0;
+      word_index_reg       <= {MST_WORD_IDX_W{1'b0}};
+      layout_valid_reg     <= 1'b0;
+      has_payload_reg      <= 1'b0;
+      drain_valid_reg      <= 1'b0;
+      seq_hold_count_reg   <= 2'd0;
+      seq_hold_session_reg <= 6'd0;
+      seq_hold_host_reg    <= 1'b0;
+      blocked_hold_reg     <= 1'b0;
+      blocked_session_reg  <= 6'd0;
+      ip_id_reg            <= 16'd0;
+      bld_valid            <= 1'b0;
+      bld_first            <= 1'b0;
+      bld_last             <= 1'b0;
+      bld_lane4            <= 1'b0;
+      bld_order            <= 1'b0;
+      bld_tag              <= 2'd0;
+      bld_payload_pos      <= 7'd0;
+      bld_csum_pos         <= 7'd0;
+      bld_tcp_sum          <= 16'd0;
+      bld_data             <= 64'd0;
+      bld_keep             <= 8'd0;
+      bld_txe_valid        <= 1'b0;
+      bld_txe_session      <= 6'd0;
+      bld_txe_kind         <= MST_TXE_CTRL;
+      bld_txe_ctrl         <= 3'd0;
+      bld_txe_flags        <= 8'd0;
+      bld_txe_seq          <= 32'd0;
+      bld_txe_len          <= 11'd0;
+      bld_txe_ack          <= 32'd0;
+      bld_txe_wnd          <= 16'd0;
+      bld_txe_tsval        <= 32'd0;
+      bld_txe_good         <= 1'b0;
+      bld_txe_psum         <= 16'd0;
+    end else begin
+      // background scan of the read ports
+      scan_valid_reg   <= !start_any;
+      scan_session_reg <= scan_ptr_reg;
+      if (!start_any) begin
+        scan_ptr_reg <= scan_ptr_reg + 6'd1;
+      end
+      if (scan_valid_reg && scan_session_reg == 6'd63) begin
+        cache_ready_reg <= 1'b1;
+      end
+      if (scan_valid_reg) begin
+        cache_vlan_reg[scan_session_reg] <= stb_vlan_on;
+        cache_ts_reg[scan_session_reg]   <= eng_ts_on;
+      end
+
+      // frame start
+      if (start_any) begin
+        run_active_reg    <= 1'b1;
+        run_order_reg     <= ord_start;
+        run_class_reg     <= ord_start ? MST_CLASS_ORDER : prep_class;
+        run_session_reg   <= start_session;
+        run_ctrl_reg      <= prep_ctrl;
+        run_arp_reg       <= start_arp;
+        run_arp_reply_reg <= start_arp_reply;
+        run_lane4_reg     <= start_lane4;
+        run_tmpl_reg      <= ord_start_tmpl;
+        run_len_reg       <= ord_start ? {2'd0, ord_start_len} : prep_len;
+        run_vlan_reg      <= start_vlan;
+        run_ts_reg        <= start_ts;
+        word_index_reg    <= {{(MST_WORD_IDX_W - 1) {1'b0}}, 1'b1};
+        layout_valid_reg  <= 1'b0;
+        bld_valid         <= 1'b1;
+        bld_first         <= 1'b1;
+        bld_last          <= 1'b0;
+        bld_lane4         <= start_lane4;
+        bld_order         <= ord_start;
+        bld_tag           <= ord_start_tag;
+        bld_payload_pos   <= start_payload_pos;
+        bld_csum_pos      <= start_csum_pos;
+        bld_tcp_sum       <= 16'd0;
+        bld_data          <= start_word;
+        bld_keep          <= start_lane4 ? 8'hf0 : 8'hff;
+        if (!start_arp) begin
+          ip_id_reg <= ip_id_reg + 16'd1;
+        end
+      end else if (loading) begin
+        bld_valid      <= 1'b1;
+        bld_first      <= 1'b0;
+        bld_last       <= is_last;
+        bld_data       <= word_data & keep_mask;
+        bld_keep       <= word_keep;
+        word_index_reg <= word_index_reg + 1'b1;
+        if (is_last) begin
+          run_active_reg <= 1'b0;
+        end
+        if (layout_cycle) begin
+          layout_valid_reg <= 1'b1;
+          has_payload_reg  <= (run_len_reg != 11'd0);
+        end
+        if (sum_cycle) begin
+          bld_tcp_sum <= tcp_sum;
+        end
+      end else begin
+        bld_valid      <= 1'b0;
+        bld_first      <= 1'b0;
+        bld_last       <= 1'b0;
+        bld_order      <= 1'b0;
+        bld_data       <= 64'd0;
+        bld_keep       <= 8'd0;
+        run_active_reg <= 1'b0;
+      end
+
+      // drain record
+      if (loading && is_last) begin
+        drain_valid_reg <= 1'b1;
+      end else if (drain_end) begin
+        drain_valid_reg <= 1'b0;
+      end
+
+      // sequence hold
+      if (drain_end && drain_advances) begin
+        seq_hold_count_reg   <= 2'd2;
+        seq_hold_session_reg <= drain_session_reg;
+        seq_hold_host_reg    <= drain_kind_reg == MST_TXE_HOST;
+      end else if (run_abort && run_advances) begin
+        seq_hold_count_reg   <= 2'd2;
+        seq_hold_session_reg <= run_session_reg;
+        seq_hold_host_reg    <= run_kind == MST_TXE_HOST;
+      end else if (hold_active) begin
+        seq_hold_count_reg <= seq_hold_count_reg - 2'd1;
+      end
+
+      // transmit events
+      bld_txe_valid <= 1'b0;
+      if (sch_blk_valid) begin
+        blocked_hold_reg    <= 1'b1;
+        blocked_session_reg <= sch_blk_session;
+      end
+      if (drain_end) begin
+        bld_txe_valid   <= 1'b1;
+        bld_txe_session <= drain_session_reg;
+        bld_txe_kind    <= drain_kind_reg;
+        bld_txe_ctrl    <= drain_ctrl_reg;
+        bld_txe_flags   <= drain_flags_reg;
+        bld_txe_seq     <= drain_seq_reg;
+        bld_txe_len     <= drain_len_reg;
+        bld_txe_ack     <= drain_ack_reg;
+        bld_txe_wnd     <= drain_wnd_reg;
+        bld_txe_tsval   <= drain_tsval_reg;
+        bld_txe_good    <= !pt_abort;
+        bld_txe_psum    <= drain_order_reg ? pt_payload_sum : drain_psum_reg;
+      end else if (run_abort) begin
+        bld_txe_valid   <= 1'b1;
+        bld_txe_session <= run_session_reg;
+        bld_txe_kind    <= run_kind;
+        bld_txe_ctrl    <= run_ctrl_reg;
+        bld_txe_flags   <= run_flags_reg;
+        bld_txe_seq     <= run_seq_reg;
+        bld_txe_len     <= run_len_reg;
+        bld_txe_ack     <= run_ack_reg;
+        bld_txe_wnd     <= run_wnd_reg;
+        bld_txe_tsval   <= run_txe_tsval_reg;
+        bld_txe_good    <= 1'b0;
+        bld_txe_psum    <= run_psum_reg;
+      end else if (blocked_hold_reg) begin
+        blocked_hold_reg <= 1'b0;
+        bld_txe_valid    <= 1'b1;
+        bld_txe_session  <= blocked_session_reg;
+        bld_txe_kind     <= MST_TXE_BLOCKED;
+        bld_txe_ctrl     <= 3'd0;
+        bld_txe_flags    <= 8'd0;
+        bld_txe_seq      <= 32'd0;
+        bld_txe_len      <= 11'd0;
+        bld_txe_ack      <= 32'd0;
+        bld_txe_wnd      <= 16'd0;
+        bld_txe_tsval    <= 32'd0;
+        bld_txe_good     <= 1'b1;
+        bld_txe_psum     <= 16'd0;
+      end
+    end
+  end
+
+  // DATAPATH REGISTERS
+  always @(posedge clk) begin
+    if (start_any) begin
+      run_arp_ip_reg     <= prep_arp_ip;
+      run_dst_mac_reg    <= start_dst_mac;
+      run_psum_reg       <= ord_start ? ord_start_psum : prep_psum;
+      run_handle_reg     <= prep_handle;
+      run_desc_seq_reg   <= prep_seq;
+      run_desc_flags_reg <= prep_flags;
+      run_snd_nxt_reg    <= sqa_snd_nxt;
+      run_ip_id_reg      <= ip_id_reg;
+      run_tsval_reg      <= ts_clock;
+    end
+
+    if (layout_cycle) begin
+      image_reg          <= image;
+      last_index_reg     <= frame_end[10:3];
+      last_keep_reg      <= 8'hff >> (3'd7 - frame_end[2:0]);
+      pay_first_word_reg <= {4'd0, image_header_len[6:3]};
+      pay_offset6_reg    <= image_header_len[2];
+      ip_pos_reg         <= image_ip_pos;
+      tcp_pos_reg        <= image_tcp_pos;
+      ip_const_sum_reg   <= stb_ip_sum;
+      ip_total_reg       <= image_ip_total;
+      tcp_const_sum_reg  <= stb_tcp_sum;
+      tcp_seg_len_reg    <= image_tcp_seg_len;
+      tcp_words_reg      <= image_tcp_words;
+      run_flags_reg      <= field_flags;
+      run_seq_reg        <= field_seq;
+      run_ack_reg        <= field_ack;
+      run_wnd_reg        <= run_arp_reg ? 16'd0 : eng_rcv_wnd;
+      run_txe_tsval_reg  <= field_ts_on && !run_arp_reg ? run_tsval_reg : 32'd0;
+    end
+
+    if (sum_cycle) begin
+      image_reg[{ip_pos_reg, 3'b000}+:16] <= {~ip_sum[7:0], ~ip_sum[15:8]};
+      if (!run_order_reg) begin
+        image_reg[{tcp_pos_reg, 3'b000}+:16] <= {~tcp_sum[7:0], ~tcp_sum[15:8]};
+      end
+    end
+
+    if (in_payload) begin
+      prev_chunk_reg <= chunk[63:16];
+      if (pay_rel[1:0] == 2'd0) begin
+        row_reg <= tpl_rd_data;
+      end
+    end
+
+    if (loading && is_last) begin
+      drain_order_reg   <= run_order_reg;
+      drain_session_reg <= run_session_reg;
+      drain_kind_reg    <= run_kind;
+      drain_ctrl_reg    <= run_arp_reg ? MST_CTRL_ARP[2:0] : run_ctrl_reg;
+      drain_flags_reg   <= run_flags_reg;
+      drain_seq_reg     <= run_seq_reg;
+      drain_len_reg     <= run_len_reg;
+      drain_ack_reg     <= run_ack_reg;
+      drain_wnd_reg     <= run_wnd_reg;
+      drain_tsval_reg   <= run_txe_tsval_reg;
+      drain_psum_reg    <= run_psum_reg;
+    end
+  end
+
+endmodule
