@@ -1,0 +1,122 @@
+// Bound assertions of the session engine.
+module mst_tcp_engine_chk #(
+    parameter int SESSIONS = 64
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  prs_sum_valid,
+    input logic                  prs_sum_ready,
+    input logic                  bld_txe_valid,
+    input logic                  txq_in_ready,
+    input logic                  eng_rxc_valid,
+    input logic                  issue,
+    input logic                  pick_clash,
+    input logic                  reg_req,
+    input logic                  reg_sel_command,
+    input logic                  command_reg_ack,
+    input logic                  eng_reset_stb,
+    input logic                  eng_evt_valid,
+    input logic                  eng_una_valid,
+    input logic [SESSIONS*8-1:0] eng_ctrl_req,
+    input logic [  SESSIONS-1:0] ord_busy,
+    input logic [  SESSIONS-1:0] eng_sendable,
+    input logic [  SESSIONS-1:0] eng_closed,
+    input logic                  sample_valid_reg,
+    input logic [           5:0] sample_session_reg
+);
+
+  localparam int FIN_KIND = 3;
+
+  // QUEUE SIZING
+  a_summary_taken :
+  assert property (@(posedge clk) disable iff (rst) prs_sum_valid |-> prs_sum_ready)
+  else $error("receive summary refused");
+
+  a_txe_taken :
+  assert property (@(posedge clk) disable iff (rst) bld_txe_valid |-> txq_in_ready)
+  else $error("transmit event queue overflow");
+
+  // PIPELINE CADENCE
+  a_issue_cadence :
+  assert property (@(posedge clk) disable iff (rst) issue |=> !issue)
+  else $error("two events issued back to back");
+
+  a_no_clash :
+  assert property (@(posedge clk) disable iff (rst) issue |-> !pick_clash)
+  else $error("event issued against an unforwarded write");
+
+  // ONE DECISION PER SUMMARY
+  int summaries_open;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      summaries_open <= 0;
+    end else begin
+      summaries_open <= summaries_open + int'(prs_sum_valid && prs_sum_ready) - int'(eng_rxc_valid);
+    end
+  end
+
+  a_decision_owed :
+  assert property (@(posedge clk) disable iff (rst) eng_rxc_valid |-> summaries_open > 0)
+  else $error("payload decision without a summary");
+
+  a_decisions_bounded :
+  assert property (@(posedge clk) disable iff (rst) summaries_open <= 8)
+  else $error("summaries wait without decisions");
+
+  // ONE ANSWER PER COMMAND REQUEST
+  logic request_open;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      request_open <= 1'b0;
+    end else if (reg_req && reg_sel_command) begin
+      request_open <= 1'b1;
+    end else if (command_reg_ack) begin
+      request_open <= 1'b0;
+    end
+  end
+
+  a_ack_owed :
+  assert property (@(posedge clk) disable iff (rst) command_reg_ack |-> request_open)
+  else $error("command ack without a request");
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (rst) (reg_req && reg_sel_command) |-> !request_open)
+  else $error("second command request before the ack");
+
+  // PULSES
+  a_reset_pulse :
+  assert property (@(posedge clk) disable iff (rst) eng_reset_stb |=> !eng_reset_stb)
+  else $error("session reset strobe longer than one cycle");
+
+  // FIN HELD WHILE ORDERS ARE OPEN
+  logic [SESSIONS-1:0] fin_bits;
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) fin_bits[s] = eng_ctrl_req[s*8+FIN_KIND];
+  end
+
+  a_fin_hold :
+  assert property (@(posedge clk) disable iff (rst) (fin_bits & $past(ord_busy)) == '0)
+  else $error("FIN requested while an order is open");
+
+  // SESSION FLAGS
+  a_sendable_open :
+  assert property (@(posedge clk) disable iff (rst) (eng_sendable & eng_closed) == '0)
+  else $error("closed session marked sendable");
+
+  // The estimator has no forwarding, so samples of one session are four cycles apart.
+  a_sample_spacing :
+  assert property (@(posedge clk) disable iff (rst) sample_valid_reg |->
+                   !($past(sample_valid_reg, 1) && $past(sample_session_reg, 1) == sample_session_reg) &&
+                   !($past(sample_valid_reg, 2) && $past(sample_session_reg, 2) == sample_session_reg) &&
+                   !($past(sample_valid_reg, 3) && $past(sample_session_reg, 3) == sample_session_reg))
+  else $error("RTT samples of one session too close");
+
+  // OUTPUTS QUIET AFTER RESET
+  a_quiet_after_reset :
+  assert property (@(posedge clk) rst |=> !eng_rxc_valid && !eng_evt_valid && !eng_reset_stb &&
+                   !eng_una_valid && !command_reg_ack && eng_ctrl_req == '0)
+  else $error("engine output active right after reset");
+
+endmodule
+
+bind mst_tcp_engine mst_tcp_engine_chk #(.SESSIONS(SESSIONS)) u_chk (.*);

@@ -1,0 +1,518 @@
+// Session table registers, ARP cache, CAM writes and header sums against a shadow model.
+module tb_mst_session_table;
+
+  `include "mst_defs.vh"
+
+  localparam int S = 64;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.28 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 200000) $fatal(1, "watchdog: session table test did not finish");
+  end
+
+  // DUT PORTS
+  logic [47:0] cfg_local_mac = 48'h02_00_00_00_00_01;
+  logic [31:0] cfg_local_ip = 32'h0a00_0001;
+  logic reg_req = 0, reg_we = 0, reg_sel_session = 0, reg_sel_arp = 0;
+  logic [19:0] reg_addr = 0;
+  logic [31:0] reg_wdata = 0;
+  logic [ 3:0] reg_wstrb = 0;
+  logic session_reg_ack, session_reg_err, arp_reg_ack, arp_reg_err;
+  logic [31:0] session_reg_rdata, arp_reg_rdata;
+  logic [S-1:0] eng_closed = '1;
+  logic [  5:0] stb_status_session;
+  logic [  3:0] eng_st_state;
+  logic [31:0] eng_st_snd_una, eng_st_rcv_nxt, eng_st_snd_wnd, eng_st_cwnd, eng_st_srtt, eng_st_rto;
+  logic [5:0] eng_stb_session = 0;
+  logic [23:0] stb_eng_quota;
+  logic [15:0] stb_eng_mss;
+  logic [3:0] stb_eng_wscale;
+  logic stb_eng_ts_offer;
+  logic prs_arp_valid = 0;
+  logic [31:0] prs_arp_ip = 0;
+  logic [47:0] prs_arp_mac = 0;
+  logic stb_cam_wr_valid, stb_cam_wr_valid_bit;
+  logic [ 5:0] stb_cam_wr_index;
+  logic [31:0] stb_cam_wr_peer_ip;
+  logic [15:0] stb_cam_wr_peer_port, stb_cam_wr_local_port;
+  logic [S-1:0] stb_spec_mode;
+  logic [  5:0] bld_stb_session = 0;
+  logic [47:0] stb_peer_mac, stb_local_mac;
+  logic stb_vlan_on, stb_ts_offer;
+  logic [15:0] stb_vlan_tci, stb_local_port, stb_peer_port, stb_ip_sum, stb_tcp_sum, stb_mss;
+  logic [31:0] stb_local_ip, stb_peer_ip;
+  logic [3:0] stb_wscale;
+
+  mst_session_table dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .cfg_local_mac        (cfg_local_mac),
+      .cfg_local_ip         (cfg_local_ip),
+      .reg_req              (reg_req),
+      .reg_we               (reg_we),
+      .reg_addr             (reg_addr),
+      .reg_wdata            (reg_wdata),
+      .reg_wstrb            (reg_wstrb),
+      .reg_sel_session      (reg_sel_session),
+      .reg_sel_arp          (reg_sel_arp),
+      .session_reg_ack      (session_reg_ack),
+      .session_reg_rdata    (session_reg_rdata),
+      .session_reg_err      (session_reg_err),
+      .arp_reg_ack          (arp_reg_ack),
+      .arp_reg_rdata        (arp_reg_rdata),
+      .arp_reg_err          (arp_reg_err),
+      .eng_closed           (eng_closed),
+      .stb_status_session   (stb_status_session),
+      .eng_st_state         (eng_st_state),
+      .eng_st_snd_una       (eng_st_snd_una),
+      .eng_st_rcv_nxt       (eng_st_rcv_nxt),
+      .eng_st_snd_wnd       (eng_st_snd_wnd),
+      .eng_st_cwnd          (eng_st_cwnd),
+      .eng_st_srtt          (eng_st_srtt),
+      .eng_st_rto           (eng_st_rto),
+      .eng_stb_session      (eng_stb_session),
+      .stb_eng_quota        (stb_eng_quota),
+      .stb_eng_mss          (stb_eng_mss),
+      .stb_eng_wscale       (stb_eng_wscale),
+      .stb_eng_ts_offer     (stb_eng_ts_offer),
+      .prs_arp_valid        (prs_arp_valid),
+      .prs_arp_ip           (prs_arp_ip),
+      .prs_arp_mac          (prs_arp_mac),
+      .stb_cam_wr_valid     (stb_cam_wr_valid),
+      .stb_cam_wr_index     (stb_cam_wr_index),
+      .stb_cam_wr_valid_bit (stb_cam_wr_valid_bit),
+      .stb_cam_wr_peer_ip   (stb_cam_wr_peer_ip),
+      .stb_cam_wr_peer_port (stb_cam_wr_peer_port),
+      .stb_cam_wr_local_port(stb_cam_wr_local_port),
+      .stb_spec_mode        (stb_spec_mode),
+      .bld_stb_session      (bld_stb_session),
+      .stb_peer_mac         (stb_peer_mac),
+      .stb_local_mac        (stb_local_mac),
+      .stb_vlan_on          (stb_vlan_on),
+      .stb_vlan_tci         (stb_vlan_tci),
+      .stb_local_ip         (stb_local_ip),
+      .stb_peer_ip          (stb_peer_ip),
+      .stb_local_port       (stb_local_port),
+      .stb_peer_port        (stb_peer_port),
+      .stb_ip_sum           (stb_ip_sum),
+      .stb_tcp_sum          (stb_tcp_sum),
+      .stb_mss              (stb_mss),
+      .stb_wscale           (stb_wscale),
+      .stb_ts_offer         (stb_ts_offer)
+  );
+
+  // ENGINE STATUS MODEL
+  logic [31:0] status_word[S][7];
+  always @(posedge clk) begin
+    eng_st_state   <= status_word[stb_status_session][0][3:0];
+    eng_st_snd_una <= status_word[stb_status_session][1];
+    eng_st_rcv_nxt <= status_word[stb_status_session][2];
+    eng_st_snd_wnd <= status_word[stb_status_session][3];
+    eng_st_cwnd    <= status_word[stb_status_session][4];
+    eng_st_srtt    <= status_word[stb_status_session][5];
+    eng_st_rto     <= status_word[stb_status_session][6];
+  end
+
+  // SHADOW OF THE REGISTERS
+  typedef struct {
+    bit [31:0] peer_ip;
+    bit [15:0] peer_port;
+    bit [15:0] local_port;
+    bit [16:0] vlan;
+    bit [20:0] options;
+    bit spec;
+    bit [23:0] quota;
+    bit [31:0] next_hop;
+    bit enable;
+  } shadow_t;
+
+  shadow_t sh[S];
+  bit [31:0] arp_ip[8];
+  bit [47:0] arp_mac[8];
+  bit arp_valid[8];
+  int checks = 0;
+  int errors = 0;
+
+  typedef struct {
+    int index;
+    bit valid;
+    bit [31:0] ip;
+    bit [15:0] peer_port;
+    bit [15:0] local_port;
+  } cam_t;
+  cam_t cam_seen[$];
+
+  always @(posedge clk) begin
+    if (!rst && stb_cam_wr_valid)
+      cam_seen.push_back('{stb_cam_wr_index, stb_cam_wr_valid_bit, stb_cam_wr_peer_ip,
+                         stb_cam_wr_peer_port, stb_cam_wr_local_port});
+  end
+
+  task automatic expect_eq(string what, logic [63:0] got, logic [63:0] exp);
+    checks++;
+    if (got !== exp) begin
+      errors++;
+      $error("%s: got 0x%0h, expected 0x%0h", what, got, exp);
+    end
+  endtask
+
+  task automatic access (bit arp, bit we, int addr, bit [31:0] wdata, bit [3:0] strobes,
+                         output bit [31:0] rdata, output bit err);
+    int waited = 0;
+    reg_req         <= 1'b1;
+    reg_we          <= we;
+    reg_addr        <= addr;
+    reg_wdata       <= wdata;
+    reg_wstrb       <= strobes;
+    reg_sel_session <= !arp;
+    reg_sel_arp     <= arp;
+    @(posedge clk);
+    reg_req         <= 1'b0;
+    reg_sel_session <= 1'b0;
+    reg_sel_arp     <= 1'b0;
+    reg_addr        <= $urandom;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > 10) $fatal(1, "register request not answered");
+    end while (!(arp ? arp_reg_ack : session_reg_ack));
+    rdata = arp ? arp_reg_rdata : session_reg_rdata;
+    err   = arp ? arp_reg_err : session_reg_err;
+  endtask
+
+  function automatic bit [31:0] merge(bit [31:0] old_word, bit [31:0] new_word, bit [3:0] strobes);
+    for (int lane = 0; lane < 4; lane++)
+    if (strobes[lane]) old_word[lane*8+:8] = new_word[lane*8+:8];
+    return old_word;
+  endfunction
+
+  function automatic bit [31:0] shadow_word(int s, int offset, output bit known);
+    known = 1;
+    case (offset)
+      'h00: return sh[s].peer_ip;
+      'h04: return {sh[s].peer_port, sh[s].local_port};
+      'h08: return sh[s].vlan;
+      'h0c: return sh[s].options;
+      'h10: return sh[s].spec;
+      'h14: return sh[s].quota;
+      'h18: return sh[s].next_hop;
+      'h1c: return sh[s].enable;
+      default: begin
+        known = 0;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function automatic bit [47:0] expected_mac(int s);
+    bit [31:0] hop = (sh[s].next_hop == 0) ? sh[s].peer_ip : sh[s].next_hop;
+    for (int e = 0; e < 8; e++) if (arp_valid[e] && arp_ip[e] == hop) return arp_mac[e];
+    return 0;
+  endfunction
+
+  // RFC 1071 sum with the carry folded back
+  function automatic bit [15:0] ones_sum(bit [15:0] words[]);
+    int unsigned total = 0;
+    foreach (words[i]) total += words[i];
+    while (total >> 16) total = (total & 16'hffff) + (total >> 16);
+    return total[15:0];
+  endfunction
+
+  task automatic session_write(int s, int offset, bit [31:0] wdata, bit [3:0] strobes = 4'hf);
+    bit [31:0] rdata, old_word;
+    bit err, known, writable, exp_err;
+    old_word = shadow_word(s, offset, known);
+    writable = known && eng_closed[s];
+    access (0, 1, MST_REG_SESSION + s * 256 + offset, wdata, strobes, rdata, err);
+    expect_eq($sformatf("write error s%0d +%0h", s, offset), err, !writable);
+    if (writable) begin
+      bit [31:0] w = merge(old_word, wdata, strobes);
+      case (offset)
+        'h00: sh[s].peer_ip = w;
+        'h04: {sh[s].peer_port, sh[s].local_port} = w;
+        'h08: sh[s].vlan = w[16:0];
+        'h0c: sh[s].options = w[20:0];
+        'h10: sh[s].spec = w[0];
+        'h14: sh[s].quota = w[23:0];
+        'h18: sh[s].next_hop = w;
+        'h1c: sh[s].enable = w[0];
+        default: ;
+      endcase
+      if (offset inside {'h00, 'h04, 'h1c}) begin
+        @(posedge clk);
+        checks++;
+        if (cam_seen.size() != 1) begin
+          errors++;
+          $error("expected one CAM write, saw %0d", cam_seen.size());
+        end else begin
+          cam_t c = cam_seen.pop_front();
+          expect_eq("CAM index", c.index, s);
+          expect_eq("CAM valid", c.valid, sh[s].enable);
+          expect_eq("CAM peer IP", c.ip, sh[s].peer_ip);
+          expect_eq("CAM peer port", c.peer_port, sh[s].peer_port);
+          expect_eq("CAM local port", c.local_port, sh[s].local_port);
+        end
+      end
+    end
+    expect_eq("stray CAM writes", cam_seen.size(), 0);
+    cam_seen.delete();
+  endtask
+
+  task automatic session_read_check(int s, int offset);
+    bit [31:0] rdata, exp;
+    bit err, known;
+    access (0, 0, MST_REG_SESSION + s * 256 + offset, 0, 0, rdata, err);
+    exp = shadow_word(s, offset, known);
+    case (offset)
+      'h40: begin
+        exp   = status_word[s][0][3:0];
+        known = 1;
+      end
+      'h44, 'h48, 'h4c, 'h50, 'h54, 'h58: begin
+        exp   = status_word[s][(offset-'h40)/4];
+        known = 1;
+      end
+      'h5c: begin
+        exp   = expected_mac(s) [31:0];
+        known = 1;
+      end
+      'h60: begin
+        exp   = expected_mac(s) [47:32];
+        known = 1;
+      end
+      default: ;
+    endcase
+    expect_eq($sformatf("read error s%0d +%0h", s, offset), err, !known);
+    if (known) expect_eq($sformatf("read s%0d +%0h", s, offset), rdata, exp);
+  endtask
+
+  task automatic arp_write(int entry, int offset, bit [31:0] wdata);
+    bit [31:0] rdata;
+    bit err;
+    access (1, 1, MST_REG_ARP + entry * 16 + offset, wdata, 4'hf, rdata, err);
+    expect_eq("ARP write error", err, 0);
+    case (offset)
+      0: arp_ip[entry] = wdata;
+      4: arp_mac[entry][31:0] = wdata;
+      8: arp_mac[entry][47:32] = wdata[15:0];
+      12: arp_valid[entry] = wdata[0];
+      default: ;
+    endcase
+  endtask
+
+  task automatic check_builder_port(int s);
+    bit [15:0] ip_words[] = '{
+        16'h4500,
+        16'h4000,
+        16'h4006,
+        cfg_local_ip[31:16],
+        cfg_local_ip[15:0],
+        sh[s].peer_ip[31:16],
+        sh[s].peer_ip[15:0]
+    };
+    bit [15:0] tcp_words[] = '{
+        cfg_local_ip[31:16],
+        cfg_local_ip[15:0],
+        sh[s].peer_ip[31:16],
+        sh[s].peer_ip[15:0],
+        16'h0006,
+        sh[s].local_port,
+        sh[s].peer_port
+    };
+    @(negedge clk);
+    bld_stb_session = s;
+    eng_stb_session = s;
+    @(negedge clk);
+    expect_eq("builder peer MAC", stb_peer_mac, expected_mac(s));
+    expect_eq("builder local MAC", stb_local_mac, cfg_local_mac);
+    expect_eq("builder VLAN on", stb_vlan_on, sh[s].vlan[16]);
+    expect_eq("builder VLAN TCI", stb_vlan_tci, sh[s].vlan[15:0]);
+    expect_eq("builder local IP", stb_local_ip, cfg_local_ip);
+    expect_eq("builder peer IP", stb_peer_ip, sh[s].peer_ip);
+    expect_eq("builder ports", {stb_peer_port, stb_local_port}, {sh[s].peer_port, sh[s].local_port
+              });
+    expect_eq("builder MSS", stb_mss, sh[s].options[15:0]);
+    expect_eq("builder window scale", stb_wscale, sh[s].options[19:16]);
+    expect_eq("builder timestamps", stb_ts_offer, sh[s].options[20]);
+    expect_eq("IPv4 header sum", stb_ip_sum, ones_sum(ip_words));
+    expect_eq("TCP constant sum", stb_tcp_sum, ones_sum(tcp_words));
+    expect_eq("engine quota", stb_eng_quota, sh[s].quota);
+    expect_eq("engine MSS", stb_eng_mss, sh[s].options[15:0]);
+    expect_eq("engine window scale", stb_eng_wscale, sh[s].options[19:16]);
+    expect_eq("engine timestamps", stb_eng_ts_offer, sh[s].options[20]);
+    expect_eq("speculative mode", stb_spec_mode[s], sh[s].spec);
+  endtask
+
+  task automatic configure(int s);
+    session_write(s, 'h00, $urandom);
+    session_write(s, 'h04, $urandom);
+    session_write(s, 'h08, $urandom);
+    session_write(s, 'h0c, $urandom);
+    session_write(s, 'h10, $urandom);
+    session_write(s, 'h14, $urandom);
+    session_write(s, 'h1c, 1);
+  endtask
+
+  bit [31:0] rdata;
+  bit err;
+  int s;
+  int offsets[] = '{
+      'h00,
+      'h04,
+      'h08,
+      'h0c,
+      'h10,
+      'h14,
+      'h18,
+      'h1c,
+      'h40,
+      'h44,
+      'h48,
+      'h4c,
+      'h50,
+      'h54,
+      'h58,
+      'h5c,
+      'h60,
+      'h20,
+      'h80,
+      'hfc
+  };
+
+  initial begin
+    for (int i = 0; i < S; i++) for (int w = 0; w < 7; w++) status_word[i][w] = $urandom;
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+
+    // Every session configured while CLOSED, then read back
+    for (s = 0; s < S; s++) configure(s);
+    for (s = 0; s < S; s++) begin
+      foreach (offsets[i]) session_read_check(s, offsets[i]);
+      check_builder_port(s);
+    end
+
+    // Byte strobes
+    session_write(5, 'h04, 32'haabbccdd, 4'b0101);
+    session_read_check(5, 'h04);
+    check_builder_port(5);
+
+    // Writes while the session is open are refused and change nothing
+    eng_closed[9] = 1'b0;
+    session_write(9, 'h00, 32'h1111_2222);
+    session_write(9, 'h14, 32'h10);
+    session_read_check(9, 'h00);
+    session_read_check(9, 'h14);
+    eng_closed[9] = 1'b1;
+    session_write(9, 'h14, 32'h10);
+    session_read_check(9, 'h14);
+
+    // Status words and unmapped offsets
+    session_write(3, 'h40, 1);
+    session_write(3, 'h80, 1);
+
+    // ARP: on-link peer, then a next hop
+    for (int e = 0; e < 8; e++) begin
+      arp_write(e, 0, 32'hc0a8_0000 + e);
+      arp_write(e, 4, 32'h1000_0000 + e);
+      arp_write(e, 8, 32'h0000_2000 + e);
+      arp_write(e, 12, e % 2);
+    end
+    session_write(12, 'h00, 32'hc0a8_0003);
+    check_builder_port(12);
+    session_read_check(12, 'h5c);
+    session_read_check(12, 'h60);
+    session_write(12, 'h18, 32'hc0a8_0004);
+    check_builder_port(12);
+    session_write(12, 'h18, 32'hc0a8_0005);
+    check_builder_port(12);
+    access (1, 0, MST_REG_ARP + 2 * 16 + 4, 0, 0, rdata, err);
+    expect_eq("ARP MAC read", rdata, 32'h1000_0002);
+    access (1, 0, MST_REG_ARP + 8 * 16, 0, 0, rdata, err);
+    expect_eq("ARP out of range", err, 1);
+
+    // A parser reply updates the matching entry and makes it valid
+    @(negedge clk);
+    prs_arp_valid = 1;
+    prs_arp_ip    = 32'hc0a8_0004;
+    prs_arp_mac   = 48'h0a0b_0c0d_0e0f;
+    @(negedge clk);
+    prs_arp_valid = 0;
+    arp_mac[4]    = 48'h0a0b_0c0d_0e0f;
+    arp_valid[4]  = 1;
+    session_write(12, 'h18, 32'hc0a8_0004);
+    check_builder_port(12);
+
+    // A reply on the edge of a host write to the same entry: the reply wins
+    fork
+      arp_write(4, 4, 32'h5555_5555);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        prs_arp_valid = 1;
+        prs_arp_mac   = 48'h0101_0202_0303;
+        @(negedge clk);
+        prs_arp_valid = 0;
+      end
+    join
+    arp_mac[4] = 48'h0101_0202_0303;
+    check_builder_port(12);
+
+    // The header sums follow a change of the local IP within one sweep
+    cfg_local_ip = 32'hac10_ffff;
+    repeat (70) @(posedge clk);
+    for (s = 0; s < S; s += 7) check_builder_port(s);
+
+    // Random traffic with open and closed sessions
+    for (int n = 0; n < 3000; n++) begin
+      s = $urandom_range(0, S - 1);
+      eng_closed[s] = $urandom_range(0, 3) != 0;
+      if ($urandom_range(0, 1))
+        session_write(s, offsets[$urandom_range(0, offsets.size()-1)], $urandom, $urandom);
+      else session_read_check(s, offsets[$urandom_range(0, offsets.size()-1)]);
+    end
+    for (s = 0; s < S; s++) check_builder_port(s);
+
+    // Reset in the middle of a request, then a request in the first cycle after it
+    fork
+      access (0, 0, MST_REG_SESSION + 256, 0, 0, rdata, err);
+      begin
+        @(posedge clk);
+        rst <= 1'b1;
+        @(posedge clk);
+        rst             <= 1'b0;
+        reg_req         <= 1'b1;
+        reg_we          <= 1'b1;
+        reg_addr        <= MST_REG_SESSION + 256 * 2 + 'h10;
+        reg_wdata       <= 1;
+        reg_wstrb       <= 4'hf;
+        reg_sel_session <= 1'b1;
+        @(posedge clk);
+        reg_req         <= 1'b0;
+        reg_sel_session <= 1'b0;
+      end
+    join_any
+    disable fork;
+    repeat (4) @(posedge clk);
+    for (s = 0; s < S; s++) sh[s] = '{default: 0};
+    sh[2].spec = 1;
+    for (int e = 0; e < 8; e++) begin
+      arp_valid[e] = 0;
+      arp_ip[e] = 0;
+      arp_mac[e] = 0;
+    end
+    session_read_check(2, 'h10);
+    session_read_check(7, 'h1c);
+    check_builder_port(2);
+
+    if (errors == 0 && checks > 1000) $display("PASS session_table: %0d checks", checks);
+    else $error("session_table: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

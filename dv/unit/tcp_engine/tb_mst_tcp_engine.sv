@@ -1,0 +1,1397 @@
+// Session engine test against a reference TCP state model written here.
+module tb_mst_tcp_engine;
+
+  `include "mst_defs.vh"
+
+  localparam int S = 64;
+  localparam int TICK = 16;  // cycles per timer tick
+  localparam int TS_PRESCALE = 4;  // timer ticks per timestamp tick
+  localparam int RTO_INIT = 60;  // timer ticks
+  localparam int RTO_MAX = 400;
+  localparam int DELACK = 8;  // timestamp ticks
+  localparam int MSL = 10;
+  localparam int SYN_RETRIES = 2;
+  localparam int HW = 6;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.28 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 400000) $fatal(1, "watchdog: engine test did not finish");
+  end
+
+  // DUT PORTS
+  logic [15:0] cfg_tick_cycles = TICK;
+  logic [15:0] cfg_ts_prescale = TS_PRESCALE;
+  logic [31:0] cfg_rto_init = RTO_INIT;
+  logic [31:0] cfg_rto_min = RTO_INIT;  // samples stay below it, so RTO is RTO_INIT << backoff
+  logic [31:0] cfg_rto_max = RTO_MAX;
+  logic [31:0] cfg_delack_ticks = DELACK;
+  logic [31:0] cfg_keepalive_idle = 0;
+  logic [31:0] cfg_msl_ticks = MSL;
+  logic [ 3:0] cfg_syn_retries = SYN_RETRIES;
+
+  logic prs_sum_valid = 0, prs_sum_ready;
+  logic [5:0] prs_sum_session;
+  logic [31:0] prs_sum_seq, prs_sum_ack, prs_sum_tsval, prs_sum_tsecr;
+  logic [7:0] prs_sum_flags;
+  logic [15:0] prs_sum_wnd, prs_sum_mss;
+  logic [10:0] prs_sum_len;
+  logic prs_sum_mss_valid, prs_sum_ws_valid, prs_sum_ts_valid;
+  logic [3:0] prs_sum_ws;
+  logic [HW-1:0] prs_sum_handle;
+
+  logic eng_rxc_valid, eng_rxc_commit;
+  logic [HW-1:0] eng_rxc_handle;
+  logic [10:0] eng_rxc_trim_front, eng_rxc_len;
+  logic [31:0] eng_rxc_seq;
+
+  logic bld_txe_valid = 0, bld_txe_good;
+  logic [5:0] bld_txe_session;
+  logic [2:0] bld_txe_kind, bld_txe_ctrl;
+  logic [7:0] bld_txe_flags;
+  logic [31:0] bld_txe_seq, bld_txe_ack, bld_txe_tsval;
+  logic [10:0] bld_txe_len;
+  logic [15:0] bld_txe_wnd, bld_txe_psum;
+
+  logic reg_req = 0, reg_we, reg_sel_command;
+  logic [19:0] reg_addr;
+  logic [31:0] reg_wdata;
+  logic [ 3:0] reg_wstrb;
+  logic command_reg_ack, command_reg_err;
+  logic [31:0] command_reg_rdata;
+
+  logic [5:0] eng_stb_session;
+  logic [23:0] stb_eng_quota;
+  logic [15:0] stb_eng_mss;
+  logic [3:0] stb_eng_wscale;
+  logic stb_eng_ts_offer;
+
+  logic [5:0] eng_sqa_session;
+  logic [31:0] sqa_snd_nxt;
+  logic eng_una_valid, eng_snd_init_valid, eng_snd_bump_valid;
+  logic [5:0] eng_una_session, eng_snd_bump_session;
+  logic [31:0] eng_una, eng_wnd, eng_snd_init;
+
+  logic [S*8-1:0] eng_ctrl_req;
+  logic [S-1:0] eng_retx_req, eng_sendable, eng_closed;
+  logic eng_reset_stb;
+  logic [5:0] eng_reset_session;
+  logic [S-1:0] ord_busy = '0;
+  logic eng_evt_valid;
+  logic [5:0] eng_evt_session;
+  logic [3:0] eng_evt_state;
+
+  logic [5:0] bld_eng_session = 0;
+  logic [31:0] eng_rcv_nxt, eng_ts_recent, eng_snd_una, eng_iss;
+  logic [15:0] eng_rcv_wnd, eng_mss;
+  logic eng_ts_on, eng_snd_wscale_ok;
+  logic [3:0] eng_state;
+
+  logic [5:0] stb_status_session = 0;
+  logic [3:0] eng_st_state;
+  logic [31:0] eng_st_snd_una, eng_st_rcv_nxt, eng_st_snd_wnd, eng_st_cwnd, eng_st_srtt, eng_st_rto;
+  logic [31:0] ts_clock;
+
+  mst_tcp_engine #(
+      .SESSIONS(S),
+      .HANDLE_W(HW)
+  ) dut (
+      .clk                 (clk),
+      .rst                 (rst),
+      .cfg_tick_cycles     (cfg_tick_cycles),
+      .cfg_ts_prescale     (cfg_ts_prescale),
+      .cfg_rto_init        (cfg_rto_init),
+      .cfg_rto_min         (cfg_rto_min),
+      .cfg_rto_max         (cfg_rto_max),
+      .cfg_delack_ticks    (cfg_delack_ticks),
+      .cfg_keepalive_idle  (cfg_keepalive_idle),
+      .cfg_msl_ticks       (cfg_msl_ticks),
+      .cfg_syn_retries     (cfg_syn_retries),
+      .prs_sum_valid       (prs_sum_valid),
+      .prs_sum_ready       (prs_sum_ready),
+      .prs_sum_session     (prs_sum_session),
+      .prs_sum_seq         (prs_sum_seq),
+      .prs_sum_ack         (prs_sum_ack),
+      .prs_sum_flags       (prs_sum_flags),
+      .prs_sum_wnd         (prs_sum_wnd),
+      .prs_sum_len         (prs_sum_len),
+      .prs_sum_mss_valid   (prs_sum_mss_valid),
+      .prs_sum_mss         (prs_sum_mss),
+      .prs_sum_ws_valid    (prs_sum_ws_valid),
+      .prs_sum_ws          (prs_sum_ws),
+      .prs_sum_ts_valid    (prs_sum_ts_valid),
+      .prs_sum_tsval       (prs_sum_tsval),
+      .prs_sum_tsecr       (prs_sum_tsecr),
+      .prs_sum_handle      (prs_sum_handle),
+      .eng_rxc_valid       (eng_rxc_valid),
+      .eng_rxc_handle      (eng_rxc_handle),
+      .eng_rxc_commit      (eng_rxc_commit),
+      .eng_rxc_trim_front  (eng_rxc_trim_front),
+      .eng_rxc_len         (eng_rxc_len),
+      .eng_rxc_seq         (eng_rxc_seq),
+      .bld_txe_valid       (bld_txe_valid),
+      .bld_txe_session     (bld_txe_session),
+      .bld_txe_kind        (bld_txe_kind),
+      .bld_txe_ctrl        (bld_txe_ctrl),
+      .bld_txe_flags       (bld_txe_flags),
+      .bld_txe_seq         (bld_txe_seq),
+      .bld_txe_len         (bld_txe_len),
+      .bld_txe_ack         (bld_txe_ack),
+      .bld_txe_wnd         (bld_txe_wnd),
+      .bld_txe_tsval       (bld_txe_tsval),
+      .bld_txe_good        (bld_txe_good),
+      .bld_txe_psum        (bld_txe_psum),
+      .reg_req             (reg_req),
+      .reg_we              (reg_we),
+      .reg_addr            (reg_addr),
+      .reg_wdata           (reg_wdata),
+      .reg_wstrb           (reg_wstrb),
+      .reg_sel_command     (reg_sel_command),
+      .command_reg_ack     (command_reg_ack),
+      .command_reg_rdata   (command_reg_rdata),
+      .command_reg_err     (command_reg_err),
+      .eng_stb_session     (eng_stb_session),
+      .stb_eng_quota       (stb_eng_quota),
+      .stb_eng_mss         (stb_eng_mss),
+      .stb_eng_wscale      (stb_eng_wscale),
+      .stb_eng_ts_offer    (stb_eng_ts_offer),
+      .eng_sqa_session     (eng_sqa_session),
+      .sqa_snd_nxt         (sqa_snd_nxt),
+      .eng_una_valid       (eng_una_valid),
+      .eng_una_session     (eng_una_session),
+      .eng_una             (eng_una),
+      .eng_wnd             (eng_wnd),
+      .eng_snd_init_valid  (eng_snd_init_valid),
+      .eng_snd_init        (eng_snd_init),
+      .eng_snd_bump_valid  (eng_snd_bump_valid),
+      .eng_snd_bump_session(eng_snd_bump_session),
+      .eng_ctrl_req        (eng_ctrl_req),
+      .eng_retx_req        (eng_retx_req),
+      .eng_sendable        (eng_sendable),
+      .eng_closed          (eng_closed),
+      .eng_reset_stb       (eng_reset_stb),
+      .eng_reset_session   (eng_reset_session),
+      .ord_busy            (ord_busy),
+      .eng_evt_valid       (eng_evt_valid),
+      .eng_evt_session     (eng_evt_session),
+      .eng_evt_state       (eng_evt_state),
+      .bld_eng_session     (bld_eng_session),
+      .eng_rcv_nxt         (eng_rcv_nxt),
+      .eng_rcv_wnd         (eng_rcv_wnd),
+      .eng_ts_recent       (eng_ts_recent),
+      .eng_ts_on           (eng_ts_on),
+      .eng_snd_una         (eng_snd_una),
+      .eng_state           (eng_state),
+      .eng_iss             (eng_iss),
+      .eng_mss             (eng_mss),
+      .eng_snd_wscale_ok   (eng_snd_wscale_ok),
+      .stb_status_session  (stb_status_session),
+      .eng_st_state        (eng_st_state),
+      .eng_st_snd_una      (eng_st_snd_una),
+      .eng_st_rcv_nxt      (eng_st_rcv_nxt),
+      .eng_st_snd_wnd      (eng_st_snd_wnd),
+      .eng_st_cwnd         (eng_st_cwnd),
+      .eng_st_srtt         (eng_st_srtt),
+      .eng_st_rto          (eng_st_rto),
+      .ts_clock            (ts_clock)
+  );
+
+  // ENVIRONMENT: SESSION TABLE AND SEQUENCE ACCOUNTING
+  logic [23:0] cfg_quota[S];
+  logic [15:0] cfg_mss[S];
+  logic [3:0] cfg_ws[S];
+  logic cfg_ts[S];
+  logic [31:0] snd_nxt[S];
+
+  always @(posedge clk) begin
+    stb_eng_quota    <= cfg_quota[eng_stb_session];
+    stb_eng_mss      <= cfg_mss[eng_stb_session];
+    stb_eng_wscale   <= cfg_ws[eng_stb_session];
+    stb_eng_ts_offer <= cfg_ts[eng_stb_session];
+  end
+
+  assign sqa_snd_nxt = snd_nxt[eng_sqa_session];
+
+  // MONITORS
+  typedef struct {
+    bit commit;
+    int trim;
+    int len;
+    bit [31:0] seq;
+    int handle;
+  } rxc_t;
+
+  rxc_t got_rxc[$];
+  rxc_t exp_rxc[$];
+  int resets_seen[S];
+  bit [31:0] last_una[S];
+  bit [31:0] last_wnd[S];
+  bit una_seen[S];
+  bit [31:0] seen_iss[S];
+  bit evt_seen[S];
+  int evt_state[S];
+  longint rxc_time[$];
+  longint retx_rise[S];
+  int errors = 0;
+  int checks = 0;
+  int commits = 0;
+  int trims = 0;
+  int drops = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (eng_rxc_valid) begin
+        got_rxc.push_back('{eng_rxc_commit, eng_rxc_trim_front, eng_rxc_len, eng_rxc_seq,
+                          eng_rxc_handle});
+        rxc_time.push_back(cycle);
+      end
+      if (eng_reset_stb) resets_seen[eng_reset_session]++;
+      if (eng_evt_valid) begin
+        evt_seen[eng_evt_session]  = 1;
+        evt_state[eng_evt_session] = eng_evt_state;
+      end
+      if (eng_una_valid) begin
+        last_una[eng_una_session] = eng_una;
+        last_wnd[eng_una_session] = eng_wnd;
+        una_seen[eng_una_session] = 1;
+      end
+      if (eng_snd_init_valid) begin
+        snd_nxt[eng_una_session]  = eng_snd_init;
+        seen_iss[eng_una_session] = eng_snd_init - 1;
+      end
+      if (eng_snd_bump_valid) snd_nxt[eng_snd_bump_session] = snd_nxt[eng_snd_bump_session] + 1;
+      for (int s = 0; s < S; s++) if (eng_retx_req[s] && retx_rise[s] < 0) retx_rise[s] = cycle;
+    end
+  end
+
+  // REFERENCE MODEL
+  typedef struct {
+    int state;
+    bit passive;
+    bit fin_want;
+    bit fin_sent;
+    bit [31:0] fin_seq;
+    bit ts_on;
+    bit ws_ok;
+    int snd_ws;
+    int rcv_ws;
+    int mss;
+    bit [31:0] iss;
+    bit iss_pending;
+    bit [31:0] rcv_nxt;
+    bit [31:0] last_ack;
+    bit [31:0] snd_una;
+    bit [31:0] snd_wnd;
+    bit [31:0] wl1;
+    bit [31:0] wl2;
+    bit [31:0] ts_recent;
+    longint cwnd;
+    longint ssthresh;
+    longint acked_bytes;
+    int rx_avail;
+    int dupacks;
+    bit recovery;
+    bit delack;
+    bit rto_on;
+    bit persist;
+    bit req_ack;
+    bit req_syn;
+    bit req_synack;
+    bit req_rst;
+    bit req_probe;
+    bit req_ka;
+    bit retx;
+    int resets;
+  } model_t;
+
+  model_t m[S];
+  model_t empty_model;
+
+  function automatic bit seq_lt(bit [31:0] a, bit [31:0] b);
+    return $signed(a - b) < 0;
+  endfunction
+  function automatic bit seq_le(bit [31:0] a, bit [31:0] b);
+    return $signed(a - b) <= 0;
+  endfunction
+  function automatic bit seq_gt(bit [31:0] a, bit [31:0] b);
+    return $signed(a - b) > 0;
+  endfunction
+
+  function automatic int wnd_field(int s);
+    int f;
+    if (m[s].ws_ok && m[s].state != MST_STATE_SYN_SENT && m[s].state != MST_STATE_SYN_RCVD)
+      f = m[s].rx_avail >> m[s].rcv_ws;
+    else f = m[s].rx_avail;
+    return (f > 65535) ? 65535 : f;
+  endfunction
+
+  function automatic longint flight(int s);
+    bit [31:0] f = snd_nxt[s] - m[s].snd_una;
+    return f;
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint initial_window(int mss);
+    if (mss <= 1095) return 4 * mss;
+    if (mss <= 2190) return 3 * mss;
+    return 2 * mss;
+  endfunction
+
+  task automatic model_closed(int s);
+    m[s].state = MST_STATE_CLOSED;
+    m[s].fin_want = 0;
+    m[s].req_ack = 0;
+    m[s].req_syn = 0;
+    m[s].req_synack = 0;
+    m[s].req_probe = 0;
+    m[s].req_ka = 0;
+    m[s].retx = 0;
+    m[s].rto_on = 0;
+    m[s].delack = 0;
+  endtask
+
+  task automatic model_reset(int s);
+    m[s].req_rst = 0;
+    model_closed(s);
+    m[s].resets++;
+  endtask
+
+  task automatic model_negotiate(int s, bit mss_v, int mss, bit ws_v, int ws, bit ts_v,
+                                 bit [31:0] tsval);
+    int offer = (cfg_mss[s] == 0) ? 536 : cfg_mss[s];
+    int peer = mss_v ? mss : 536;
+    m[s].mss = (peer < offer) ? peer : offer;
+    m[s].cwnd = initial_window(m[s].mss);
+    m[s].ws_ok = ws_v && cfg_ws[s] != 15;
+    m[s].snd_ws = m[s].ws_ok ? ((ws > 14) ? 14 : ws) : 0;
+    m[s].rcv_ws = m[s].ws_ok ? cfg_ws[s] : 0;
+    m[s].ts_on = ts_v && cfg_ts[s];
+    m[s].ts_recent = m[s].ts_on ? tsval : 0;
+  endtask
+
+  task automatic model_rx(int s, bit [31:0] seq, bit [31:0] ack, bit [7:0] flags, int wnd, int len,
+                          bit mss_v, int mss, bit ws_v, int ws, bit ts_v, bit [31:0] tsval,
+                          int handle);
+    bit syn = flags[MST_TCP_SYN], ackf = flags[MST_TCP_ACK];
+    bit rstf = flags[MST_TCP_RST], fin = flags[MST_TCP_FIN];
+    rxc_t d = '{0, 0, 0, 0, handle};
+    int seglen = len + syn + fin;
+    bit acceptable;
+    bit ok = 0;
+    bit [31:0] old_una;
+    int back, rem, keep;
+    bit ack_now = 0;
+    bit [31:0] wnd_bytes = wnd << m[s].snd_ws;
+    case (m[s].state)
+      MST_STATE_CLOSED: ;
+      MST_STATE_LISTEN:
+      if (syn && !ackf && !rstf) begin
+        model_negotiate(s, mss_v, mss, ws_v, ws, ts_v, tsval);
+        m[s].rcv_nxt = seq + 1;
+        m[s].last_ack = seq + 1;
+        m[s].state = MST_STATE_SYN_RCVD;
+        m[s].req_synack = 1;
+        m[s].iss_pending = 1;
+      end
+      MST_STATE_SYN_SENT: begin
+        if (ackf && !(seq_gt(ack, m[s].iss) && seq_le(ack, snd_nxt[s]))) begin
+        end else if (rstf) begin
+          if (ackf) model_reset(s);
+        end else if (syn) begin
+          model_negotiate(s, mss_v, mss, ws_v, ws, ts_v, tsval);
+          m[s].rcv_nxt = seq + 1;
+          m[s].req_syn = 0;
+          m[s].rto_on  = 0;
+          if (ackf) begin
+            m[s].snd_una = ack;
+            m[s].snd_wnd = wnd;
+            m[s].wl1 = seq;
+            m[s].wl2 = ack;
+            m[s].state = MST_STATE_ESTABLISHED;
+            ack_now = 1;
+          end else begin
+            m[s].state = MST_STATE_SYN_RCVD;
+            m[s].req_synack = 1;
+          end
+        end
+      end
+      default: begin
+        if (seglen == 0)
+          acceptable = (m[s].rx_avail == 0) ? (seq == m[s].rcv_nxt) :
+              (seq - m[s].rcv_nxt) < m[s].rx_avail;
+        else
+          acceptable = (m[s].rx_avail != 0) && (((seq - m[s].rcv_nxt) < m[s].rx_avail) ||
+                                               ((seq + seglen - 1 - m[s].rcv_nxt) < m[s].rx_avail));
+        if (rstf) begin
+          if (seq == m[s].rcv_nxt) begin
+            if (m[s].state == MST_STATE_SYN_RCVD && m[s].passive) begin
+              m[s].state = MST_STATE_LISTEN;
+              m[s].req_synack = 0;
+              m[s].req_ack = 0;
+              m[s].rto_on = 0;
+              m[s].resets++;
+            end else model_reset(s);
+          end else if ((seq - m[s].rcv_nxt) < m[s].rx_avail) ack_now = 1;
+        end else if (m[s].ts_on && ts_v && seq_lt(tsval, m[s].ts_recent)) begin
+          ack_now = 1;
+        end else if (!acceptable || syn) begin
+          ack_now = 1;
+        end else if (ackf) begin
+          old_una = m[s].snd_una;
+          if (m[s].state == MST_STATE_SYN_RCVD) begin
+            if (seq_gt(ack, m[s].snd_una) && seq_le(ack, snd_nxt[s])) begin
+              m[s].state = MST_STATE_ESTABLISHED;
+              m[s].snd_una = ack;
+              m[s].snd_wnd = wnd_bytes;
+              m[s].wl1 = seq;
+              m[s].wl2 = ack;
+              m[s].req_synack = 0;
+              m[s].rto_on = 0;
+              ok = 1;
+            end
+          end else if (seq_gt(ack, snd_nxt[s])) begin
+            ack_now = 1;
+          end else begin
+            ok = 1;
+            if (seq_gt(ack, m[s].snd_una)) begin
+              bit [31:0] acked32 = ack - m[s].snd_una;
+              longint acked = acked32;
+              m[s].snd_una = ack;
+              m[s].dupacks = 0;
+              if (m[s].recovery) begin
+                m[s].cwnd = m[s].ssthresh;
+                m[s].recovery = 0;
+                m[s].acked_bytes = 0;
+              end else if (m[s].cwnd < m[s].ssthresh) begin
+                m[s].cwnd += (acked < m[s].mss) ? acked : m[s].mss;
+              end else if (m[s].acked_bytes + acked >= m[s].cwnd) begin
+                m[s].cwnd += m[s].mss;
+                m[s].acked_bytes = 0;
+              end else m[s].acked_bytes += acked;
+              if (ack == snd_nxt[s]) begin
+                m[s].retx   = 0;
+                m[s].rto_on = 0;
+              end else begin
+                m[s].rto_on  = 1;
+                m[s].persist = 0;
+              end
+            end else if (ack == m[s].snd_una && len == 0 && !syn && !fin &&
+                         wnd_bytes == m[s].snd_wnd && snd_nxt[s] != m[s].snd_una) begin
+              if (m[s].dupacks == 2) begin
+                m[s].dupacks = 3;
+                m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
+                m[s].cwnd = m[s].ssthresh + 3 * m[s].mss;
+                m[s].recovery = 1;
+                m[s].retx = 1;
+              end else if (m[s].dupacks == 3) m[s].cwnd += m[s].mss;
+              else m[s].dupacks++;
+            end
+            if (!seq_lt(
+                    ack, old_una
+                ) && (seq_lt(
+                    m[s].wl1, seq
+                ) || (m[s].wl1 == seq && seq_le(
+                    m[s].wl2, ack
+                )))) begin
+              m[s].snd_wnd = wnd_bytes;
+              m[s].wl1 = seq;
+              m[s].wl2 = ack;
+              if (m[s].persist && wnd_bytes != 0) begin
+                m[s].persist = 0;
+                m[s].rto_on  = 0;
+              end
+            end
+            if (m[s].fin_sent && seq_gt(ack, m[s].fin_seq)) begin
+              m[s].rto_on = 0;
+              case (m[s].state)
+                MST_STATE_FIN_WAIT_1: m[s].state = MST_STATE_FIN_WAIT_2;
+                MST_STATE_CLOSING: m[s].state = MST_STATE_TIME_WAIT;
+                MST_STATE_LAST_ACK: begin
+                  model_closed(s);
+                  ok = 0;
+                end
+                default: ;
+              endcase
+            end
+          end
+          if (ok) begin
+            if (m[s].ts_on && ts_v && seq_le(seq, m[s].last_ack)) m[s].ts_recent = tsval;
+            if (m[s].state inside {MST_STATE_ESTABLISHED, MST_STATE_FIN_WAIT_1,
+                                   MST_STATE_FIN_WAIT_2}) begin
+              back = m[s].rcv_nxt - seq;
+              rem  = 0;
+              keep = 0;
+              if (len > 0) begin
+                if (seq_gt(seq, m[s].rcv_nxt) || back >= len) begin
+                  ack_now = 1;
+                end else begin
+                  rem  = len - back;
+                  keep = (rem > m[s].rx_avail) ? m[s].rx_avail : rem;
+                  d    = '{keep > 0, back, keep, m[s].rcv_nxt, handle};
+                  m[s].rcv_nxt += keep;
+                  m[s].rx_avail -= keep;
+                  if (keep != rem || m[s].delack) ack_now = 1;
+                  else m[s].delack = 1;
+                end
+              end
+              if (fin) begin
+                ack_now = 1;
+                if (!seq_gt(seq, m[s].rcv_nxt - keep) && back <= len && keep == rem) begin
+                  m[s].rcv_nxt += 1;
+                  case (m[s].state)
+                    MST_STATE_ESTABLISHED: m[s].state = MST_STATE_CLOSE_WAIT;
+                    MST_STATE_FIN_WAIT_1: m[s].state = MST_STATE_CLOSING;
+                    default: m[s].state = MST_STATE_TIME_WAIT;
+                  endcase
+                end
+              end
+            end
+            if (m[s].state == MST_STATE_TIME_WAIT) m[s].rto_on = 0;
+          end
+        end
+      end
+    endcase
+    if (ack_now) begin
+      m[s].req_ack = 1;
+      m[s].delack  = 0;
+    end
+    exp_rxc.push_back(d);
+  endtask
+
+  task automatic model_tx(int s, int kind, int ctrl, bit [7:0] flags, bit [31:0] seq, int len,
+                          bit [31:0] ack, int wnd, bit good);
+    if (kind == MST_TXE_BLOCKED) begin
+      if (!m[s].rto_on && snd_nxt[s] == m[s].snd_una) begin
+        m[s].rto_on  = 1;
+        m[s].persist = 1;
+      end
+      return;
+    end
+    if (!good) return;
+    if (flags[MST_TCP_ACK]) begin
+      m[s].last_ack = ack;
+      if (ack == m[s].rcv_nxt && wnd >= wnd_field(s)) begin
+        m[s].req_ack = 0;
+        m[s].delack  = 0;
+      end
+    end
+    case (kind)
+      MST_TXE_ORDER, MST_TXE_HOST:
+      if (!m[s].rto_on || m[s].persist) begin
+        m[s].rto_on  = 1;
+        m[s].persist = 0;
+      end
+      MST_TXE_RETX: begin
+        m[s].retx   = 0;
+        m[s].rto_on = 1;
+      end
+      MST_TXE_CTRL: begin
+        case (ctrl)
+          MST_CTRL_SYN: m[s].req_syn = 0;
+          MST_CTRL_SYNACK: m[s].req_synack = 0;
+          MST_CTRL_RST: m[s].req_rst = 0;
+          MST_CTRL_PROBE: m[s].req_probe = 0;
+          MST_CTRL_KEEPALIVE: m[s].req_ka = 0;
+          MST_CTRL_FIN: begin
+            m[s].fin_want = 0;
+            if (!m[s].fin_sent) begin
+              m[s].fin_sent = 1;
+              m[s].fin_seq  = seq;
+            end
+          end
+          default: ;
+        endcase
+        if (ctrl inside {MST_CTRL_SYN, MST_CTRL_SYNACK, MST_CTRL_FIN}) m[s].rto_on = 1;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic model_cmd(int s, int code, bit [31:0] arg, bit iss_valid, output bit err);
+    int old;
+    err = 0;
+    case (code)
+      MST_CMD_OPEN, MST_CMD_LISTEN:
+      if (m[s].state != MST_STATE_CLOSED) err = 1;
+      else begin
+        int resets = m[s].resets;
+        m[s] = empty_model;
+        m[s].resets = resets;
+        m[s].rx_avail = cfg_quota[s];
+        m[s].mss = 536;
+        m[s].ssthresh = 32'hffff_ffff;
+        if (code == MST_CMD_OPEN) begin
+          m[s].state   = MST_STATE_SYN_SENT;
+          m[s].req_syn = 1;
+          if (iss_valid) m[s].iss = arg;
+          else m[s].iss_pending = 1;
+          m[s].snd_una = m[s].iss;
+        end else begin
+          m[s].state   = MST_STATE_LISTEN;
+          m[s].passive = 1;
+        end
+      end
+      MST_CMD_CLOSE:
+      case (m[s].state)
+        MST_STATE_LISTEN, MST_STATE_SYN_SENT: model_closed(s);
+        MST_STATE_SYN_RCVD, MST_STATE_ESTABLISHED: begin
+          m[s].state = MST_STATE_FIN_WAIT_1;
+          m[s].fin_want = 1;
+        end
+        MST_STATE_CLOSE_WAIT: begin
+          m[s].state = MST_STATE_LAST_ACK;
+          m[s].fin_want = 1;
+        end
+        default: err = 1;
+      endcase
+      MST_CMD_ABORT:
+      if (m[s].state != MST_STATE_CLOSED) begin
+        bit send_rst = m[s].state inside {MST_STATE_SYN_RCVD, MST_STATE_ESTABLISHED,
+                                          MST_STATE_FIN_WAIT_1, MST_STATE_FIN_WAIT_2,
+                                          MST_STATE_CLOSE_WAIT};
+        model_reset(s);
+        m[s].req_rst = send_rst;
+      end
+      MST_CMD_CREDIT: begin
+        old = m[s].rx_avail;
+        m[s].rx_avail = (old + arg[23:0] > cfg_quota[s]) ? cfg_quota[s] : old + arg[23:0];
+        if (old < m[s].mss && m[s].rx_avail >= m[s].mss &&
+            m[s].state inside {MST_STATE_ESTABLISHED, MST_STATE_FIN_WAIT_1,
+                               MST_STATE_FIN_WAIT_2}) begin
+          m[s].req_ack = 1;
+          m[s].delack  = 0;
+        end
+      end
+      default: err = 1;
+    endcase
+  endtask
+
+  // DRIVERS
+  int handle_count = 0;
+
+  task automatic drive_seg(int s, bit [31:0] seq, bit [31:0] ack, bit [7:0] flags, int wnd, int len,
+                           bit mss_v = 0, int mss = 0, bit ws_v = 0, int ws = 0, bit ts_v = 0,
+                           bit [31:0] tsval = 0);
+    handle_count = (handle_count + 1) % 64;
+    model_rx(s, seq, ack, flags, wnd, len, mss_v, mss, ws_v, ws, ts_v, tsval, handle_count);
+    prs_sum_valid     <= 1'b1;
+    prs_sum_session   <= s;
+    prs_sum_seq       <= seq;
+    prs_sum_ack       <= ack;
+    prs_sum_flags     <= flags;
+    prs_sum_wnd       <= wnd;
+    prs_sum_len       <= len;
+    prs_sum_mss_valid <= mss_v;
+    prs_sum_mss       <= mss;
+    prs_sum_ws_valid  <= ws_v;
+    prs_sum_ws        <= ws;
+    prs_sum_ts_valid  <= ts_v;
+    prs_sum_tsval     <= tsval;
+    prs_sum_tsecr     <= 0;
+    prs_sum_handle    <= handle_count;
+    @(posedge clk);
+    while (!prs_sum_ready) @(posedge clk);
+    prs_sum_valid <= 1'b0;
+  endtask
+
+  localparam bit [31:0] CURRENT = 32'hdead_beef;
+
+  task automatic drive_txe(int s, int kind, int ctrl, bit [31:0] seq, int len, bit good = 1,
+                           bit [31:0] ack = CURRENT, int wnd = -1, bit [7:0] flags = 8'h10);
+    if (ack == CURRENT) ack = m[s].rcv_nxt;
+    if (wnd < 0) wnd = wnd_field(s);
+    if (good && (kind == MST_TXE_ORDER || kind == MST_TXE_HOST)) snd_nxt[s] += len;
+    model_tx(s, kind, ctrl, flags, seq, len, ack, wnd, good);
+    bld_txe_valid   <= 1'b1;
+    bld_txe_session <= s;
+    bld_txe_kind    <= kind;
+    bld_txe_ctrl    <= ctrl;
+    bld_txe_flags   <= flags;
+    bld_txe_seq     <= seq;
+    bld_txe_len     <= len;
+    bld_txe_ack     <= ack;
+    bld_txe_wnd     <= wnd;
+    bld_txe_tsval   <= 0;
+    bld_txe_good    <= good;
+    bld_txe_psum    <= 0;
+    @(posedge clk);
+    bld_txe_valid <= 1'b0;
+  endtask
+
+  task automatic reg_access(bit we, int offset, bit [31:0] wdata, output bit [31:0] rdata,
+                            output bit err);
+    int wait_cycles = 0;
+    reg_req         <= 1'b1;
+    reg_we          <= we;
+    reg_addr        <= MST_REG_COMMAND + offset;
+    reg_wdata       <= wdata;
+    reg_wstrb       <= 4'hf;
+    reg_sel_command <= 1'b1;
+    @(posedge clk);
+    reg_req         <= 1'b0;
+    reg_sel_command <= 1'b0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > 200) $fatal(1, "command register never answered");
+    end while (!command_reg_ack);
+    rdata = command_reg_rdata;
+    err   = command_reg_err;
+  endtask
+
+  task automatic host_cmd(int s, int code, bit [31:0] arg = 0, bit iss_valid = 0);
+    bit [31:0] rdata;
+    bit err, exp_err;
+    model_cmd(s, code, arg, iss_valid, exp_err);
+    reg_access(1, 4, arg, rdata, err);
+    reg_access(1, 0, code | (s << 8) | (iss_valid << 16), rdata, err);
+    expect_eq("command error", err, exp_err);
+  endtask
+
+  // CHECKS
+  task automatic expect_eq(string what, logic [63:0] got, logic [63:0] exp);
+    checks++;
+    if (got !== exp) begin
+      errors++;
+      $error("%s: got %0d (0x%0h), expected %0d (0x%0h)", what, got, got, exp, exp);
+    end
+  endtask
+
+  task automatic settle(int n = 12);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic check_decisions();
+    while (got_rxc.size() > 0 && exp_rxc.size() > 0) begin
+      rxc_t g = got_rxc.pop_front();
+      rxc_t e = exp_rxc.pop_front();
+      expect_eq("rxc handle", g.handle, e.handle);
+      expect_eq("rxc commit", g.commit, e.commit);
+      if (g.commit) commits++;
+      else drops++;
+      if (g.commit && g.trim != 0) trims++;
+      if (e.commit) begin
+        expect_eq("rxc trim", g.trim, e.trim);
+        expect_eq("rxc len", g.len, e.len);
+        expect_eq("rxc seq", g.seq, e.seq);
+      end
+    end
+    expect_eq("decisions outstanding", got_rxc.size() + exp_rxc.size(), 0);
+  endtask
+
+  task automatic check_session(int s, string where);
+    settle();
+    if (m[s].iss_pending && seen_iss[s] != 0) begin
+      m[s].iss = seen_iss[s];
+      m[s].snd_una = seen_iss[s];
+      m[s].iss_pending = 0;
+    end
+    check_decisions();
+    @(negedge clk);
+    bld_eng_session = s;
+    @(negedge clk);
+    $display("[%0d] %s: session %0d state %0d", cycle, where, s, eng_state);
+    expect_eq({where, " state"}, eng_state, m[s].state);
+    expect_eq({where, " closed flag"}, eng_closed[s], m[s].state == MST_STATE_CLOSED);
+    expect_eq({where, " sendable"}, eng_sendable[s],
+              m[s].state inside {MST_STATE_ESTABLISHED, MST_STATE_CLOSE_WAIT});
+    expect_eq({where, " resets"}, resets_seen[s], m[s].resets);
+    if (evt_seen[s]) expect_eq({where, " last state event"}, evt_state[s], m[s].state);
+    expect_eq({where, " RST request"}, eng_ctrl_req[s*8+MST_CTRL_RST], m[s].req_rst);
+    if (m[s].state != MST_STATE_CLOSED) begin
+      expect_eq({where, " rcv_nxt"}, eng_rcv_nxt, m[s].rcv_nxt);
+      expect_eq({where, " snd_una"}, eng_snd_una, m[s].snd_una);
+      expect_eq({where, " iss"}, eng_iss, m[s].iss);
+      expect_eq({where, " window"}, eng_rcv_wnd, wnd_field(s));
+      expect_eq({where, " mss"}, eng_mss, m[s].mss);
+      expect_eq({where, " ts_on"}, eng_ts_on, m[s].ts_on);
+      expect_eq({where, " wscale ok"}, eng_snd_wscale_ok, m[s].ws_ok);
+      if (m[s].ts_on) expect_eq({where, " ts_recent"}, eng_ts_recent, m[s].ts_recent);
+      expect_eq({where, " ACK request"}, eng_ctrl_req[s*8+MST_CTRL_ACK], m[s].req_ack);
+      expect_eq({where, " SYN request"}, eng_ctrl_req[s*8+MST_CTRL_SYN], m[s].req_syn);
+      expect_eq({where, " SYN-ACK request"}, eng_ctrl_req[s*8+MST_CTRL_SYNACK], m[s].req_synack);
+      expect_eq({where, " FIN request"}, eng_ctrl_req[s*8+MST_CTRL_FIN],
+                m[s].fin_want && !ord_busy[s]);
+      expect_eq({where, " probe request"}, eng_ctrl_req[s*8+MST_CTRL_PROBE], m[s].req_probe);
+      expect_eq({where, " keepalive request"}, eng_ctrl_req[s*8+MST_CTRL_KEEPALIVE], m[s].req_ka);
+      expect_eq({where, " retransmit request"}, eng_retx_req[s], m[s].retx);
+      if (una_seen[s] && m[s].state >= MST_STATE_ESTABLISHED) begin
+        expect_eq({where, " eng_una"}, last_una[s], m[s].snd_una);
+        expect_eq({where, " eng_wnd"}, last_wnd[s],
+                  (m[s].snd_wnd < m[s].cwnd) ? m[s].snd_wnd : m[s].cwnd);
+      end
+      stb_status_session = s;
+      @(negedge clk);
+      expect_eq({where, " status state"}, eng_st_state, m[s].state);
+      expect_eq({where, " status snd_wnd"}, eng_st_snd_wnd, m[s].snd_wnd);
+      expect_eq({where, " status cwnd"}, eng_st_cwnd, m[s].cwnd);
+      checks++;
+      if (eng_st_rto < RTO_INIT || eng_st_rto > RTO_MAX) begin
+        errors++;
+        $error("%s: status RTO %0d outside [%0d, %0d]", where, eng_st_rto, RTO_INIT, RTO_MAX);
+      end
+    end else begin
+      expect_eq({where, " requests of a closed session"},
+                eng_ctrl_req[s*8+:8] & ~(8'd1 << MST_CTRL_RST), 0);
+    end
+  endtask
+
+  // Waits for a request bit and checks that it rose inside [low, high] cycles.
+  task automatic wait_request(int s, int kind, longint low, longint high, string what);
+    longint start = cycle;
+    while (!(kind < 0 ? eng_retx_req[s] : eng_ctrl_req[s*8+kind])) begin
+      @(posedge clk);
+      if (cycle - start > high) break;
+    end
+    checks++;
+    if (cycle - start < low || cycle - start > high) begin
+      errors++;
+      $error("%s rose after %0d cycles, expected %0d to %0d", what, cycle - start, low, high);
+    end
+  endtask
+
+  // SCENARIO HELPERS
+  localparam bit [7:0] F_ACK = 8'h10;
+  localparam bit [7:0] F_SYN = 8'h02;
+  localparam bit [7:0] F_RST = 8'h04;
+  localparam bit [7:0] F_FIN = 8'h01;
+
+  bit [31:0] peer_seq[S];  // next sequence number of the peer
+
+  task automatic establish_active(int s, bit [31:0] iss, bit [31:0] peer_isn, int peer_ws = 15,
+                                  bit peer_ts = 0);
+    host_cmd(s, MST_CMD_OPEN, iss, 1);
+    check_session(s, "open");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, iss, 0, 1, 0, wnd_field(s), F_SYN);
+    drive_seg(s, peer_isn, iss + 1, F_SYN | F_ACK, 16'hffff, 0, 1, 1400, peer_ws != 15, peer_ws,
+              peer_ts, 32'd1000);
+    check_session(s, "established");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, iss + 1, 0);
+    peer_seq[s] = peer_isn + 1;
+    check_session(s, "ack of syn-ack");
+  endtask
+
+  // SCENARIOS
+  task automatic test_active_open_and_data();
+    int s = 1;
+    bit [31:0] iss = 32'hffff_ff00;
+    bit [31:0] una;
+    cfg_ws[s] = 7;
+    cfg_ts[s] = 1;
+    establish_active(s, iss, 32'hffff_fff0, 5, 1);
+
+    // Two in-order segments: the first arms the delayed ACK, the second asks for one.
+    drive_seg(s, peer_seq[s], iss + 1, F_ACK, 100, 8, .ts_v(1), .tsval(1001));
+    peer_seq[s] += 8;
+    check_session(s, "first segment, receive wraps");
+    drive_seg(s, peer_seq[s], iss + 1, F_ACK, 100, 300, .ts_v(1), .tsval(1002));
+    peer_seq[s] += 300;
+    check_session(s, "second segment");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, iss + 1, 0);
+    check_session(s, "ACK sent");
+
+    // Overlap with data already received
+    drive_seg(s, peer_seq[s] - 50, iss + 1, F_ACK, 100, 120, .ts_v(1), .tsval(1003));
+    peer_seq[s] += 70;
+    check_session(s, "overlapping segment trimmed");
+
+    // Send data across the send-side wrap and take its acknowledgements
+    una = iss + 1;
+    for (int i = 0; i < 4; i++) begin
+      drive_txe(s, MST_TXE_ORDER, 0, snd_nxt[s], 100);
+    end
+    check_session(s, "orders sent");
+    drive_seg(s, peer_seq[s], una + 200, F_ACK, 300, 0, .ts_v(1), .tsval(1004));
+    check_session(s, "half acknowledged");
+    drive_seg(s, peer_seq[s], una + 400, F_ACK, 300, 0, .ts_v(1), .tsval(1005));
+    check_session(s, "all acknowledged across the wrap");
+    checks++;
+    if (eng_st_srtt == 0) begin
+      errors++;
+      $error("no RTT sample after the acknowledged orders");
+    end
+
+    // Out-of-order segment: dropped with an immediate duplicate ACK
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    drive_seg(s, peer_seq[s] + 500, una + 400, F_ACK, 300, 100, .ts_v(1), .tsval(1006));
+    check_session(s, "out-of-order segment");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+
+    // PAWS: an older TSval is refused
+    drive_seg(s, peer_seq[s], una + 400, F_ACK, 300, 40, .ts_v(1), .tsval(900));
+    check_session(s, "PAWS reject");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+
+    // Segment beyond the window is cut at the right edge
+    drive_seg(s, peer_seq[s], una + 400, F_ACK, 300, 1400, .ts_v(1), .tsval(1007));
+    peer_seq[s] += m[s].rcv_nxt - peer_seq[s];
+    check_session(s, "segment trimmed at the window edge");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    host_cmd(s, MST_CMD_CREDIT, 5000);
+    check_session(s, "credit returned");
+  endtask
+
+  task automatic test_pending_ack(int s);
+    // An aborted frame and a frame with an older ACK leave the request set.
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 300, 10);
+    peer_seq[s] += 10;
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 300, 10);
+    peer_seq[s] += 10;
+    check_session(s, "ACK pending");
+    drive_txe(s, MST_TXE_ORDER, 0, snd_nxt[s], 0, 0);
+    check_session(s, "aborted frame leaves the ACK pending");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0, 1, m[s].rcv_nxt - 10);
+    check_session(s, "stale ACK leaves the ACK pending");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0, 1, m[s].rcv_nxt, 0);
+    check_session(s, "short window leaves the ACK pending");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    check_session(s, "covering frame clears it");
+  endtask
+
+  task automatic test_fast_retransmit(int s);
+    bit [31:0] una = m[s].snd_una;
+    for (int i = 0; i < 6; i++) drive_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 500);
+    check_session(s, "six segments in flight");
+    for (int i = 0; i < 3; i++) begin
+      drive_seg(s, peer_seq[s], una, F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
+      check_session(s, $sformatf("duplicate ACK %0d", i + 1));
+    end
+    drive_seg(s, peer_seq[s], una, F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
+    check_session(s, "fourth duplicate inflates cwnd");
+    drive_txe(s, MST_TXE_RETX, 0, una, 500);
+    check_session(s, "retransmission sent");
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
+    check_session(s, "recovery ends");
+  endtask
+
+  task automatic test_rto(int s);
+    longint rto = RTO_INIT * TICK;
+    retx_rise[s] = -1;
+    drive_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 200);
+    check_session(s, "segment in flight");
+    wait_request(s, -1, rto - 40, rto + 80 + 64, "first retransmission request");
+    m[s].retx = 1;
+    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
+    m[s].cwnd = m[s].mss;
+    m[s].recovery = 0;
+    m[s].dupacks = 0;
+    m[s].acked_bytes = 0;
+    check_session(s, "RTO fired");
+    drive_txe(s, MST_TXE_RETX, 0, m[s].snd_una, 200);
+    check_session(s, "retransmitted");
+    wait_request(s, -1, 2 * rto - 80, 2 * rto + 80 + 64, "backed-off retransmission request");
+    m[s].retx = 1;
+    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
+    check_session(s, "second RTO with backoff");
+    drive_txe(s, MST_TXE_RETX, 0, m[s].snd_una, 200);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
+    check_session(s, "acknowledged after RTO");
+  endtask
+
+  task automatic test_passive_open_and_close(int s);
+    host_cmd(s, MST_CMD_LISTEN);
+    check_session(s, "listen");
+    drive_seg(s, 32'h1234_0000, 0, F_SYN, 8000, 0);
+    check_session(s, "syn received");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYNACK, m[s].iss, 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_SYN | F_ACK);
+    check_session(s, "syn-ack sent");
+    peer_seq[s] = 32'h1234_0001;
+    drive_seg(s, peer_seq[s], m[s].iss + 1, F_ACK, 8000, 0);
+    check_session(s, "passive established");
+
+    // Our close waits for open orders
+    ord_busy[s] = 1'b1;
+    host_cmd(s, MST_CMD_CLOSE);
+    check_session(s, "close held by an open order");
+    ord_busy[s] = 1'b0;
+    check_session(s, "FIN requested");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_FIN, snd_nxt[s], 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_FIN | F_ACK);
+    check_session(s, "FIN sent");
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 8000, 0);
+    check_session(s, "FIN acknowledged");
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK | F_FIN, 8000, 0);
+    check_session(s, "peer FIN in FIN-WAIT-2");
+    repeat (2 * MSL * TICK * TS_PRESCALE + 100) @(posedge clk);
+    model_closed(s);
+    check_session(s, "TIME-WAIT expired");
+  endtask
+
+  task automatic test_peer_close(int s);
+    establish_active(s, 32'h0000_1000, 32'h7000_0000);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK | F_FIN, 8000, 20);
+    check_session(s, "peer FIN with data");
+    host_cmd(s, MST_CMD_CLOSE);
+    check_session(s, "LAST-ACK");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_FIN, snd_nxt[s], 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_FIN | F_ACK);
+    check_session(s, "our FIN sent");
+    drive_seg(s, m[s].rcv_nxt, snd_nxt[s], F_ACK, 8000, 0);
+    check_session(s, "closed by the ACK of our FIN");
+  endtask
+
+  task automatic test_simultaneous_close(int s);
+    establish_active(s, 32'h8000_0000, 32'h0000_0100);
+    host_cmd(s, MST_CMD_CLOSE);
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_FIN, snd_nxt[s], 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_FIN | F_ACK);
+    check_session(s, "FIN-WAIT-1");
+    drive_seg(s, peer_seq[s], snd_nxt[s] - 1, F_ACK | F_FIN, 8000, 0);
+    check_session(s, "CLOSING");
+    drive_seg(s, peer_seq[s] + 1, snd_nxt[s], F_ACK, 8000, 0);
+    check_session(s, "TIME-WAIT after simultaneous close");
+  endtask
+
+  task automatic test_simultaneous_open(int s);
+    host_cmd(s, MST_CMD_OPEN, 32'h5555_0000, 1);
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, 32'h5555_0000, 0, 1, 0, wnd_field(s), F_SYN);
+    drive_seg(s, 32'h0abc_0000, 0, F_SYN, 4000, 0, 1, 1000);
+    check_session(s, "simultaneous open");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYNACK, 32'h5555_0000, 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_SYN | F_ACK);
+    drive_seg(s, 32'h0abc_0001, 32'h5555_0001, F_ACK, 4000, 0);
+    check_session(s, "simultaneous open established");
+    peer_seq[s] = 32'h0abc_0001;
+  endtask
+
+  task automatic test_resets();
+    int s;
+    // SYN-SENT: RST with an acceptable ACK
+    s = 20;
+    host_cmd(s, MST_CMD_OPEN, 32'h100, 1);
+    drive_seg(s, 0, 32'h50, F_RST | F_ACK, 0, 0);
+    check_session(s, "RST with a bad ACK in SYN-SENT ignored");
+    drive_seg(s, 0, 32'h101, F_RST | F_ACK, 0, 0);
+    check_session(s, "RST in SYN-SENT");
+
+    // SYN-RCVD from a passive open goes back to LISTEN
+    s = 21;
+    host_cmd(s, MST_CMD_LISTEN);
+    drive_seg(s, 32'h9000, 0, F_SYN, 4000, 0);
+    check_session(s, "passive SYN-RCVD");
+    drive_seg(s, 32'h9001, 0, F_RST, 0, 0);
+    check_session(s, "RST in SYN-RCVD");
+
+    // ESTABLISHED: in-window RST and SYN draw challenge ACKs, out of window is ignored
+    s = 22;
+    establish_active(s, 32'h2000, 32'h3000);
+    drive_seg(s, peer_seq[s] + 10, 0, F_RST, 0, 0);
+    check_session(s, "in-window RST challenged");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    drive_seg(s, peer_seq[s] + 32'h0100_0000, 0, F_RST, 0, 0);
+    check_session(s, "out-of-window RST ignored");
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_SYN | F_ACK, 4000, 0);
+    check_session(s, "SYN challenged");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    drive_seg(s, peer_seq[s], 0, F_RST, 0, 0);
+    check_session(s, "exact RST in ESTABLISHED");
+
+    // FIN-WAIT-1, CLOSE-WAIT, LAST-ACK and TIME-WAIT
+    s = 23;
+    establish_active(s, 32'h4000, 32'h5000);
+    host_cmd(s, MST_CMD_CLOSE);
+    check_session(s, "FIN-WAIT-1 before RST");
+    drive_seg(s, peer_seq[s], 0, F_RST, 0, 0);
+    check_session(s, "RST in FIN-WAIT-1");
+    s = 24;
+    establish_active(s, 32'h6000, 32'h7000);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK | F_FIN, 4000, 0);
+    check_session(s, "CLOSE-WAIT before RST");
+    drive_seg(s, m[s].rcv_nxt, 0, F_RST, 0, 0);
+    check_session(s, "RST in CLOSE-WAIT");
+    s = 25;
+    establish_active(s, 32'h6000, 32'h7000);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK | F_FIN, 4000, 0);
+    host_cmd(s, MST_CMD_CLOSE);
+    check_session(s, "LAST-ACK before RST");
+    drive_seg(s, m[s].rcv_nxt, 0, F_RST, 0, 0);
+    check_session(s, "RST in LAST-ACK");
+    s = 26;
+    test_simultaneous_close(s);
+    drive_seg(s, m[s].rcv_nxt - 1, snd_nxt[s], F_ACK | F_FIN, 8000, 0);
+    check_session(s, "retransmitted FIN in TIME-WAIT");
+    drive_seg(s, m[s].rcv_nxt, 0, F_RST, 0, 0);
+    check_session(s, "RST in TIME-WAIT");
+    s = 28;
+    establish_active(s, 32'h9000, 32'ha000);
+    host_cmd(s, MST_CMD_CLOSE);
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_FIN, snd_nxt[s], 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_FIN | F_ACK);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 4000, 0);
+    check_session(s, "FIN-WAIT-2 before RST");
+    drive_seg(s, peer_seq[s], 0, F_RST, 0, 0);
+    check_session(s, "RST in FIN-WAIT-2");
+    s = 29;
+    establish_active(s, 32'hb000, 32'hc000);
+    host_cmd(s, MST_CMD_CLOSE);
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_FIN, snd_nxt[s], 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_FIN | F_ACK);
+    drive_seg(s, peer_seq[s], snd_nxt[s] - 1, F_ACK | F_FIN, 4000, 0);
+    check_session(s, "CLOSING before RST");
+    drive_seg(s, m[s].rcv_nxt, 0, F_RST, 0, 0);
+    check_session(s, "RST in CLOSING");
+
+    // Host abort sends RST and resets the session
+    s = 27;
+    establish_active(s, 32'h6000, 32'h7000);
+    host_cmd(s, MST_CMD_ABORT);
+    check_session(s, "host abort");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, snd_nxt[s], 0, 1, 0, 0, F_RST);
+    check_session(s, "RST sent");
+    host_cmd(s, MST_CMD_CLOSE);
+    host_cmd(s, 7);
+    check_session(s, "bad commands refused");
+  endtask
+
+  task automatic test_syn_retries(int s);
+    longint rto = RTO_INIT * TICK;
+    host_cmd(s, MST_CMD_OPEN, 32'h77, 1);
+    for (int i = 0; i <= SYN_RETRIES; i++) begin
+      drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, 32'h77, 0, 1, 0, wnd_field(s), F_SYN);
+      check_session(s, "SYN sent");
+      if (i < SYN_RETRIES) begin
+        wait_request(s, MST_CTRL_SYN, (rto << i) - 80, (rto << i) + 160, "SYN retry");
+        m[s].req_syn = 1;
+        check_session(s, "SYN retried");
+      end
+    end
+    repeat ((rto << SYN_RETRIES) + 200) @(posedge clk);
+    model_reset(s);
+    check_session(s, "SYN retries exhausted");
+  endtask
+
+  task automatic test_persist(int s);
+    longint rto = RTO_INIT * TICK;
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 0, 0);
+    check_session(s, "zero window");
+    drive_txe(s, MST_TXE_BLOCKED, 0, snd_nxt[s], 0);
+    check_session(s, "blocked");
+    wait_request(s, MST_CTRL_PROBE, rto - 40, rto + 160, "window probe");
+    m[s].req_probe = 1;
+    check_session(s, "probe requested");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_PROBE, snd_nxt[s] - 1, 0);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 1000, 0);
+    check_session(s, "window opened");
+  endtask
+
+  task automatic test_delayed_ack(int s);
+    longint delay = DELACK * TICK * TS_PRESCALE;
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, m[s].snd_wnd >> m[s].snd_ws, 30);
+    peer_seq[s] += 30;
+    check_session(s, "delayed ACK armed");
+    wait_request(s, MST_CTRL_ACK, delay - 2 * TICK * TS_PRESCALE, delay + 200, "delayed ACK");
+    m[s].req_ack = 1;
+    m[s].delack  = 0;
+    check_session(s, "delayed ACK due");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    check_session(s, "delayed ACK sent");
+  endtask
+
+  task automatic test_keepalive(int s);
+    int idle = 20;
+    longint delay = idle * TICK * TS_PRESCALE;
+    cfg_keepalive_idle = idle;
+    establish_active(s, 32'h4444_0000, 32'h5555_0000);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 8000, 0);
+    check_session(s, "keepalive armed");
+    for (int probe = 0; probe < 2; probe++) begin
+      wait_request(s, MST_CTRL_KEEPALIVE, delay - 3 * TICK * TS_PRESCALE - 40, delay + 200,
+                   "keepalive probe");
+      m[s].req_ka = 1;
+      check_session(s, "keepalive requested");
+      drive_txe(s, MST_TXE_CTRL, MST_CTRL_KEEPALIVE, snd_nxt[s] - 1, 0);
+      check_session(s, "keepalive sent");
+    end
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 8000, 0);
+    check_session(s, "peer answered");
+    cfg_keepalive_idle = 0;
+  endtask
+
+  // Random segments, acknowledgements and transmit events on one session
+  task automatic test_random(int s, int ops);
+    bit [31:0] tsval = 2000;
+    cfg_ws[s] = 3;
+    cfg_ts[s] = 1;
+    cfg_quota[s] = 24'd20000;
+    establish_active(s, $urandom, $urandom, 4, 1);
+    for (int op = 0; op < ops; op++) begin
+      int kind = $urandom_range(0, 9);
+      bit [31:0] ack;
+      int flight_now = flight(s);
+      if (op % 6 == 5) kind = 10;
+      if (op % 4 == 3) kind = 11;
+      tsval += $urandom_range(0, 3);
+      case (kind)
+        0, 1, 2, 3, 4: begin
+          int len = $urandom_range(0, 1460);
+          int shift;
+          bit [31:0] seq;
+          case ($urandom_range(0, 4))
+            0: shift = -$urandom_range(1, 1500);
+            1: shift = $urandom_range(1, 1500);
+            2: shift = -2 * len - $urandom_range(1, 100);
+            default: shift = 0;
+          endcase
+          seq = m[s].rcv_nxt + shift;
+          ack = m[s].snd_una + $urandom_range(0, flight_now);
+          if ($urandom_range(0, 19) == 0) ack = snd_nxt[s] + $urandom_range(1, 100);
+          drive_seg(s, seq, ack, F_ACK, $urandom_range(0, 3000), len, .ts_v(1),
+                    .tsval(($urandom_range(0, 9) == 0) ? tsval - 50 : tsval));
+        end
+        5, 6: if (flight_now < 20000) drive_txe(s, MST_TXE_ORDER, 0, snd_nxt[s], $urandom_range(1, 1000));
+        7: host_cmd(s, MST_CMD_CREDIT, $urandom_range(0, 3000));
+        8: if (m[s].retx) drive_txe(s, MST_TXE_RETX, 0, m[s].snd_una, 100);
+        9: drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0, $urandom_range(0, 1),
+                     m[s].rcv_nxt - $urandom_range(0, 1));
+        10: drive_seg(s, m[s].rcv_nxt, snd_nxt[s], F_ACK, 3000, 0, .ts_v(1), .tsval(tsval));
+        default: drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+      endcase
+      check_session(s, $sformatf("random op %0d kind %0d", op, kind));
+    end
+  endtask
+
+  // Back-to-back events of every source on one session, with an RTO due in the middle.
+  task automatic test_event_rate(int s);
+    longint rto = RTO_INIT * TICK;
+    longint start;
+    cfg_ts[s] = 0;
+    establish_active(s, 32'h0, 32'hffff_ff80);
+    drive_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 100);
+    check_session(s, "rate test armed");
+    retx_rise[s] = -1;
+    repeat (rto - 150) @(posedge clk);
+    rxc_time.delete();
+    start = cycle;
+    // Rounds of four summaries on consecutive cycles, a transmit event and every
+    // other round a credit return, leaving slots for the timer expiry.
+    for (int round = 0; round < 12; round++) begin
+      fork
+        for (int i = 0; i < 4; i++) begin
+          drive_seg(s, peer_seq[s], m[s].snd_una, F_ACK, m[s].snd_wnd >> m[s].snd_ws, 20);
+          peer_seq[s] += 20;
+        end
+        begin
+          @(posedge clk);
+          drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0, 1, peer_seq[s] - 20);
+        end
+        if (round % 2 == 1) host_cmd(s, MST_CMD_CREDIT, 10);
+      join
+      repeat (6) @(posedge clk);
+    end
+    settle(40);
+    checks++;
+    if (retx_rise[s] < start || retx_rise[s] > cycle) begin
+      errors++;
+      $error("RTO did not fire inside the burst (rose at %0d, burst from %0d)", retx_rise[s],
+             start);
+    end
+    m[s].retx = 1;
+    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
+    m[s].cwnd = m[s].mss;
+    for (int i = 1; i < 4; i++) begin
+      checks++;
+      if (rxc_time[i] - rxc_time[i-1] != 2) begin
+        errors++;
+        $error("decisions %0d cycles apart, expected 2", rxc_time[i] - rxc_time[i-1]);
+      end
+    end
+    check_session(s, "after the event burst");
+
+    // A summary followed by a transmit event 1 to 6 cycles later, covering the
+    // forwarding distance and the one-cycle hold of a just-written session.
+    drive_txe(s, MST_TXE_RETX, 0, m[s].snd_una, 100);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
+    check_session(s, "before the gap sweep");
+    for (int gap = 1; gap <= 6; gap++) begin
+      drive_seg(s, peer_seq[s], m[s].snd_una, F_ACK, m[s].snd_wnd >> m[s].snd_ws, 40);
+      peer_seq[s] += 40;
+      repeat (gap - 1) @(posedge clk);
+      drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+      check_session(s, $sformatf("transmit event %0d cycles after a summary", gap));
+    end
+  endtask
+
+  task automatic test_reset_mid_traffic(int s);
+    bit [31:0] rdata;
+    bit err;
+    establish_active(s, 32'h10, 32'h20);
+    fork
+      for (int i = 0; i < 3; i++) begin
+        drive_seg(s, peer_seq[s] + 10 * i, 32'h11, F_ACK, 100, 10);
+        @(posedge clk);
+      end
+      begin
+        repeat (5) @(posedge clk);
+        rst <= 1'b1;
+        @(posedge clk);
+        rst <= 1'b0;
+        // A command register access in the first cycle after reset
+        reg_access(1, 4, 32'h1234, rdata, err);
+        expect_eq("ARG write after reset", err, 0);
+      end
+    join
+    settle(4);
+    got_rxc.delete();
+    exp_rxc.delete();
+    for (int i = 0; i < S; i++) begin
+      int resets = m[i].resets;
+      evt_seen[i] = 0;
+      m[i] = empty_model;
+      m[i].resets = resets;
+    end
+    reg_access(0, 4, 0, rdata, err);
+    expect_eq("ARG readback", rdata, 32'h1234);
+    check_session(s, "closed after reset");
+    host_cmd(s, MST_CMD_OPEN, 32'h99, 1);
+    check_session(s, "open after reset");
+  endtask
+
+  initial begin
+    for (int s = 0; s < S; s++) begin
+      cfg_quota[s] = 24'd65536;
+      cfg_mss[s] = 16'd1460;
+      cfg_ws[s] = 4'd15;
+      cfg_ts[s] = 1'b0;
+      snd_nxt[s] = 0;
+      retx_rise[s] = -1;
+      m[s] = empty_model;
+    end
+    cfg_quota[1] = 24'd1000000;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+
+    test_active_open_and_data();
+    test_pending_ack(1);
+    test_fast_retransmit(1);
+    test_rto(1);
+    test_persist(1);
+    test_delayed_ack(1);
+    test_passive_open_and_close(2);
+    test_peer_close(3);
+    test_simultaneous_close(4);
+    test_simultaneous_open(5);
+    test_syn_retries(6);
+    test_resets();
+    test_event_rate(7);
+    test_random(10, 600);
+    test_keepalive(9);
+    test_reset_mid_traffic(8);
+
+    $display("decisions: %0d committed (%0d trimmed at the front), %0d dropped", commits, trims,
+             drops);
+    if (errors == 0 && checks > 300) $display("PASS tcp_engine: %0d checks", checks);
+    else $error("tcp_engine: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

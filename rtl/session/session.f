@@ -1,0 +1,1 @@
+mst_session_table.v

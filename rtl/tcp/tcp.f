@@ -1,0 +1,5 @@
+mst_rtt_est.v
+mst_timers.v
+mst_tcp_compare.v
+mst_tcp_update.v
+mst_tcp_engine.v
