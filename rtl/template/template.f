@@ -1,0 +1,2 @@
+mst_tmpl_rules.v
+mst_tmpl_store.v
