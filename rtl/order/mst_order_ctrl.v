@@ -1,0 +1,587 @@
+// Strategy port, order slots, start decision and final status.
+module mst_order_ctrl #(
+    parameter integer SPEC_EN = 1
+) (
+    input wire clk,
+    input wire rst,
+
+    // STRATEGY PORT
+    input  wire        s_strat_valid,
+    output wire        s_strat_ready,
+    input  wire [ 1:0] s_strat_op,
+    input  wire [ 1:0] s_strat_tag,
+    input  wire [ 5:0] s_strat_session,
+    input  wire [ 2:0] s_strat_template,
+    input  wire [ 1:0] s_strat_field,
+    input  wire [63:0] s_strat_value,
+    input  wire        s_strat_commit,
+    input  wire        s_strat_abort,
+
+    output wire        m_strat_status_valid,
+    output wire [ 1:0] m_strat_status_tag,
+    output wire [15:0] m_strat_status_order_id,
+    output wire [ 5:0] m_strat_status_session,
+    output wire [ 3:0] m_strat_status_code,
+
+    // TEMPLATE METADATA
+    output wire        ord_meta_rd_en,
+    output wire [ 8:0] ord_meta_rd_addr,
+    input  wire        tpl_meta_valid,
+    input  wire [ 8:0] tpl_meta_len,
+    input  wire [15:0] tpl_meta_psum,
+    input  wire [ 3:0] tpl_meta_fld_en,
+    output wire [ 3:0] ord_tmpl_busy,
+    output wire [35:0] ord_tmpl_index,
+
+    // SESSION STATE
+    input wire [63:0] eng_sendable,
+    input wire [63:0] stb_spec_mode,
+    input wire        eng_reset_stb,
+    input wire [ 5:0] eng_reset_session,
+
+    output wire [ 5:0] ord_uw_session,
+    input  wire [16:0] sqa_uw_bytes,
+
+    // ORDER BLOCKS
+    output wire       ord_rsv_req,
+    output wire [1:0] ord_rsv_count,
+    input  wire       rtb_rsv_ok,
+    output wire       ord_rsv_release,
+    output wire [3:0] ord_rsv_release_count,
+
+    // START
+    input  wire        sch_order_ok,
+    input  wire        mtx_next_lane4,
+    output wire        ord_pending,
+    output wire        ord_start,
+    output wire [ 1:0] ord_start_tag,
+    output wire [ 5:0] ord_start_session,
+    output wire [ 2:0] ord_start_tmpl,
+    output wire [ 8:0] ord_start_len,
+    output wire [15:0] ord_start_psum,
+    output wire        ord_start_lane4,
+
+    output wire [63:0] ord_busy,
+
+    // EVENTS
+    output wire        ord_evt_valid,
+    output wire [ 2:0] ord_evt_kind,
+    output wire [ 1:0] ord_evt_tag,
+    output wire [ 5:0] ord_evt_session,
+    output wire [15:0] ord_evt_order_id,
+    output wire [ 3:0] ord_evt_status,
+
+    // PATCHER
+    output wire        ord_fld_wr,
+    output wire [ 1:0] ord_fld_tag,
+    output wire [ 1:0] ord_fld_index,
+    output wire [63:0] ord_fld_value,
+    output wire        ord_open_valid,
+    output wire [ 1:0] ord_open_tag,
+    output wire [ 5:0] ord_open_session,
+    output wire [ 3:0] ord_slot_commit,
+    output wire [ 3:0] ord_slot_kill,
+    output wire [15:0] ord_slot_kill_code,
+    input  wire [ 3:0] pt_rc_busy,
+    input  wire [ 3:0] pt_rc_fail,
+    input  wire        pt_done_valid,
+    input  wire [ 1:0] pt_done_tag,
+    input  wire        pt_done_good,
+    input  wire [ 3:0] pt_done_code
+);
+
+  `include "mst_defs.vh"
+
+  localparam integer SLOTS = MST_SLOTS;
+  localparam integer STATUS_W = MST_TAG_W + MST_ORDER_ID_W + MST_SESSION_W + MST_STATUS_W;
+  localparam integer EVT_W = 3 + STATUS_W;
+  localparam integer STATUS_DEPTH = 8;
+  localparam integer STATUS_PUSH = SLOTS + 1;
+  localparam integer EVT_DEPTH = 16;
+  localparam integer EVT_PUSH = SLOTS + 2;
+  localparam integer READY_FREE = 5;
+  localparam [8:0] ONE_BLOCK_BYTES = 9'd128;
+  localparam integer READY_LIMIT = STATUS_DEPTH - READY_FREE;
+  localparam [3:0] READY_COUNT_MAX = READY_LIMIT[3:0];
+
+  // SLOT STATES
+  localparam [1:0] SLOT_FREE = 2'd0;
+  localparam [1:0] SLOT_ARMING = 2'd1;  // metadata read in flight, resolves on the next edge
+  localparam [1:0] SLOT_OPEN = 2'd2;
+  localparam [1:0] SLOT_ACTIVE = 2'd3;  // frame started
+
+  // EVENT KINDS
+  localparam [2:0] EVT_ARM = 3'd0;
+  localparam [2:0] EVT_COMMIT = 3'd1;
+  localparam [2:0] EVT_ABORT = 3'd2;
+  localparam [2:0] EVT_MISS = 3'd3;
+  localparam [2:0] EVT_SENT = 3'd4;
+  localparam [2:0] EVT_REJECT = 3'd5;
+
+  // SLOT REGISTERS
+  reg [1:0] state_reg[0:SLOTS-1];
+  reg [1:0] state_next[0:SLOTS-1];
+  reg [MST_SESSION_W-1:0] session_reg[0:SLOTS-1];
+  reg [MST_TMPL_W-1:0] tmpl_reg[0:SLOTS-1];
+  reg [MST_ORDER_ID_W-1:0] order_id_reg[0:SLOTS-1];
+  reg [MST_PLEN_W-1:0] len_reg[0:SLOTS-1];
+  reg [15:0] psum_reg[0:SLOTS-1];
+  reg [3:0] fld_en_reg[0:SLOTS-1];
+  reg [3:0] present_reg[0:SLOTS-1];
+  reg [3:0] present_next[0:SLOTS-1];
+  reg [SLOTS-1:0] committed_reg;
+  reg [SLOTS-1:0] committed_next;
+  reg [SLOTS-1:0] spec_reg;
+  reg [SLOTS-1:0] wnd_wait_reg;
+  reg [SLOTS-1:0] wnd_wait_next;
+  reg [SLOTS-1:0] skip_reg;
+  reg [SLOTS-1:0] skip_next;
+  reg [SLOTS-1:0] kill_reg;
+  reg [SLOTS-1:0] kill_next;
+  reg [3:0] kill_code_reg[0:SLOTS-1];
+  reg [3:0] kill_code_next[0:SLOTS-1];
+  reg [1:0] credit_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] arm_commit_reg;
+  reg [SLOTS-1:0] arm_abort_reg;
+  reg [SLOTS*SLOTS-1:0] older_reg;  // bit j*SLOTS+i: slot j was armed before slot i
+  reg [MST_ORDER_ID_W-1:0] order_count_reg;
+
+  // START OUTPUT REGISTERS
+  reg start_reg;
+  reg [1:0] start_tag_reg;
+  reg pending_reg;
+  reg start_lane4_reg;
+  reg release_reg;
+  reg [3:0] release_count_reg;
+  reg [63:0] busy_reg;
+
+  wire [$clog2(STATUS_DEPTH+1)-1:0] status_count;
+  wire ready = !rst && (status_count <= READY_COUNT_MAX);
+  wire accept = s_strat_valid && ready;
+  wire beat_arm = accept && s_strat_op == MST_OP_ARM;
+  wire beat_field = accept && s_strat_op == MST_OP_FIELD;
+  wire beat_ctrl = accept && s_strat_op == MST_OP_CTRL;
+  wire [1:0] tag = s_strat_tag;
+
+  // ARM RESOLUTION
+  // At most one slot is ARMING, because it resolves on the edge after its ARM.
+  reg arming_any;
+  reg [1:0] arming_tag;
+  integer i;
+  integer j;
+  always @(*) begin
+    arming_any = 1'b0;
+    arming_tag = 2'd0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (state_reg[i] == SLOT_ARMING) begin
+        arming_any = 1'b1;
+        arming_tag = i[1:0];
+      end
+    end
+  end
+
+  wire [5:0] arming_session = session_reg[arming_tag];
+  wire arming_reset = eng_reset_stb && eng_reset_session == arming_session;
+  reg arming_waiting;
+  always @(*) begin
+    arming_waiting = 1'b0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (state_reg[i] != SLOT_FREE && i[1:0] != arming_tag && session_reg[i] == arming_session &&
+          wnd_wait_reg[i]) begin
+        arming_waiting = 1'b1;
+      end
+    end
+  end
+
+  wire arm_checks_ok = arming_any && !arming_reset && eng_sendable[arming_session] &&
+      tpl_meta_valid && !arming_waiting;
+  wire [1:0] arm_blocks = (tpl_meta_len > ONE_BLOCK_BYTES) ? 2'd2 : 2'd1;
+  wire arm_ok = arm_checks_ok && rtb_rsv_ok;
+  reg [3:0] arm_code;
+  always @(*) begin
+    if (arming_reset) arm_code = MST_ST_SESS_RESET;
+    else if (!eng_sendable[arming_session]) arm_code = MST_ST_REJ_SESSION;
+    else if (!tpl_meta_valid) arm_code = MST_ST_REJ_TEMPLATE;
+    else if (arming_waiting) arm_code = MST_ST_REJ_WAITING;
+    else arm_code = MST_ST_REJ_BLOCKS;
+  end
+
+  assign ord_rsv_req   = arm_checks_ok;
+  assign ord_rsv_count = arm_blocks;
+
+  // LIVE SLOT VIEW FOR THE BEAT
+  // A beat for a slot that resolves or ends on this edge sees the slot as it will be after it.
+  reg [SLOTS-1:0] end_internal;
+  reg [3:0] end_internal_code[0:SLOTS-1];
+  reg [SLOTS-1:0] live_for_beat;
+  reg [3:0] fld_en_eff[0:SLOTS-1];
+  reg [3:0] present_eff[0:SLOTS-1];
+  reg [SLOTS-1:0] committed_eff;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      end_internal[i] = 1'b0;
+      end_internal_code[i] = MST_ST_SENT;
+      fld_en_eff[i] = fld_en_reg[i];
+      present_eff[i] = present_reg[i];
+      committed_eff[i] = committed_reg[i];
+      case (state_reg[i])
+        SLOT_ARMING: begin
+          fld_en_eff[i] = tpl_meta_fld_en;
+          present_eff[i] = 4'd0;
+          committed_eff[i] = arm_commit_reg[i];
+          if (!arm_ok) begin
+            end_internal[i] = 1'b1;
+            end_internal_code[i] = arm_code;
+          end else if (arm_abort_reg[i]) begin
+            end_internal[i] = 1'b1;
+            end_internal_code[i] = MST_ST_ABORTED;
+          end else if (arm_commit_reg[i] && tpl_meta_fld_en != 4'd0) begin
+            end_internal[i] = 1'b1;
+            end_internal_code[i] = MST_ST_LATE_MISS;
+          end
+        end
+        SLOT_OPEN: begin
+          if (eng_reset_stb && eng_reset_session == session_reg[i]) begin
+            end_internal[i] = 1'b1;
+            end_internal_code[i] = MST_ST_SESS_RESET;
+          end else if (pt_rc_fail[i]) begin
+            end_internal[i] = 1'b1;
+            end_internal_code[i] = MST_ST_RANGE;
+          end
+        end
+        SLOT_ACTIVE: begin
+          if (pt_done_valid && pt_done_tag == i[1:0]) begin
+            end_internal[i] = 1'b1;
+            end_internal_code[i] = pt_done_good ? MST_ST_SENT : pt_done_code;
+          end
+        end
+        default: ;
+      endcase
+      live_for_beat[i] = state_reg[i] != SLOT_FREE && !end_internal[i];
+    end
+  end
+
+  // BEAT DECODE
+  wire tag_live = live_for_beat[tag];
+  wire field_known = fld_en_eff[tag][s_strat_field];
+  wire field_dup = present_eff[tag][s_strat_field];
+  wire field_ok = beat_field && tag_live && field_known && !field_dup && !committed_eff[tag];
+  wire beat_protocol = (beat_field && !field_ok) || (beat_ctrl && !tag_live) ||
+      (beat_ctrl && tag_live && s_strat_commit && !s_strat_abort && committed_eff[tag]);
+  wire beat_rej_tag = beat_arm && state_reg[tag] != SLOT_FREE;
+  wire beat_arm_new = beat_arm && state_reg[tag] == SLOT_FREE;
+  wire beat_flags = (beat_field || beat_ctrl) && tag_live && !beat_protocol;
+  wire beat_abort = beat_flags && s_strat_abort;
+  wire beat_commit = beat_flags && s_strat_commit && !s_strat_abort;
+  wire [3:0] present_with_beat = present_eff[tag] | (field_ok ? (4'b0001 << s_strat_field) : 4'b0000);
+  wire commit_missing = beat_commit && present_with_beat != fld_en_eff[tag];
+
+  assign ord_fld_wr    = field_ok;
+  assign ord_fld_tag   = tag;
+  assign ord_fld_index = s_strat_field;
+  assign ord_fld_value = s_strat_value;
+
+  assign ord_meta_rd_en   = beat_arm_new;
+  assign ord_meta_rd_addr = {s_strat_session, s_strat_template};
+
+  // START CANDIDATE
+  reg [SLOTS-1:0] head;
+  reg [SLOTS-1:0] eligible;
+  reg [SLOTS-1:0] pool;
+  reg [SLOTS-1:0] candidate;
+  reg candidate_any;
+  reg [1:0] candidate_tag;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      head[i] = 1'b1;
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (j != i && state_reg[j] != SLOT_FREE && session_reg[j] == session_reg[i] &&
+            older_reg[j*SLOTS+i]) begin
+          head[i] = 1'b0;
+        end
+      end
+      // A commit start waits for the range check of a field on the commit beat, while a
+      // speculative start does not, because its frame can still be aborted on the wire.
+      eligible[i] = state_reg[i] == SLOT_OPEN && head[i] && eng_sendable[session_reg[i]] &&
+          ((spec_reg[i] && !wnd_wait_reg[i]) || (committed_reg[i] && !pt_rc_busy[i])) &&
+          !pt_rc_fail[i] && !(eng_reset_stb && eng_reset_session == session_reg[i]);
+    end
+    pool = ((eligible & ~skip_reg) != {SLOTS{1'b0}}) ? (eligible & ~skip_reg) : eligible;
+    candidate_any = 1'b0;
+    candidate_tag = 2'd0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      candidate[i] = pool[i];
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (j != i && pool[j] && older_reg[j*SLOTS+i]) candidate[i] = 1'b0;
+      end
+      if (candidate[i]) begin
+        candidate_any = 1'b1;
+        candidate_tag = i[1:0];
+      end
+    end
+  end
+
+  assign ord_uw_session = session_reg[candidate_tag];
+  wire window_ok = sqa_uw_bytes >= {8'd0, len_reg[candidate_tag]};
+  wire candidate_hit = (beat_abort || commit_missing) && tag == candidate_tag;
+  // The scheduler sees a start only after it, so no start follows one directly.
+  wire start_now = candidate_any && window_ok && sch_order_ok && !candidate_hit && !start_reg;
+
+  // SLOT NEXT STATE
+  reg [SLOTS-1:0] final_valid;
+  reg [3:0] final_code[0:SLOTS-1];
+  reg [SLOTS-1:0] final_release;
+  reg arm_event;
+  reg [3:0] release_sum;
+  always @(*) begin
+    release_sum = 4'd0;
+    arm_event   = 1'b0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      state_next[i] = state_reg[i];
+      present_next[i] = present_reg[i];
+      committed_next[i] = committed_reg[i];
+      wnd_wait_next[i] = wnd_wait_reg[i];
+      kill_next[i] = kill_reg[i];
+      kill_code_next[i] = kill_code_reg[i];
+      final_valid[i] = end_internal[i];
+      final_code[i] = end_internal_code[i];
+      final_release[i] = 1'b0;
+
+      // Arm resolution
+      if (state_reg[i] == SLOT_ARMING && arm_ok) begin
+        state_next[i] = SLOT_OPEN;
+        present_next[i] = 4'd0;
+        committed_next[i] = 1'b0;
+        wnd_wait_next[i] = 1'b0;
+        kill_next[i] = 1'b0;
+        arm_event = 1'b1;
+        if (arm_commit_reg[i]) committed_next[i] = 1'b1;
+      end
+
+      // Beat for a live slot
+      if (tag == i[1:0] && live_for_beat[i] && !final_valid[i]) begin
+        if (field_ok) present_next[i] = present_with_beat;
+        if (beat_abort || commit_missing) begin
+          if (state_reg[i] == SLOT_ACTIVE) begin
+            kill_next[i] = 1'b1;
+            kill_code_next[i] = beat_abort ? MST_ST_ABORTED : MST_ST_LATE_MISS;
+          end else begin
+            final_valid[i] = 1'b1;
+            final_code[i]  = beat_abort ? MST_ST_ABORTED : MST_ST_LATE_MISS;
+          end
+        end else if (beat_commit) begin
+          committed_next[i] = 1'b1;
+        end
+      end
+
+      // Session reset of a frame on the wire
+      if (state_reg[i] == SLOT_ACTIVE && !end_internal[i] && eng_reset_stb &&
+          eng_reset_session == session_reg[i] && !kill_reg[i]) begin
+        kill_next[i] = 1'b1;
+        kill_code_next[i] = MST_ST_SESS_RESET;
+      end
+
+      // Start and window fallback
+      if (candidate_any && candidate_tag == i[1:0]) begin
+        if (start_now) begin
+          state_next[i] = SLOT_ACTIVE;
+        end else if (!window_ok) begin
+          wnd_wait_next[i] = 1'b1;
+        end
+      end
+
+      if (final_valid[i]) begin
+        state_next[i] = SLOT_FREE;
+        wnd_wait_next[i] = 1'b0;
+        kill_next[i] = 1'b0;
+        final_release[i] = final_code[i] != MST_ST_SENT && (state_reg[i] != SLOT_ARMING || arm_ok);
+      end
+
+      if (final_release[i]) begin
+        release_sum = release_sum + {2'b00, (state_reg[i] == SLOT_ARMING) ? arm_blocks : credit_reg[i]};
+      end
+
+      if (beat_arm_new && tag == i[1:0]) state_next[i] = SLOT_ARMING;
+    end
+
+    skip_next = (eligible & ~skip_reg) != {SLOTS{1'b0}} ? skip_reg : {SLOTS{1'b0}};
+    if (candidate_any && !window_ok) skip_next[candidate_tag] = 1'b1;
+  end
+
+  // SLOT REGISTERS
+  always @(posedge clk) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (beat_arm_new && tag == i[1:0]) begin
+        session_reg[i]    <= s_strat_session;
+        tmpl_reg[i]       <= s_strat_template;
+        order_id_reg[i]   <= order_count_reg;
+        arm_commit_reg[i] <= s_strat_commit;
+        arm_abort_reg[i]  <= s_strat_abort;
+        spec_reg[i]       <= (SPEC_EN != 0) && stb_spec_mode[s_strat_session];
+      end
+      if (state_reg[i] == SLOT_ARMING) begin
+        len_reg[i]    <= tpl_meta_len;
+        psum_reg[i]   <= tpl_meta_psum;
+        fld_en_reg[i] <= tpl_meta_fld_en;
+        credit_reg[i] <= arm_blocks;
+      end
+      present_reg[i]   <= present_next[i];
+      kill_code_reg[i] <= kill_code_next[i];
+    end
+  end
+
+  // CONTROL REGISTERS
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 0; i < SLOTS; i = i + 1) state_reg[i] <= SLOT_FREE;
+      committed_reg     <= {SLOTS{1'b0}};
+      wnd_wait_reg      <= {SLOTS{1'b0}};
+      skip_reg          <= {SLOTS{1'b0}};
+      kill_reg          <= {SLOTS{1'b0}};
+      older_reg         <= {SLOTS * SLOTS{1'b0}};
+      order_count_reg   <= {MST_ORDER_ID_W{1'b0}};
+      start_reg         <= 1'b0;
+      start_tag_reg     <= 2'd0;
+      pending_reg       <= 1'b0;
+      start_lane4_reg   <= 1'b0;
+      release_reg       <= 1'b0;
+      release_count_reg <= 4'd0;
+      busy_reg          <= 64'd0;
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) state_reg[i] <= state_next[i];
+      committed_reg <= committed_next;
+      wnd_wait_reg  <= wnd_wait_next;
+      skip_reg      <= skip_next;
+      kill_reg      <= kill_next;
+
+      // A new slot is younger than every slot that is still live.
+      if (beat_arm_new) begin
+        for (j = 0; j < SLOTS; j = j + 1) begin
+          older_reg[j*SLOTS+{30'd0, tag}] <= state_reg[j] != SLOT_FREE && j[1:0] != tag;
+          older_reg[{30'd0, tag}*SLOTS+j] <= 1'b0;
+        end
+      end
+
+      if (accept && s_strat_op == MST_OP_ARM) order_count_reg <= order_count_reg + 1'b1;
+
+      start_reg         <= start_now;
+      start_tag_reg     <= candidate_tag;
+      pending_reg       <= candidate_any && window_ok;
+      start_lane4_reg   <= mtx_next_lane4;
+      release_reg       <= release_sum != 4'd0;
+      release_count_reg <= release_sum;
+
+      busy_reg          <= 64'd0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (state_reg[i] != SLOT_FREE) busy_reg[session_reg[i]] <= 1'b1;
+      end
+    end
+  end
+
+  // STATUS AND EVENT QUEUES
+  reg [STATUS_PUSH-1:0] status_push;
+  reg [STATUS_PUSH*STATUS_W-1:0] status_data;
+  reg [EVT_PUSH-1:0] evt_push;
+  reg [EVT_PUSH*EVT_W-1:0] evt_data;
+  reg [3:0] beat_code;
+  reg [2:0] final_kind;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      status_push[i] = final_valid[i];
+      status_data[i*STATUS_W+:STATUS_W] = {i[1:0], order_id_reg[i], session_reg[i], final_code[i]};
+      case (final_code[i])
+        MST_ST_SENT: final_kind = EVT_SENT;
+        MST_ST_LATE_MISS: final_kind = EVT_MISS;
+        MST_ST_ABORTED, MST_ST_RANGE, MST_ST_SESS_RESET: final_kind = EVT_ABORT;
+        default: final_kind = EVT_REJECT;
+      endcase
+      evt_push[i] = final_valid[i];
+      evt_data[i*EVT_W+:EVT_W] = {final_kind, status_data[i*STATUS_W+:STATUS_W]};
+    end
+
+    beat_code = beat_rej_tag ? MST_ST_REJ_TAG : MST_ST_PROTOCOL;
+    status_push[SLOTS] = beat_rej_tag || beat_protocol;
+    status_data[SLOTS*STATUS_W+:STATUS_W] = {
+      tag, beat_rej_tag ? order_count_reg : order_id_reg[tag], s_strat_session, beat_code
+    };
+
+    evt_push[SLOTS] = status_push[SLOTS] || beat_commit;
+    evt_data[SLOTS*EVT_W+:EVT_W] = status_push[SLOTS] ?
+        {EVT_REJECT, status_data[SLOTS*STATUS_W+:STATUS_W]} :
+        {EVT_COMMIT, tag, order_id_reg[tag], session_reg[tag], MST_ST_SENT};
+    evt_push[SLOTS+1] = arm_event;
+    evt_data[(SLOTS+1)*EVT_W+:EVT_W] = {
+      EVT_ARM, arming_tag, order_id_reg[arming_tag], session_reg[arming_tag], MST_ST_SENT
+    };
+  end
+
+  // Read only by the bound checker, because the ready rule keeps the status queue from overflowing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire status_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mst_order_mpq #(
+      .WIDTH(STATUS_W),
+      .DEPTH(STATUS_DEPTH),
+      .PUSH (STATUS_PUSH)
+  ) u_status (
+      .clk(clk),
+      .rst(rst),
+      .push_valid(status_push),
+      .push_data(status_data),
+      .m_valid(m_strat_status_valid),
+      .m_data({
+        m_strat_status_tag, m_strat_status_order_id, m_strat_status_session, m_strat_status_code
+      }),
+      .count(status_count),
+      .overflow(status_overflow)
+  );
+
+  // Instrumentation drops events past a full queue rather than stall the strategy port.
+  /* verilator lint_off PINCONNECTEMPTY */  // event count and overflow are not used
+  mst_order_mpq #(
+      .WIDTH(EVT_W),
+      .DEPTH(EVT_DEPTH),
+      .PUSH (EVT_PUSH)
+  ) u_events (
+      .clk       (clk),
+      .rst       (rst),
+      .push_valid(evt_push),
+      .push_data (evt_data),
+      .m_valid   (ord_evt_valid),
+      .m_data    ({ord_evt_kind, ord_evt_tag, ord_evt_order_id, ord_evt_session, ord_evt_status}),
+      .count     (),
+      .overflow  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // OUTPUTS
+  assign s_strat_ready = ready;
+  assign ord_pending = pending_reg;
+  assign ord_start = start_reg;
+  assign ord_start_tag = start_tag_reg;
+  assign ord_start_session = session_reg[start_tag_reg];
+  assign ord_start_tmpl = tmpl_reg[start_tag_reg];
+  assign ord_start_len = len_reg[start_tag_reg];
+  assign ord_start_psum = psum_reg[start_tag_reg];
+  assign ord_start_lane4 = start_lane4_reg;
+  assign ord_rsv_release = release_reg;
+  assign ord_rsv_release_count = release_count_reg;
+  assign ord_busy = busy_reg;
+
+  assign ord_open_valid = arming_any && arm_ok;
+  assign ord_open_tag = arming_tag;
+  assign ord_open_session = arming_session;
+  assign ord_slot_commit = committed_reg;
+  assign ord_slot_kill = kill_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot_out
+      assign ord_tmpl_busy[g] = state_reg[g] != SLOT_FREE;
+      assign ord_tmpl_index[g*9+:9] = {session_reg[g], tmpl_reg[g]};
+      assign ord_slot_kill_code[g*4+:4] = kill_code_reg[g];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,2 @@
+mst_order_mpq.v
+mst_order_ctrl.v
