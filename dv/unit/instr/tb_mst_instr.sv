@@ -1,0 +1,851 @@
+// Unit test of the instrumentation unit: records, counters, trace buffer and registers.
+`timescale 1ns / 1ps
+
+module tb_mst_instr;
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int TAGS = 4;
+  localparam int SESSIONS = 64;
+  localparam int DEPTH = 4096;
+  localparam int PT_TO_EOF = 3;  // last word at the patch point to the terminate pulse
+
+  localparam logic [19:0] COUNTER_BASE = 20'h60000;
+  localparam logic [19:0] TRACE_BASE = 20'h70000;
+
+  // ORDER EVENT KINDS AND STATUS CODES
+  localparam logic [2:0] KIND_ARM = 3'd0;
+  localparam logic [2:0] KIND_COMMIT = 3'd1;
+  localparam logic [2:0] KIND_ABORT = 3'd2;
+  localparam logic [2:0] KIND_LATE_MISS = 3'd3;
+  localparam logic [2:0] KIND_SENT = 3'd4;
+  localparam logic [2:0] KIND_REJECT = 3'd5;
+  localparam logic [3:0] TYPE_FIRST = 4'd6;
+  localparam logic [3:0] TYPE_LAST = 4'd7;
+  localparam logic [3:0] TYPE_RETX = 4'd8;
+  localparam logic [2:0] TXE_RETX = 3'd2;
+  localparam logic [3:0] ANY_TYPE = 4'hf;
+
+  // TRACE REGISTERS
+  localparam logic [15:0] TR_CTRL = 16'h00;
+  localparam logic [15:0] TR_STATUS = 16'h04;
+  localparam logic [15:0] TR_PRE = 16'h08;
+  localparam logic [15:0] TR_WRITE_INDEX = 16'h0c;
+  localparam logic [15:0] TR_FILL = 16'h10;
+  localparam logic [15:0] TR_TRIG_INDEX = 16'h14;
+  localparam logic [15:0] TR_DROPS = 16'h18;
+  localparam logic [15:0] TR_ENABLE = 16'h20;
+  localparam logic [15:0] TR_MASK = 16'h24;
+  localparam logic [15:0] TR_SESSION = 16'h28;
+  localparam logic [15:0] TR_FIRST = 16'h2c;
+  localparam logic [15:0] TR_LAST = 16'h30;
+  localparam logic [15:0] TR_SEQ = 16'h34;
+  localparam logic [15:0] TR_WINDOW = 16'h38;
+  localparam logic [15:0] TR_READ_INDEX = 16'h40;
+  localparam logic [15:0] TR_DATA0 = 16'h44;
+
+  logic        clk = 1'b0;
+  logic        rst;
+  logic        ord_evt_valid;
+  logic [ 2:0] ord_evt_kind;
+  logic [ 1:0] ord_evt_tag;
+  logic [ 5:0] ord_evt_session;
+  logic [15:0] ord_evt_order_id;
+  logic [ 3:0] ord_evt_status;
+  logic [ 2:0] ord_evt_template;
+  logic        ord_open_valid;
+  logic [ 1:0] ord_open_tag;
+  logic [ 5:0] ord_open_session;
+  logic        pt_valid;
+  logic        pt_first;
+  logic        pt_copy;
+  logic [ 1:0] pt_tag;
+  logic        mtx_eof_stb;
+  logic        mtx_eof_good;
+  logic        bld_txe_valid;
+  logic [ 2:0] bld_txe_kind;
+  logic [ 5:0] bld_txe_session;
+  logic        reg_req;
+  logic        reg_we;
+  logic [19:0] reg_addr;
+  logic [31:0] reg_wdata;
+  logic [ 3:0] reg_wstrb;
+  logic        reg_sel_counter;
+  logic        reg_sel_trace;
+  wire         counter_reg_ack;
+  wire  [31:0] counter_reg_rdata;
+  wire         counter_reg_err;
+  wire         trace_reg_ack;
+  wire  [31:0] trace_reg_rdata;
+  wire         trace_reg_err;
+  wire         ins_rec_valid;
+  wire  [15:0] ins_rec_order_id;
+  wire  [ 5:0] ins_rec_session;
+  wire  [ 2:0] ins_rec_template;
+  wire  [ 3:0] ins_rec_status;
+  wire  [63:0] ins_rec_arm_ts;
+  wire  [63:0] ins_rec_first_ts;
+  wire  [63:0] ins_rec_last_ts;
+
+  always #1.28 clk = ~clk;
+
+  mst_instr u_dut (.*);
+
+  // BOOKKEEPING
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;  // edges since the test began
+  longint now = 0;  // the unit's cycle counter after the latest edge
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= rst ? 0 : now + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $error("%s", what);
+    end
+  endtask
+
+  // REFERENCE OF ORDERS AND RECORDS
+  typedef struct {
+    int     session;
+    int     template_id;
+    int     tag;
+    longint arm_ts;
+    longint first_ts;
+    longint last_ts;
+    int     status;
+    bit     started;
+    bit     ended;
+    bit     final_seen;
+    bit     decided;
+    bit     recorded;
+    longint identity_cycle;  // first cycle an event of this order was driven
+  } order_t;
+
+  typedef struct {
+    int     session;
+    int     template_id;
+    int     status;
+    longint arm_ts;
+    longint first_ts;
+    longint last_ts;
+  } record_t;
+
+  order_t orders[int];
+  record_t expected_records[int];
+  int records_seen = 0;
+  int next_id = 1;
+
+  task automatic close_if_done(input int id);
+    if (orders[id].final_seen && (!orders[id].started || orders[id].ended) &&
+        !orders[id].recorded) begin
+      record_t r;
+      r.session = orders[id].session;
+      r.template_id = orders[id].template_id;
+      r.status = orders[id].status;
+      r.arm_ts = orders[id].arm_ts;
+      r.first_ts = orders[id].started ? orders[id].first_ts : 0;
+      r.last_ts = orders[id].started ? orders[id].last_ts : 0;
+      expected_records[id] = r;
+      orders[id].recorded = 1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst && ins_rec_valid) begin
+      int id;
+      id = ins_rec_order_id;
+      records_seen++;
+      if (!expected_records.exists(id)) begin
+        check(0, $sformatf("record for order %0d not expected", id));
+      end else begin
+        record_t r;
+        r = expected_records[id];
+        check(
+            ins_rec_session == r.session && ins_rec_template == r.template_id &&
+              ins_rec_status == r.status && ins_rec_arm_ts == r.arm_ts &&
+              ins_rec_first_ts == r.first_ts && ins_rec_last_ts == r.last_ts,
+            $sformatf(
+            "order %0d record: session %0d/%0d template %0d/%0d status %0d/%0d arm %0d/%0d first %0d/%0d last %0d/%0d",
+            id,
+            ins_rec_session,
+            r.session,
+            ins_rec_template,
+            r.template_id,
+            ins_rec_status,
+            r.status,
+            ins_rec_arm_ts,
+            r.arm_ts,
+            ins_rec_first_ts,
+            r.first_ts,
+            ins_rec_last_ts,
+            r.last_ts
+            ));
+        expected_records.delete(id);
+      end
+    end
+  end
+
+  // REFERENCE OF COUNTERS AND TRACE EVENTS
+  longint counts[SESSIONS][5];
+  bit [127:0] trace_events[bit [127:0]];
+  longint count_times[$];  // increments of the watched counter
+  int watch_session = 7;
+  bit reader_on = 0;
+  int live_reads;
+  longint last_read[SESSIONS];
+  longint counts_before_burst;
+
+  function automatic bit [127:0] trace_entry(input longint ts, input logic [3:0] kind,
+                                             input int tag, input int session, input int id,
+                                             input int status, input longint data);
+    return {ts[63:0], kind, tag[1:0], session[5:0], id[15:0], status[3:0], data[31:0]};
+  endfunction
+
+  // ORDER EVENT DRIVER
+  // One event per cycle at most. The reference takes the time of the cycle the pulse is driven.
+  typedef struct {
+    logic [2:0] kind;
+    int tag;
+    int session;
+    int id;
+    int status;
+    int template_id;
+  } event_t;
+
+  event_t event_queue[$];
+  int stall_left = 0;
+  bit events_on = 1;
+
+  task automatic emit(input event_t e);
+    ord_evt_valid = 1'b1;
+    ord_evt_kind = e.kind;
+    ord_evt_tag = e.tag;
+    ord_evt_session = e.session;
+    ord_evt_order_id = e.id;
+    ord_evt_status = e.status;
+    ord_evt_template = e.template_id;
+    trace_events[trace_entry(now, {1'b0, e.kind}, e.tag, e.session, e.id, e.status, 0)] = 1;
+    if (e.kind <= KIND_LATE_MISS) begin
+      counts[e.session][e.kind]++;
+      if (e.session == watch_session && e.kind == KIND_COMMIT) count_times.push_back(now);
+    end
+    if (orders.exists(e.id) && orders[e.id].identity_cycle == 0) orders[e.id].identity_cycle = cycle;
+    case (e.kind)
+      KIND_ABORT, KIND_LATE_MISS, KIND_SENT: begin
+        if (orders.exists(e.id)) begin
+          orders[e.id].final_seen = 1;
+          orders[e.id].status = e.status;
+          close_if_done(e.id);
+        end
+      end
+      KIND_REJECT: begin
+        record_t r;
+        r.session = e.session;
+        r.template_id = e.template_id;
+        r.status = e.status;
+        r.arm_ts = now;
+        r.first_ts = 0;
+        r.last_ts = 0;
+        expected_records[e.id] = r;
+      end
+      default:  ;
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    ord_evt_valid    = 1'b0;
+    ord_evt_kind     = $urandom();
+    ord_evt_tag      = $urandom();
+    ord_evt_session  = $urandom();
+    ord_evt_order_id = $urandom();
+    ord_evt_status   = $urandom();
+    ord_evt_template = $urandom();
+    // Now and then the queue stalls, as order control's own event queue does behind a burst.
+    if (stall_left > 0) stall_left--;
+    else if ($urandom_range(0, 199) == 0) stall_left = $urandom_range(4, 24);
+    if (!rst && events_on && stall_left == 0 && event_queue.size() > 0 && $urandom_range(0, 9) < 6)
+      emit(event_queue.pop_front());
+  end
+
+  task automatic push_event(input logic [2:0] kind, input int tag, input int id, input int status);
+    event_t e;
+    e.kind = kind;
+    e.tag = tag;
+    e.id = id;
+    e.status = status;
+    e.session = orders.exists(id) ? orders[id].session : $urandom_range(0, SESSIONS - 1);
+    e.template_id = orders.exists(id) ? orders[id].template_id : $urandom_range(0, 7);
+    event_queue.push_back(e);
+  endtask
+
+  // LINK AND TERMINATE PULSES
+  semaphore link = new(1);
+  typedef struct {
+    longint due;
+    int id;  // 0 for a frame that is not an order
+    bit good;
+  } eof_t;
+  eof_t eof_queue[$];
+
+  always @(negedge clk) begin
+    mtx_eof_stb  = 1'b0;
+    mtx_eof_good = $urandom();
+    if (!rst && eof_queue.size() > 0 && eof_queue[0].due <= cycle) begin
+      eof_t f;
+      f = eof_queue.pop_front();
+      mtx_eof_stb = 1'b1;
+      mtx_eof_good = f.good;
+      if (f.id != 0 && orders.exists(f.id)) begin
+        orders[f.id].last_ts = now;
+        orders[f.id].ended = 1;
+        trace_events[trace_entry(
+          now,
+          TYPE_LAST,
+          orders[f.id].tag,
+          orders[f.id].session,
+          known_id(f.id),
+          f.good,
+          now-orders[f.id].arm_ts
+        )] = 1;
+        close_if_done(f.id);
+      end
+    end
+  end
+
+  // Order id that the unit holds for a frame event: known once an event of the order has been
+  // driven in an earlier cycle.
+  function automatic int known_id(input int id);
+    return (orders[id].identity_cycle != 0 && orders[id].identity_cycle < cycle) ? id : 0;
+  endfunction
+
+  // Opens an order as order control does on its arm decision, ahead of the queued ARM event.
+  semaphore open_bus = new(1);
+
+  task automatic open_order(input int tag, input int id);
+    open_bus.get(1);
+    @(negedge clk);
+    ord_open_valid   = 1'b1;
+    ord_open_tag     = tag;
+    ord_open_session = orders[id].session;
+    orders[id].arm_ts = now;
+    @(negedge clk);
+    ord_open_valid   = 1'b0;
+    ord_open_tag     = $urandom();
+    ord_open_session = $urandom();
+    open_bus.put(1);
+  endtask
+
+  // Sends one frame at the patch point. Returns with the link released after the last word.
+  task automatic send_frame(input int id, input int tag, input int words, input int abort_word);
+    link.get(1);
+    for (int w = 0; w < words; w++) begin
+      @(negedge clk);
+      pt_valid = 1'b1;
+      pt_first = (w == 0);
+      pt_copy  = (id != 0);
+      pt_tag   = tag;
+      if (w == 0 && id != 0) begin
+        orders[id].started = 1;
+        orders[id].first_ts = now + 1;
+        trace_events[trace_entry(now+1, TYPE_FIRST, tag, orders[id].session, known_id(id), 0,
+                                 now+1-orders[id].arm_ts)] = 1;
+      end
+      if (w == abort_word) begin
+        orders[id].decided = 1;
+        push_event(KIND_ABORT, tag, id, 1);
+        break;
+      end
+    end
+    eof_queue.push_back('{due: cycle + PT_TO_EOF, id: id, good: (abort_word < 0)});
+    @(negedge clk);
+    pt_valid = 1'b0;
+    pt_first = 1'b0;
+    pt_copy  = $urandom();
+    pt_tag   = $urandom();
+    link.put(1);
+  endtask
+
+  // TAG PROCESS
+  // Each tag runs orders one after another, and a new ARM follows its final event at once.
+  int first_delay_max = 12;
+
+  // A tag holds at most two orders whose records are open, as the unit keeps two per tag.
+  task automatic run_tag(input int tag, input int order_count);
+    int history[$];
+    for (int n = 0; n < order_count; n++) begin
+      int id;
+      int path;
+      if (history.size() >= 2) begin
+        int older;
+        older = history.pop_front();
+        wait (!orders.exists(older) || orders[older].recorded);
+      end
+      id = next_id++;
+      history.push_back(id);
+      orders[id] = '{
+          session: $urandom_range(0, SESSIONS - 1),
+          template_id: $urandom_range(0, 7),
+          tag: tag,
+          default: 0
+      };
+      if ($urandom_range(0, 3) == 0) orders[id].session = watch_session;
+      open_order(tag, id);
+      push_event(KIND_ARM, tag, id, 0);
+      path = $urandom_range(0, 9);
+      repeat ($urandom_range(2, first_delay_max)) @(negedge clk);
+      if (path < 2) begin
+        orders[id].decided = 1;
+        push_event((path == 0) ? KIND_ABORT : KIND_LATE_MISS, tag, id, (path == 0) ? 1 : 2);
+      end else begin
+        int words;
+        int abort_word;
+        if ($urandom_range(0, 1)) push_event(KIND_COMMIT, tag, id, 0);
+        words = $urandom_range(8, 14);
+        abort_word = ($urandom_range(0, 9) == 0) ? $urandom_range(0, words - 1) : -1;
+        send_frame(id, tag, words, abort_word);
+        if (abort_word < 0) begin
+          if ($urandom_range(0, 1)) begin
+            wait (!orders.exists(id) || orders[id].ended);
+            repeat ($urandom_range(0, 3)) @(negedge clk);
+          end
+          orders[id].decided = 1;
+          push_event(KIND_SENT, tag, id, 0);
+        end
+      end
+      wait (!orders.exists(id) || orders[id].decided);
+      if ($urandom_range(0, 4) == 0) begin
+        int rejected;
+        rejected = next_id++;
+        push_event(KIND_REJECT, tag, rejected, 8);
+      end
+    end
+  endtask
+
+  task automatic other_frames(input int count);
+    for (int n = 0; n < count; n++) begin
+      repeat ($urandom_range(5, 60)) @(negedge clk);
+      send_frame(0, $urandom_range(0, 3), $urandom_range(8, 20), -1);
+    end
+  endtask
+
+  bit retx_on = 0;
+  always @(negedge clk) begin
+    bld_txe_valid   = 1'b0;
+    bld_txe_kind    = $urandom();
+    bld_txe_session = reader_on ? $urandom_range(0, 3) : $urandom();
+    if (!rst && retx_on && $urandom_range(0, reader_on ? 4 : 19) == 0) begin
+      bld_txe_valid = 1'b1;
+      bld_txe_kind  = $urandom_range(0, 1) ? TXE_RETX : 3'($urandom_range(0, 4));
+      if (bld_txe_kind == TXE_RETX) begin
+        counts[bld_txe_session][4]++;
+        trace_events[trace_entry(now, TYPE_RETX, 0, bld_txe_session, 0, 0, 0)] = 1;
+      end
+    end
+  end
+
+  // REGISTER BUS MASTER
+  task automatic reg_access(input bit trace, input bit write, input logic [15:0] offset,
+                            input logic [31:0] wdata, input logic [3:0] strobe,
+                            output logic [31:0] rdata, output bit err);
+    int wait_cycles;
+    @(negedge clk);
+    reg_req         = 1'b1;
+    reg_we          = write;
+    reg_addr        = (trace ? TRACE_BASE : COUNTER_BASE) | {4'd0, offset};
+    reg_wdata       = wdata;
+    reg_wstrb       = strobe;
+    reg_sel_counter = !trace;
+    reg_sel_trace   = trace;
+    @(negedge clk);
+    reg_req         = 1'b0;
+    reg_sel_counter = 1'b0;
+    reg_sel_trace   = 1'b0;
+    reg_addr        = $urandom();
+    wait_cycles     = 0;
+    while (!(trace ? trace_reg_ack : counter_reg_ack)) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 10) $fatal(1, "register access to %h not answered", offset);
+    end
+    rdata = trace ? trace_reg_rdata : counter_reg_rdata;
+    err   = trace ? trace_reg_err : counter_reg_err;
+  endtask
+
+  task automatic reg_write(input bit trace, input logic [15:0] offset, input logic [31:0] value);
+    logic [31:0] unused;
+    bit err;
+    reg_access(trace, 1, offset, value, 4'hf, unused, err);
+    check(!err, $sformatf("write to %h refused", offset));
+  endtask
+
+  task automatic reg_read(input bit trace, input logic [15:0] offset, output logic [31:0] value);
+    bit err;
+    reg_access(trace, 0, offset, 0, 4'h0, value, err);
+    check(!err, $sformatf("read of %h refused", offset));
+  endtask
+
+  task automatic expect_error(input bit trace, input bit write, input logic [15:0] offset);
+    logic [31:0] value;
+    bit err;
+    reg_access(trace, write, offset, 32'h1234_5678, 4'hf, value, err);
+    check(err, $sformatf("access to %h (write %0d) not refused", offset, write));
+  endtask
+
+  task automatic read_counter(input int session, input int index, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(0, 16'(session * 64 + index * 8), low);
+    reg_read(0, 16'(session * 64 + index * 8 + 4), high);
+    value = {high[15:0], low};
+  endtask
+
+  // TRAFFIC
+  task automatic traffic(input int orders_per_tag, input int other_count);
+    events_on = 1;
+    retx_on   = 1;
+    fork
+      run_tag(0, orders_per_tag);
+      run_tag(1, orders_per_tag);
+      run_tag(2, orders_per_tag);
+      run_tag(3, orders_per_tag);
+      other_frames(other_count);
+    join
+    retx_on = 0;
+    wait (event_queue.size() == 0 && eof_queue.size() == 0);
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Reads retransmit counters while their updates run; a value never exceeds the reference
+  // at the reply and never falls behind an earlier read.
+
+  task automatic live_reader();
+    while (reader_on) begin
+      int session;
+      longint value;
+      session = $urandom_range(0, 3);
+      read_counter(session, 4, value);
+      check(value <= counts[session][4] && value >= last_read[session], $sformatf(
+            "retransmit counter %0d read %0d in traffic, reference %0d, last read %0d",
+            session,
+            value,
+            counts[session][4],
+            last_read[session]
+            ));
+      last_read[session] = value;
+      live_reads++;
+    end
+  endtask
+
+  task automatic check_counters();
+    for (int s = 0; s < SESSIONS; s++) begin
+      for (int k = 0; k < 5; k++) begin
+        longint value;
+        read_counter(s, k, value);
+        check(value == counts[s][k], $sformatf(
+              "counter session %0d index %0d: %0d, expected %0d", s, k, value, counts[s][k]));
+      end
+    end
+  endtask
+
+  task automatic check_records_drained();
+    check(expected_records.size() == 0, $sformatf(
+          "%0d order records missing", expected_records.size()));
+    foreach (expected_records[id]) if (errors < 30) $display("missing record for order %0d", id);
+  endtask
+
+  // Back-to-back commits and stray misses on few sessions, with a counter read among them. The
+  // misses find no open order and must leave no record.
+  task automatic counter_burst();
+    longint value;
+    longint request_time;
+    longint low_bound;
+    longint high_bound;
+    fork
+      begin
+        for (int n = 0; n < 400; n++) begin
+          event_t e;
+          e.kind = ($urandom_range(0, 3) == 0) ? KIND_LATE_MISS : KIND_COMMIT;
+          e.tag = $urandom_range(0, 3);
+          e.session = $urandom_range(0, 1) ? watch_session : $urandom_range(6, 8);
+          e.id = 0;
+          e.status = 0;
+          e.template_id = 0;
+          event_queue.push_back(e);
+        end
+      end
+      begin
+        repeat (50) @(negedge clk);
+        request_time = now;
+        read_counter(watch_session, KIND_COMMIT, value);
+        low_bound  = 0;
+        high_bound = 0;
+        foreach (count_times[i]) begin
+          if (count_times[i] + 6 <= request_time) low_bound++;
+          if (count_times[i] <= now) high_bound++;
+        end
+        check(value >= low_bound + counts_before_burst && value <= high_bound + counts_before_burst,
+              $sformatf(
+              "counter read in traffic: %0d outside %0d..%0d",
+              value,
+              low_bound + counts_before_burst,
+              high_bound + counts_before_burst
+              ));
+      end
+    join
+    wait (event_queue.size() == 0);
+    repeat (10) @(negedge clk);
+  endtask
+
+  // TRACE READ-BACK
+  task automatic read_entry(input int index, output bit [127:0] entry);
+    logic [31:0] word;
+    reg_write(1, TR_READ_INDEX, index);
+    for (int w = 0; w < 4; w++) begin
+      reg_read(1, 16'(TR_DATA0 + 4 * w), word);
+      entry[w*32+:32] = word;
+    end
+  endtask
+
+  // Waits for the trace to stop, then checks its counts, every entry and the trigger entry.
+  // Mode 1: no earlier entry may match the type and session, 2: no earlier first-word latency
+  // may pass the limit, 3: an arm must sit within the window before the trigger.
+  localparam int MODE_NONE = 0;
+  localparam int MODE_MASK = 1;
+  localparam int MODE_LATENCY = 2;
+  localparam int MODE_SEQUENCE = 3;
+
+  task automatic check_trace(input string name, input int pre, input logic [3:0] trigger_type,
+                             input int trigger_session, input int mode, input int limit,
+                             output bit [127:0] trigger_entry);
+    bit [127:0] entries[$];
+    int position;
+    logic [31:0] status;
+    logic [31:0] write_index;
+    logic [31:0] fill;
+    logic [31:0] trigger_index;
+    int oldest;
+    int waited;
+    waited = 0;
+    do begin
+      reg_read(1, TR_STATUS, status);
+      waited++;
+    end while (status[2:0] != 3'b110 && waited < 20000);
+    check(status[2:0] == 3'b110, $sformatf("%s: trace status %b, expected done", name, status[2:0]
+          ));
+    reg_read(1, TR_WRITE_INDEX, write_index);
+    reg_read(1, TR_FILL, fill);
+    reg_read(1, TR_TRIG_INDEX, trigger_index);
+    check(((write_index - trigger_index) & (DEPTH - 1)) == ((DEPTH - pre) & (DEPTH - 1)), $sformatf(
+          "%s: %0d entries after the trigger, expected %0d",
+          name,
+          (write_index - trigger_index) & (DEPTH - 1),
+          DEPTH - pre
+          ));
+    oldest = (write_index - fill) & (DEPTH - 1);
+    for (int i = 0; i < fill; i++) begin
+      bit [127:0] entry;
+      int index;
+      index = (oldest + i) & (DEPTH - 1);
+      read_entry(index, entry);
+      entries.push_back(entry);
+      check(trace_events.exists(entry), $sformatf(
+            "%s: entry %0d %h was never an event", name, index, entry));
+      if (index == trigger_index) begin
+        trigger_entry = entry;
+        check(
+            (trigger_type == ANY_TYPE || entry[63:60] == trigger_type) && (trigger_session < 0 ||
+                                               entry[57:52] == trigger_session),
+            $sformatf("%s: trigger entry %h", name, entry));
+      end
+    end
+
+    // The pre-trigger depth is kept once the buffer has filled.
+    position = (trigger_index - oldest) & (DEPTH - 1);
+    check(fill == DEPTH ? position == pre : position <= pre, $sformatf(
+          "%s: %0d entries before the trigger, pre-trigger depth %0d, fill %0d",
+          name,
+          position,
+          pre,
+          fill
+          ));
+    for (int i = 0; i < position && i < entries.size(); i++) begin
+      bit [127:0] e;
+      e = entries[i];
+      if (mode == MODE_MASK)
+        check(!(e[63:60] == trigger_type && e[57:52] == trigger_session), $sformatf(
+              "%s: entry %h should have triggered", name, e));
+      if (mode == MODE_LATENCY)
+        check(!(e[63:60] == TYPE_FIRST && e[31:0] > limit), $sformatf(
+              "%s: entry %h should have triggered", name, e));
+    end
+    if (mode == MODE_SEQUENCE) begin
+      bit found;
+      found = 0;
+      for (int i = position - limit; i < position; i++)
+      if (i >= 0 && entries[i][63:60] == KIND_ARM) found = 1;
+      check(found, $sformatf("%s: no arm in the %0d entries before the trigger", name, limit));
+    end
+  endtask
+
+  task automatic start_trace(input int pre, input logic [4:0] enable, input logic [15:0] mask,
+                             input int session);
+    reg_write(1, TR_CTRL, 0);
+    reg_write(1, TR_PRE, pre);
+    reg_write(1, TR_ENABLE, enable);
+    reg_write(1, TR_MASK, mask);
+    reg_write(1, TR_SESSION, session);
+    reg_write(1, TR_CTRL, 1);
+  endtask
+
+  // RESET
+  task automatic apply_reset();
+    @(negedge clk);
+    rst = 1'b1;
+    events_on = 0;
+    retx_on = 0;
+    event_queue.delete();
+    eof_queue.delete();
+    expected_records.delete();
+    orders.delete();
+    trace_events.delete();
+    count_times.delete();
+    foreach (counts[s, k]) counts[s][k] = 0;
+    pt_valid = 1'b0;
+    pt_first = 1'b0;
+    link = new(1);
+    open_bus = new(1);
+    ord_open_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+  endtask
+
+  // SEQUENCE
+  initial begin
+    logic [31:0] value;
+    logic [31:0] cycle_low;
+    logic [31:0] cycle_high;
+    bit [127:0] trigger_entry;
+    bit err;
+
+    rst             = 1'b1;
+    ord_open_valid  = 1'b0;
+    ord_open_tag    = 2'd0;
+    ord_open_session = 6'd0;
+    pt_valid        = 1'b0;
+    pt_first        = 1'b0;
+    pt_copy         = 1'b0;
+    pt_tag          = 2'd0;
+    reg_req         = 1'b0;
+    reg_we          = 1'b0;
+    reg_addr        = 20'd0;
+    reg_wdata       = 32'd0;
+    reg_wstrb       = 4'd0;
+    reg_sel_counter = 1'b0;
+    reg_sel_trace   = 1'b0;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+
+    // An access right after reset, the cycle counter, and refused accesses.
+    reg_read(0, 16'h1008, cycle_low);
+    check(cycle_low == 1, $sformatf(
+          "cycle counter reads %0d in the first cycle after reset", cycle_low));
+    reg_read(0, 16'h100c, cycle_high);
+    check(cycle_high == 0, "cycle counter high word");
+    expect_error(0, 1, 16'h0000);
+    expect_error(0, 0, 16'h0002);
+    expect_error(0, 0, 16'h0028);
+    expect_error(0, 0, 16'h2000);
+    expect_error(1, 0, 16'h0100);
+    expect_error(1, 1, TR_STATUS);
+    reg_write(1, TR_WINDOW, 32'h1122_3344);
+    reg_access(1, 1, TR_WINDOW, 32'haabb_ccdd, 4'b0101, value, err);
+    reg_read(1, TR_WINDOW, value);
+    check(value == 32'h11bb_33dd, $sformatf("byte strobes: window reads %h", value));
+
+    // Mask trigger on late-field misses of one session, with a deep pre-trigger.
+    start_trace(3000, 5'b10001, 16'h0008, watch_session);
+    traffic(150, 60);
+    check_records_drained();
+    check_counters();
+    check_trace("mask", 3000, 4'd3, watch_session, MODE_MASK, 0, trigger_entry);
+    reg_read(0, 16'h1010, value);
+    check(value == 0, $sformatf("%0d order records dropped", value));
+
+    // Retransmit counter reads that share the update port.
+    foreach (last_read[i]) last_read[i] = 0;
+    reader_on  = 1;
+    live_reads = 0;
+    fork
+      begin
+        traffic(20, 5);
+        reader_on = 0;
+      end
+      live_reader();
+    join
+    check(live_reads > 100, $sformatf("only %0d retransmit counter reads in traffic", live_reads));
+    check_counters();
+
+    // Counter reads in the middle of back-to-back updates.
+    counts_before_burst = counts[watch_session][KIND_COMMIT];
+    count_times.delete();
+    counter_burst();
+    check_counters();
+
+    // First-word latency over a threshold.
+    start_trace(4000, 5'b00010, 0, 0);
+    reg_write(1, TR_FIRST, 30);
+    first_delay_max = 40;
+    traffic(40, 10);
+    check_trace("latency", 4000, TYPE_FIRST, -1, MODE_LATENCY, 30, trigger_entry);
+    check(trigger_entry[31:0] > 30, $sformatf("latency trigger on %0d cycles", trigger_entry[31:0]
+          ));
+    first_delay_max = 12;
+    check_records_drained();
+
+    // Arm followed by a retransmit within a window, then a forced trigger.
+    start_trace(3900, 5'b01000, 0, 0);
+    reg_write(1, TR_SEQ, {4'(TYPE_RETX), 4'(KIND_ARM)});
+    reg_write(1, TR_WINDOW, 3);
+    traffic(80, 20);
+    check_trace("sequence", 3900, TYPE_RETX, -1, MODE_SEQUENCE, 3, trigger_entry);
+
+    start_trace(4090, 5'b00000, 0, 0);
+    reg_write(1, TR_CTRL, 3);
+    traffic(40, 10);
+    check_trace("force", 4090, ANY_TYPE, -1, MODE_NONE, 0, trigger_entry);
+    check_records_drained();
+    check_counters();
+
+    // Reset in the middle of traffic, then an access in the first cycle after it.
+    fork
+      traffic(30, 5);
+      begin
+        repeat (300) @(negedge clk);
+        apply_reset();
+      end
+    join_any
+    disable fork;
+    apply_reset();
+    reg_read(0, 16'h0000 + watch_session * 64 + 8, value);
+    check(value == 0, "counter not cleared by reset");
+    traffic(30, 10);
+    check_records_drained();
+    check_counters();
+
+    // Counter clear from its control register.
+    reg_write(0, 16'h1000, 1);
+    foreach (counts[s, k]) counts[s][k] = 0;
+    check_counters();
+
+    if (errors != 0) $fatal(1, "FAIL tb_mst_instr: %0d errors in %0d checks", errors, checks);
+    $display("PASS tb_mst_instr: %0d checks, %0d order records", checks, records_seen);
+    $finish;
+  end
+
+endmodule
