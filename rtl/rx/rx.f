@@ -1,0 +1,5 @@
+mst_tuple_cam.v
+mst_rx_tcp_opts.v
+mst_rx_verdict.v
+mst_rx_parser.v
+mst_rx_fifo.v
