@@ -9,6 +9,9 @@ TOP_TESTS   :=
 MUTANT_TESTS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/tests/tests.mk
+-include dv/murphi/model.mk
+-include dv/formal/formal.mk
+-include syn/syn.mk
 
 .PHONY: all lint test elab coverage formal mutants model synth pnr clean
 
@@ -22,7 +25,10 @@ all: lint test elab
 test:
 	dv/scripts/run_suite.sh $(UNIT_TESTS) $(TOP_TESTS)
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-header
+
+lint-header:
+	cc -fsyntax-only -Wall -Wextra -Werror -x c sw/mst_toe_regs.h
 
 lint-%:
 	verilator --lint-only -Wall -F $(RTL_F) --top-module $(TOP) $(addprefix -G,$(PARAMS_$*))
@@ -32,6 +38,13 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	$(call elab_check,$(TOP),$(RTL_F)) $(addprefix -G ,$(PARAMS_$*))
+
+model: model-run
+
+formal: formal-run
+
+mutants:
+	dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -190,4 +190,274 @@ base        region          contents
 0x80000     DMA             ring registers
 ==========  ==============  ===============================================
 
-The register tables of each region follow in the sections below.
+The address's two low bits are ignored. When a read and a write wait
+together, the kind that did not go last goes first. A region answers every
+request exactly once.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+==========  ==================  ======  ====================  ==========================================
+offset      name                access  reset                 meaning
+==========  ==================  ======  ====================  ==========================================
+0x000       ``ID``              RO      0x4D535430
+0x004       ``VERSION``         RO      0x00010000
+0x008       ``BUILD``           RO      0x3F03                bit 0 ``SPEC_EN``, bit 1 ``INSTR_EN``,
+                                                              bits 15:8 sessions minus one
+0x00C       ``CONTROL``         RW      0                     bit 0 transmit enable, bit 1 receive enable
+0x010       ``LOCAL_MAC_LO``    RW      0                     MAC bits 31:0
+0x014       ``LOCAL_MAC_HI``    RW      0                     MAC bits 47:32 in bits 15:0
+0x018       ``LOCAL_IP``        RW      0
+0x01C       ``TICK_CYCLES``     RW      391                   timer tick in clock cycles (about 1 us)
+0x020       ``TS_PRESCALE``     RW      1000                  timer ticks per TCP timestamp tick
+0x024       ``RTO_INIT``        RW      1,000,000             timer ticks
+0x028       ``RTO_MIN``         RW      1,000,000             timer ticks
+0x02C       ``RTO_MAX``         RW      60,000,000            timer ticks
+0x030       ``DELACK_TICKS``    RW      40,000                timer ticks
+0x034       ``KEEPALIVE_IDLE``  RW      7,200,000             timestamp ticks, 0 disables
+0x038       ``MSL_TICKS``       RW      30,000                timestamp ticks
+0x03C       ``SYN_RETRIES``     RW      5                     bits 3:0
+0x040       ``STARVE_LIMIT``    RW      16                    order frames before one lower-class frame
+                                                              may go, 0 disables the guard
+0x044       ``ORDER_RESERVE``   RW      1024                  retransmit blocks kept for orders
+0x048       ``IRQ_STATUS``      W1C     0                     a cause set on the edge of its clear wins
+0x04C       ``IRQ_MASK``        RW      0
+0x050       ``CYCLE_LO``        RO                            cycle counter bits 31:0, latches the upper
+                                                              half
+0x054       ``CYCLE_HI``        RO                            latched bits 63:32
+==========  ==================  ======  ====================  ==========================================
+
+An undefined offset or a write to a read-only register gets ``SLVERR`` and
+reads as 0. ``irq`` is the registered OR of ``IRQ_STATUS`` and ``IRQ_MASK``.
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+===  ======================================================
+bit  cause
+===  ======================================================
+0    the receive ring holds entries (``RX_PROD`` differs from ``RX_CONS``)
+1    the event ring holds entries
+2    a DMA error flag is set (``STATUS`` of the DMA region)
+===  ======================================================
+
+ARP cache
+~~~~~~~~~
+
+Eight entries of 16 bytes from 0x01000. Each entry holds the IP address
+(+0x0), MAC bits 31:0 (+0x4), MAC bits 47:32 (+0x8) and a valid bit (+0xC).
+An ARP reply received for an address that an entry holds sets that entry's
+MAC and valid bit. A reply and a host write on the same edge are both
+applied, and the reply wins. A session's peer MAC comes from the lowest valid
+entry that holds its next hop, which is its peer IP when the next hop
+register is 0.
+
+Session registers
+~~~~~~~~~~~~~~~~~
+
+256 bytes per session from 0x10000. The writable registers can be changed
+only while the session is CLOSED. A write at any other time gets ``SLVERR``
+and changes nothing.
+
+======  ======  ===============================================================
+offset  access  meaning
+======  ======  ===============================================================
+0x00    RW      peer IP
+0x04    RW      peer port in bits 31:16, local port in bits 15:0
+0x08    RW      bit 16 VLAN tag present, bits 15:0 tag control information
+0x0C    RW      bits 15:0 MSS offered (0 means 536), bits 19:16 window scale
+                offered (15 means none), bit 20 timestamps offered
+0x10    RW      bit 0 speculative mode
+0x14    RW      receive quota in bytes, bits 23:0
+0x18    RW      next hop IP, 0 for an on-link peer
+0x1C    RW      bit 0 the session's 4-tuple takes part in receive matching
+0x40    RO      TCP state (0 CLOSED to 10 TIME-WAIT, RFC 9293 order)
+0x44    RO      SND.UNA
+0x48    RO      RCV.NXT
+0x4C    RO      SND.WND (unscaled bytes)
+0x50    RO      cwnd
+0x54    RO      SRTT in eighths of a timer tick, 0 before the first sample
+0x58    RO      RTO in timer ticks
+0x5C    RO      resolved peer MAC bits 31:0
+0x60    RO      resolved peer MAC bits 47:32
+======  ======  ===============================================================
+
+Session commands
+~~~~~~~~~~~~~~~~
+
+======  ======  ====================================================================
+offset  access  meaning
+======  ======  ====================================================================
+0x000   WO      bits 2:0 command, bits 13:8 session, bit 16 use ``ARG`` as the ISS
+0x004   RW      ``ARG``: the ISS of an active open, or the credit in bytes (23:0)
+======  ======  ====================================================================
+
+The commands are 1 active open, 2 passive open, 3 close, 4 abort and 5 credit
+return. A write is answered when the command has been applied. It gets
+``SLVERR`` for an open while the session is not CLOSED, for a close in CLOSED,
+FIN-WAIT-1, FIN-WAIT-2, CLOSING, LAST-ACK or TIME-WAIT, and for codes 0, 6
+and 7. An abort of a CLOSED session succeeds and does nothing.
+
+Template window
+~~~~~~~~~~~~~~~
+
+From 0x40000. The host selects one template of one session, writes its
+placeholder payload and descriptors, and commits it. The template store then
+computes its payload sum and FIX byte sum, writes FIX BodyLength and checks
+every rule.
+
+============  ==========  =====================================================================
+offset        access      meaning
+============  ==========  =====================================================================
+0x000         RW          ``SELECT``: bits 8:0 session times 8 plus template. A write clears
+                          ``STATUS`` bit 8
+0x004         WO          ``CMD``: 1 commit, 2 invalidate, other values ``SLVERR``
+0x008         RO          ``STATUS``: bit 0 valid, bit 1 held by an order, bits 7:4 code of
+                          the last commit, bit 8 a write was refused because the template was
+                          held
+0x00C         RW          ``LEN``: payload length, 1 to 256
+0x010         RW          ``BODYLEN``: bit 31 enable, bits 9:8 digits (1 to 3), bits 7:0 offset
+0x014         RW          ``TRAILER``: bit 31 enable, bits 7:0 offset of the first CheckSum
+                          digit
+0x018         RW          ``BALANCE``: bit 31 enable, bits 7:0 offset
+0x01C         RO          ``SUMS``: bits 15:0 payload sum, bits 23:16 FIX byte sum
+0x020+16f     RW          ``FIELDf``: bit 31 enable, bits 23:20 scale, bits 17:16 kind
+                          (0 binary big-endian, 1 binary little-endian, 2 ASCII), bits 12:8
+                          width, bits 7:0 offset
+0x024+16f     RW          ``LIMITf`` bits 31:0, the largest magnitude accepted
+0x028+16f     RW          ``LIMITf`` bits 63:32
+0x100-0x1FC   RW          payload, byte 4w+i in bits 8i+7:8i of word w
+============  ==========  =====================================================================
+
+Payload writes, invalidate and commit clear the valid bit on the edge they
+are accepted. Every write to a template that an open or queued order holds
+gets ``SLVERR`` and sets ``STATUS`` bit 8. A failed commit gets ``SLVERR`` and
+leaves the template invalid. Commit codes:
+
+====  ============================================================================
+code  rule broken
+====  ============================================================================
+1     length outside 1 to 256
+2     field kind, width or scale not allowed
+3     a field, the slot, BodyLength or the trailer reaches past the payload
+4     two of them overlap
+5     a limit that the field cannot hold (binary: at least 2^(8w-1), ASCII: at
+      least 10^min(15, w-1-[s>0]))
+6     balance slot less than 16 bytes after the last byte of a late field
+7     trailer and balance slot together
+8     FIX rules (BodyLength or trailer digits)
+====  ============================================================================
+
+Counters
+~~~~~~~~
+
+From 0x60000, 0x40 bytes per session, two words per counter. Counter i of
+session s is at s times 0x40 plus i times 8, low word first. The counters are
+0 arms, 1 commits, 2 aborts, 3 late-field misses and 4 retransmits, 48 bits
+each. Reading the low word captures all 48 bits and the high word returns the
+captured upper bits, so a value is never torn. A read returns the value
+before any increment that is still in the update pipeline on that edge.
+
+======  ======  =================================================
+offset  access  meaning
+======  ======  =================================================
+0x1000  WO      bit 0 clears every counter
+0x1008  RO      cycle counter bits 31:0, captures the upper half
+0x100C  RO      captured cycle counter bits 63:32
+0x1010  RO      order records dropped
+0x1014  RO      order contexts overwritten
+======  ======  =================================================
+
+A write to a counter, an unaligned address or an unknown offset gets
+``SLVERR``.
+
+Trace buffer
+~~~~~~~~~~~~
+
+From 0x70000. The buffer records 4,096 entries of 128 bits continuously from
+reset. After the trigger entry it writes 4,095 minus ``PRE`` more entries and
+stops. Reading during capture is allowed and returns the entry at
+``READ_INDEX`` as it is at the read.
+
+======  ======  ====================================================================
+offset  access  meaning
+======  ======  ====================================================================
+0x00    RW      ``CTRL``: bit 0 writing 1 restarts recording with an empty buffer,
+                bit 1 the next recorded event is the trigger
+0x04    RO      ``STATUS``: bit 0 running, bit 1 triggered, bit 2 done
+0x08    RW      ``PRE``: pre-trigger depth, 12 bits
+0x0C    RO      ``WRITE_INDEX``
+0x10    RO      ``FILL``, 0 to 4096
+0x14    RO      ``TRIG_INDEX``
+0x18    RO      events dropped
+0x20    RW      ``ENABLE``: bit 0 event mask, bit 1 first-word latency, bit 2 last-word
+                latency, bit 3 two-event sequence, bit 4 session filter
+0x24    RW      ``MASK``: one bit per event type
+0x28    RW      ``SESSION``
+0x2C    RW      first-word latency threshold in cycles (trigger when above)
+0x30    RW      last-word latency threshold in cycles
+0x34    RW      ``SEQ``: event A type in bits 3:0, event B type in bits 7:4
+0x38    RW      ``WINDOW``: B must follow A within this many recorded cycles
+0x40    RW      ``READ_INDEX``
+0x44    RO      ``DATA0`` (bits 31:0 of the entry). Reading it loads the entry
+0x48    RO      ``DATA1``
+0x4C    RO      ``DATA2``
+0x50    RO      ``DATA3``. Reading it advances ``READ_INDEX``
+======  ======  ====================================================================
+
+An entry holds the timestamp in bits 127:64, the event type in bits 63:60,
+the tag, the session, the order id in bits 51:36, the status in bits 35:32 and
+32 bits of data. The types are 0 to 5 for the order events (arm, commit,
+abort, late-field miss, sent, rejected), 6 first word, 7 last word and 8
+retransmission. The data of a first-word or last-word entry is the latency
+from the arm in cycles, saturated at 32 bits.
+
+DMA
+~~~
+
+======  ======  =====================================================================
+offset  access  meaning
+======  ======  =====================================================================
+0x000   RW      ``CONTROL``: bit 0 transmit ring, bit 1 receive ring, bit 2 event
+                ring
+0x004   RW1C    ``STATUS``: bit 0 event record dropped, bit 1 transmit descriptor
+                error, bit 2 (RO) AXI link quiet, bit 3 AXI write error
+0x008   RO      event records dropped
+0x010   RW      transmit ring base bits 31:0
+0x014   RW      transmit ring base bits 63:32
+0x018   RW      transmit ring size as log2 of entries (1 to 15)
+0x01C   RW      transmit producer index (host)
+0x020   RO      transmit consumer index
+0x030   RW      receive ring base bits 31:0, 2 KiB aligned
+0x034   RW      receive ring base bits 63:32
+0x038   RW      receive ring size, log2 of entries
+0x03C   RO      receive producer index
+0x040   RW      receive consumer index (host)
+0x050   RW      event ring base bits 31:0
+0x054   RW      event ring base bits 63:32
+0x058   RW      event ring size, log2 of entries
+0x05C   RO      event producer index
+0x060   RW      event consumer index (host)
+======  ======  =====================================================================
+
+Indices are free-running 16-bit counts, and entry i of a ring of 2^n entries
+is at index i modulo 2^n. A ring's base and size can be written only while
+that ring is disabled, and a write at any other time gets ``SLVERR``. The
+producer and consumer index of a ring have one writer each, so the host's
+doorbell write and the DMA's update never meet on one register.
+
+* A transmit descriptor is 16 bytes: the payload address (bytes 0 to 7, 16-byte
+  aligned), the length (bytes 8 and 9), the session (byte 10) and the TCP flags
+  to add (byte 11). A descriptor with length 0, a length above 2047, a
+  misaligned address or a session outside the block completes with an error
+  and sends nothing. So does a length above the effective MSS.
+* A receive entry is 2 KiB. Its first 16 bytes hold the length (bytes 0 and
+  1), the session (byte 2) and the sequence number of the first byte (bytes 4
+  to 7). The payload follows at byte 16. The DMA writes the payload, then the
+  header, then advances ``RX_PROD``. A full ring holds the payload in the RX
+  FIFO, and nothing is dropped.
+* An event record is 32 bytes: type (byte 0), session (byte 1), state or status
+  (byte 2), template (byte 3), order id or ring index (bytes 4 and 5), and for
+  order records the arm, first-word and last-word timestamps (bytes 8, 16 and
+  24). The types are 1 session state change, 2 transmit completion and 3 order
+  record. A record that finds the ring full is dropped, counted and flagged.

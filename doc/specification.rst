@@ -1,0 +1,447 @@
+Specification
+=============
+
+Masirah-TOE is a TCP order-entry engine for one 25 Gb/s Ethernet port and 64
+sessions. It sends a triggered order either speculatively, starting the frame
+before the strategy has decided, or conservatively, after the commit. Late
+fields are patched into the frame at the last stage before the MAC, and the
+checksums stay exact because every change is added as a one's-complement
+update. TCP runs in hardware for every session, and every order is time
+stamped at the wire.
+
+The block runs on one clock, ``clk``, at 390.625 MHz, which is the 64-bit
+word rate of 25 Gb/s Ethernet. One 64-bit word is one 25GMII transfer. The
+ports and registers are given in the interface document. This document gives
+the behaviour behind them and every number that verification needs.
+
+Data flow
+---------
+
+::
+
+                 strategy port                       AXI4-Lite        AXI4
+                      |                                  |              |
+                +-----v------+   +-----------+      +----v-----+   +----v-----+
+                | order ctrl |<--| templates |<-----| registers|   |   DMA    |
+                +-----+------+   +-----+-----+      +----+-----+   +-+------+-+
+                      |                |                 |           |      ^
+    +-----------+  +--v----------------v--+   +----------v--+        |      |
+    | session   |->| scheduler, builder   |<--| retransmit  |<-------+      |
+    | engine    |  +----------+-----------+   | buffer      |               |
+    | timers    |             |               +------^------+               |
+    +--^-----^--+      +------v------+               | tap                  |
+       |     |         |   patcher   |---------------+                      |
+       |     |         +------+------+                                      |
+       |     |          patch point                                         |
+       |     |         +------v------+                                      |
+       |     |         |  MAC tx     |--> 25GMII transmit                   |
+       |     |         +-------------+                                      |
+       |  +--+--------+   +---------+   +---------+                         |
+       |  | RX parser |<--| MAC rx  |<--| 25GMII  |                         |
+       |  +--+--------+   +---------+   +---------+                         |
+       |     |                                                              |
+       +-----+--> RX FIFO ---------------------------------------------------+
+
+Transmit frames leave the scheduler and builder one word per cycle, already
+placed in the wire lanes of their start lane. The patcher writes late fields
+and the TCP checksum of order frames at the patch point, which is the last
+combinational stage in front of the MAC. The MAC has exactly two registers
+between the patch point and the pins. The retransmit buffer copies order
+payload from the patch point, so a retransmitted order is byte-identical to
+the original.
+
+Received frames are checked by the MAC and parsed in cut-through. Payload
+goes into the RX FIFO as it arrives, and the session engine decides at the
+end of the segment whether it is committed to the host.
+
+Reset
+-----
+
+There is one synchronous reset for the block, ``rst``, and one for the AXI
+isolation stage, ``rst_bus``. Both are active high and both act on the edge.
+
+* ``rst`` returns every control register of the block to its reset value:
+  every session goes to CLOSED, order slots and the status FIFO are emptied,
+  templates are invalid, the retransmit buffer is empty, counters and the
+  trace buffer are cleared, and the register file takes its default values.
+  Memory contents are not cleared, but nothing reads a location before
+  writing it after reset. While ``rst`` is high the transmit bus carries
+  idles and no port accepts a transfer.
+* ``rst`` alone does not reset the AXI isolation stage. If a burst is open on
+  the AXI link when ``rst`` rises, the stage finishes it: write bursts are
+  completed with every strobe low, and the beats and responses of open reads
+  and writes are taken and discarded. The DMA starts no transfer until the
+  stage has finished.
+* ``rst_bus`` resets the isolation stage and the AXI link outputs. It must be
+  asserted together with ``rst`` at power-on and whenever the host
+  interconnect is reset.
+* Every port accepts a transfer on the first edge after the reset that covers
+  it falls.
+
+Transmit frames
+---------------
+
+Every TCP frame is Ethernet II with an optional 802.1Q tag, IPv4 without
+options, and TCP with the timestamp option when the session negotiated it.
+The frame's fields are placed as follows (byte offsets from the first byte of
+the destination MAC).
+
+==========================  ===========  ===========
+field                       untagged     tagged
+==========================  ===========  ===========
+destination MAC             0            0
+source MAC                  6            6
+802.1Q tag                               12
+EtherType 0x0800            12           16
+IPv4 header                 14           18
+IPv4 total length           16           20
+IPv4 identification         18           22
+IPv4 header checksum        24           28
+TCP header                  34           38
+TCP sequence number         38           42
+TCP acknowledgment number   42           46
+TCP window                  48           52
+TCP checksum                50           54
+TCP options (timestamps)    54           58
+payload, no timestamps      54           58
+payload, with timestamps    66           70
+==========================  ===========  ===========
+
+The IPv4 header carries version 4, header length 5, DSCP and ECN 0, the
+don't-fragment flag, TTL 64 and protocol 6. The identification field is a
+block-wide 16-bit count that advances by one for every IPv4 frame sent. The
+timestamp option is sent as NOP, NOP, kind 8, length 10, TSval and TSecr.
+Frames shorter than 60 bytes are padded with zero bytes by the MAC. The
+padding is not part of the IPv4 total length.
+
+Wire position
+~~~~~~~~~~~~~
+
+A frame starts in lane 0 or lane 4 of its start word, as the MAC's deficit
+idle count chooses. Let the lane shift L be 0 for a lane-0 start and 4 for a
+lane-4 start. Frame byte b is carried in data word floor((b + L) / 8) and in
+lane (b + L) mod 8 of that word, where data word 0 is the word after the
+start word. If the start word leaves on edge s, data word i leaves on edge
+s + 1 + i.
+
+Orders
+------
+
+Order life
+~~~~~~~~~~
+
+An order opens when an ARM is accepted. The ARM is rejected, with its own
+status code and no other effect, if the tag is busy, the session is not
+ESTABLISHED or CLOSE-WAIT or has a close pending, the template is not valid,
+there is no block credit in the order reserve, or the session already has an
+order waiting for its window.
+
+An order starts when all of these hold:
+
+* every older order of the same session has started and been decided,
+* the link is free (no frame in progress, and the MAC can take a start),
+* the session is still sendable,
+* the usable send window, min(SND.WND, cwnd) - (SND.NXT - SND.UNA), is at
+  least the template's payload length,
+* the order is speculative, or its commit has been accepted.
+
+An order is speculative when the session's mode bit is set and the block was
+built with ``SPEC_EN``. A speculative order whose window is short at its turn
+falls back to conservative and waits for its commit. Orders of different
+sessions start oldest first. Same-session orders start in arm order.
+
+The order reads SND.NXT at its start and uses it as the segment's sequence
+number.
+
+Decision
+~~~~~~~~
+
+An order is decided on the first of these edges:
+
+* good: the edge that places the frame's last data word into the MAC's first
+  register, if the commit was accepted on or before that edge and no abort
+  meets it,
+* abort: the edge on which a strategy abort, a range failure, a deadline miss
+  or a session reset takes effect.
+
+At the good decision SND.NXT advances by the payload length and the segment
+becomes a retransmit descriptor. Nothing moves before it, so an aborted frame
+never moves SND.NXT, never creates a descriptor and never consumes window.
+An abort that arrives while the frame is on the wire makes the MAC end the
+frame with error characters, so it never carries a good FCS. An abort before
+the start sends nothing. After the decision, the order's final status beat is
+queued and its tag becomes free on the edge after the beat is queued.
+
+Late field deadlines
+~~~~~~~~~~~~~~~~~~~~
+
+A binary late field accepted on edge e is in every word that leaves on edge
+e+2 or later: the input register takes it on e, the patch multiplexer places
+it in the next cycle, and the two MAC registers follow. An ASCII field takes
+four more edges for the conversion, so it is in every word that leaves on
+edge e+6 or later.
+
+Let the start word leave on edge t, so data word k leaves on edge t+1+k. Let
+P be the wire position of a field's first payload byte, counted from lane 0
+of data word 0 (the lane shift L, the headers and the field's payload offset
+added), W = floor(P / 8) its word, and C = floor(Pc / 8) the word of the TCP
+checksum field, whose wire position Pc is 50 + 4 (with a VLAN tag) + L. The
+last edge on which each input is accepted is:
+
+===================================================  ==================
+input                                                last accepted edge
+===================================================  ==================
+binary field, for its own word                       t + W - 1
+ASCII field, for its own word                        t + W - 5
+every binary field of a template without a slot      t + C - 3
+every ASCII field of a template without a slot       t + C - 7
+the same on a template with a FIX CheckSum trailer   t + C - 4 and
+                                                     t + C - 8
+commit of a speculative order                        t + N - 1
+===================================================  ==================
+
+N is the number of data words of the frame, so edge t + N - 1 places the
+last data word into the MAC's first register. An input accepted on its last
+edge is sent. One that is missing by then aborts the frame with
+``LATE_MISS`` on the edge after. A range failure is found on the edge after
+the FIELD beat and aborts the order on that edge, so a commit on the same beat
+as an out-of-range value never sends it. For a speculative order armed on
+edge a on an idle link, t = a + 3.
+
+Templates with a balance slot send the TCP checksum of the placeholder
+payload, and the slot's two bytes receive the sum of every change. The slot
+must start at least 16 payload bytes after the last byte of any late field.
+That leaves two words for the slot sum in both start lanes, with or without
+the VLAN tag and the timestamp option, which are known only when the session
+is open. Template commit refuses a closer slot.
+
+Status codes at the arm
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``REJ_TAG`` is decided on the edge of the ARM. The other checks are made on
+the edge after it, in this order: the session is being reset
+(``SESSION_RESET``), ``REJ_SESSION``, ``REJ_TEMPLATE``, ``REJ_WAITING``,
+``REJ_BLOCKS``. An ARM that carries an abort ends ``ABORTED``. An ARM that
+carries a commit on a template with late fields ends ``LATE_MISS``. For a
+frame already on the wire, a strategy abort or session reset takes precedence
+over ``RANGE``, which takes precedence over ``LATE_MISS``. ``PROTOCOL`` is
+returned for a FIELD or CTRL on a tag with no open order (including one that
+ends on that edge), a field index that the template lacks, a repeated field
+index, a FIELD after the commit and a repeated commit. It carries the last
+order id that used the tag.
+
+An order is "waiting for its window" from the turn at which it was found short
+of window until it starts.
+
+Templates and late fields
+-------------------------
+
+Each session has eight templates of up to 256 payload bytes. A template holds
+the placeholder payload and up to four late-field descriptors, an optional
+2-byte balance slot, and an optional FIX BodyLength and CheckSum trailer. The
+store computes the payload sum and the FIX byte sum when the host commits the
+template, and writes the BodyLength digits. The host never supplies a sum.
+
+* Binary fields are 1, 2, 4 or 8 bytes, big- or little-endian, and carry the
+  low bytes of the two's-complement value.
+* ASCII fields have a fixed width of 1 to 20 characters. The value is an
+  integer in units of 10^-scale. The digits are right-aligned and padded with
+  zeros to the full width. With a scale s above 0, a point sits s characters
+  from the right end and counts in the width. A negative value puts ``-`` in
+  the first character. For example, width 8 and scale 2 give ``00123.45`` for
+  12345 and ``-0123.45`` for -12345.
+* Every field has a limit on its magnitude, checked on the binary value in the
+  stage after the FIELD beat. A value above the limit aborts the order with
+  ``RANGE``.
+* The FIX CheckSum trailer is three ASCII digits of the byte sum modulo 256
+  of every payload byte before the ``10=`` tag, with late fields counted as
+  sent. The tag must occupy the three bytes in front of the digits. A template cannot have both a trailer and a balance slot, because a
+  one's-complement word sum equals the byte sum modulo 255 while the trailer
+  fixes it modulo 256.
+
+Checksums
+---------
+
+All checksum arithmetic is modulo 2^16-1 on the structure of the parallel
+prefix adders in "Design of efficient modulo 2^n+1 multipliers" (section 2.3),
+with the end-around carry not inverted. The carry is fed back at every prefix
+level, so there is no ripple and no second addition. Multi-operand sums use
+carry-save trees whose carry vector rotates left by one bit. A field at an odd
+byte offset is rotated by 8 bits, which is multiplication by 2^8 modulo
+2^16-1. The receive side accumulates 64-bit words modulo 2^64-1 in carry-save
+form and folds them to 16 bits in three stages.
+
+The arithmetic keeps the two zeros of one's complement exactly as a serial
+RFC 1071 sum does. A sum is 0x0000 only when every operand is 0x0000, and a
+sum whose value is a nonzero multiple of 0xFFFF gives 0xFFFF, so a segment
+whose sum is 0xFFFF is sent with checksum 0x0000.
+
+* The IPv4 header checksum is a per-session constant sum plus the total
+  length and the identification.
+* The TCP checksum of an order is the per-session pseudo-header and port sum,
+  plus the template payload sum, plus the per-frame terms (length, SEQ, ACK,
+  flags, window, TSval, TSecr), plus one RFC 1624 update for each late field,
+  rotated by its alignment, plus one for the FIX CheckSum digits.
+* A received segment's checksum is good when the folded sum over the header
+  and payload, checksum field included, is 0xFFFF.
+
+Sequence accounting and retransmission
+--------------------------------------
+
+SND.NXT of each session is owned by the sequence accounting unit. It moves
+only at the good decision of new data (an order or the first transmission of
+a host segment), by the payload length, and at the first good FIN, by one.
+An active open sets it to ISS + 1. A usable-window register per session holds
+min(SND.WND, cwnd) - (SND.NXT - SND.UNA), saturated at zero, and the arm
+decision compares the template length with it. Every comparison of sequence
+numbers is modulo 2^32.
+
+The retransmit buffer holds 256 KiB in 2,048 blocks of 128 bytes. An order
+takes a block credit at its ARM (one block per 128 payload bytes) from the
+order reserve, a register of 1,024 blocks by default. The DMA takes blocks for
+host segments only while more blocks than the reserve are free. At one
+64-byte order frame per 10.5 words (26.9 ns) with one block each, the default
+reserve holds the orders of a round trip of up to 27.5 us. A longer round trip
+at the full order rate is outside the specification, and its ARMs are
+rejected with ``REJ_BLOCKS``.
+
+The payload of an order is copied from the patch point, so the copy is
+byte-identical to the wire. A retransmission resends one whole original
+segment with its original SEQ and payload and a fresh header (ACK, window,
+timestamps), and its TCP checksum comes from the stored payload sum. It never
+reads the template, so a template reloaded after the original was sent does
+not change it. A segment's blocks return to the free list when SND.UNA passes
+its end, except while the segment is being sent, when they are pinned until
+its last word or abort.
+
+A FIN is sent only after every order armed before the close has its final
+status and every pending host segment of the session has been sent. An ARM
+after a close is rejected with ``REJ_SESSION``. When an order or host segment
+waits for the peer's window while nothing is in flight, the scheduler reports
+it to the session engine, which starts the persist timer, for a short window
+as well as a zero window.
+
+Session engine
+--------------
+
+The session engine is the only writer of the connection state. It takes one
+event every two cycles, the same session back to back included, from four
+sources in this priority: received segment summaries, transmit events, host
+commands and timer expiries. It follows RFC 9293 from CLOSED to TIME-WAIT
+with simultaneous open and close, RFC 7323 window scaling and timestamps with
+PAWS, RFC 5961 challenge ACKs for RSTs and SYNs in the window, and RFC 5681
+congestion control with fast retransmit on the third duplicate ACK.
+
+* In-order payload is committed to the host, trimmed at the front to RCV.NXT
+  and at the end to the window. An out-of-order segment is dropped and
+  answered with an immediate duplicate ACK.
+* The advertised window is min(available >> receive scale, 65535), where
+  available is the session's receive quota less the bytes the host has not
+  yet returned as credit. SYN segments carry it unscaled. A credit return asks
+  for a window update when the window crosses one MSS.
+* The first in-order segment arms the delayed ACK. A second one, or a segment
+  trimmed by the window, asks for an immediate ACK. A pending ACK is cleared
+  only by the good end of a frame whose ACK and window cover the current
+  values, and only a good end updates Last.ACK.sent.
+* The initial congestion window follows RFC 5681 and ssthresh starts at
+  0xFFFFFFFF. In congestion avoidance, cwnd grows by one MSS each time the
+  acknowledged bytes reach cwnd. On the third duplicate ACK, ssthresh =
+  max(flight / 2, 2 MSS) and cwnd = ssthresh + 3 MSS, each further duplicate
+  adds one MSS, and the next new ACK sets cwnd to ssthresh. On a
+  retransmission timeout, ssthresh = max(flight / 2, 2 MSS) and cwnd = MSS.
+* Keepalive sends one probe per idle interval and resets the session after 8
+  unanswered probes. After the configured number of SYN retries the session
+  closes and is reported as reset. TIME-WAIT lasts 2 MSL and restarts on a
+  retransmitted FIN.
+
+Timers
+~~~~~~
+
+A timer tick is ``TICK_CYCLES`` clock cycles (391 by default, 1.0 us). The
+TCP timestamp clock advances once every ``TS_PRESCALE`` ticks (1 ms by
+default). The timer unit scans the sessions round robin, one per cycle, and
+each expiry is checked again against the current deadline inside the engine,
+so a deadline rewritten after the scan read it is never acted on.
+
+RTT estimator
+~~~~~~~~~~~~~
+
+The estimator follows RFC 6298 in fixed point, in timer ticks. It keeps
+S = 8 x SRTT and V = 4 x RTTVAR in 31 bits each. Every shift truncates.
+
+* A sample R is the tick count at the ACK minus the tick count when timing
+  started, modulo 2^32, saturated at 2^28 - 1. One segment is timed at a time,
+  from the good end of an order or a host segment's first transmission, and
+  the sample is taken when the ACK covers that segment's end. Karn's rule
+  applies: a retransmission, a fast retransmit or a timeout cancels the
+  measurement.
+* First sample: S = 8R, V = 2R.
+* Later samples: V' = V - (V >> 2) + (|S - 8R| >> 3) with the old S, then
+  S' = S - (S >> 3) + R.
+* RTO = (S' >> 3) + max(1, V'), computed in 33 bits, clamped first to
+  ``RTO_MAX`` and then raised to ``RTO_MIN``.
+* The retransmission timeout is min(base << backoff, ``RTO_MAX``), where base
+  is ``RTO_INIT`` before the first sample and RTO after it, and the backoff
+  count doubles the timeout on each expiry and saturates at 15.
+
+Receive path
+------------
+
+The receive MAC aligns a lane-4 start to lane 0, strips the preamble and FCS,
+and marks a frame bad for a bad FCS, a frame under 64 or over 1,522 bytes
+(FCS included), an error character, a missing terminate or a wrong SFD. The
+parser checks the frame in cut-through and writes TCP payload into the RX
+FIFO as it arrives. It sends one summary per good segment that matches a
+session, at the end of the frame. Every frame of 57 bytes or more gets exactly
+one verdict, which is counted. Frames that match no session are dropped and
+counted, and no RST is sent for them.
+
+* Ethernet: our MAC, or broadcast for ARP. One 802.1Q tag is accepted.
+* ARP: a reply updates the ARP cache. A request for our IP is answered.
+* IPv4: version 4, header length 5 to 15 words (options skipped), our
+  address. Fragments are dropped.
+* TCP: every legal option layout. Unknown kinds are skipped by their length,
+  EOL ends the walk, a later copy of an option wins and a window scale above 14
+  counts as 14. A malformed length drops the segment.
+* The RX FIFO keeps 16 KiB in 32-byte rows and 32 segment slots. A segment
+  that finds too few rows or no slot is dropped before the engine sees it, so
+  RCV.NXT does not move and the peer retransmits. Committed payload is never
+  dropped, and waits until the receive ring takes it.
+
+Host rings
+----------
+
+The DMA serves three rings in host memory, whose formats are given in the
+interface document. The transmit ring carries host segments, whose payload is
+read into retransmit blocks with its sum taken on the way in. The receive ring
+carries committed payload with its session, length and sequence number. The
+event ring carries session state changes, transmit completions and one order
+record per order when instrumentation is built. The DMA keeps one read burst
+and one write burst open at a time, and bursts never cross a 4 KiB boundary.
+
+Instrumentation
+---------------
+
+A free-running 64-bit cycle counter is the only timebase. The arm timestamp
+is the edge that accepted the ARM, the first-word timestamp is the edge on
+which the order's start word leaves, and the last-word timestamp is the edge
+on which its terminate word leaves, so latency is measured at the wire. An
+order that never started has first-word and last-word timestamps of 0. The
+per-session counters are 48 bits in RAM, updated by a read-modify-write
+pipeline that forwards back-to-back updates of one session. The trace buffer
+and its triggers are given in the interface document.
+
+The MAC
+-------
+
+The start word holds idles before the start lane, the start character in the
+start lane and preamble bytes after it. The last preamble bytes and the
+start-of-frame delimiter follow in the next word. The FCS follows the last
+frame byte directly, and the terminate character follows the FCS. After a
+terminate in lane t, the next start lane follows from a deficit idle count of
+0 to 3, so the gap is 12 bytes on average. A frame shorter than 60 bytes is
+padded to 60 bytes before the FCS.
+
+An abort ends a frame with one word of error characters in place of the word
+that was due, then a word that starts with the terminate character. The FCS is
+not placed.
