@@ -25,6 +25,9 @@ module mst_frame_builder_chk (
     input wire       pt_abort,
     input wire       bld_txe_valid,
     input wire       drain_valid_reg,
+    input wire       drain_wait_reg,
+    input wire       drain_order_reg,
+    input wire       start_any,
     input wire       run_active_reg,
     input wire       loading,
     input wire       is_last,
@@ -40,6 +43,10 @@ module mst_frame_builder_chk (
   assert property (@(posedge clk) disable iff (rst) sch_start |-> bld_prep_ready);
   a_no_back_to_back_order :
   assert property (@(posedge clk) disable iff (rst) ord_start |=> !ord_start);
+  a_first_in_start_cycle :
+  assert property (@(posedge clk) disable iff (rst) start_any |-> bld_valid && bld_first);
+  a_first_only_at_start :
+  assert property (@(posedge clk) disable iff (rst) bld_first |-> start_any);
 
   // PREPARATION HANDSHAKE
   a_prep_when_idle :
@@ -75,9 +82,15 @@ module mst_frame_builder_chk (
       bld_valid && !bld_last && run_active_reg && !pt_abort |=> bld_valid);
 
   // EVENTS
+  // An order frame ends one cycle after its last word, where its decision is taken.
   a_event_after_end :
   assert property (@(posedge clk) disable iff (rst)
-      (pt_valid && pt_last || pt_abort) && (drain_valid_reg || run_active_reg) |=> bld_txe_valid);
+      (pt_valid && pt_last && !drain_order_reg || pt_abort) && (drain_valid_reg || run_active_reg)
+      |=> bld_txe_valid);
+  a_event_after_decision :
+  assert property (@(posedge clk) disable iff (rst) drain_wait_reg |=> bld_txe_valid);
+  a_event_after_first_abort :
+  assert property (@(posedge clk) disable iff (rst) start_any && pt_abort |=> bld_txe_valid);
   a_drain_free_at_last :
   assert property (@(posedge clk) disable iff (rst) loading && is_last |-> !drain_valid_reg || drain_end);
 

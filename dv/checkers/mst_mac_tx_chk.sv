@@ -20,16 +20,19 @@ module mst_mac_tx_chk (
 
   reg in_frame;
   reg on_wire;
+  reg ready_before;
 
   wire start = s_tx_valid && s_tx_first && !in_frame;
 
   // FRAME TRACKING
   always @(posedge clk) begin
     if (rst) begin
-      in_frame <= 1'b0;
-      on_wire  <= 1'b0;
+      in_frame     <= 1'b0;
+      on_wire      <= 1'b0;
+      ready_before <= 1'b0;
     end else begin
-      if (start && mtx_link_ready) begin
+      ready_before <= mtx_link_ready && !(start && ready_before);
+      if (start && ready_before) begin
         in_frame <= !s_tx_last && !s_tx_abort;
       end else if (in_frame && (s_tx_abort || (s_tx_valid && s_tx_last))) begin
         in_frame <= 1'b0;
@@ -48,8 +51,9 @@ module mst_mac_tx_chk (
   // PATCH POINT
   a_no_underrun :
   assert property (@(posedge clk) disable iff ($sampled(rst)) in_frame && !s_tx_abort |-> s_tx_valid);
+  // Ready announces the slot one cycle ahead, and it holds through the start cycle.
   a_start_when_ready :
-  assert property (@(posedge clk) disable iff ($sampled(rst)) start |-> mtx_link_ready);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) start |-> ready_before && mtx_link_ready);
   a_start_lane :
   assert property (@(posedge clk) disable iff ($sampled(rst)) start |-> s_tx_lane4 == mtx_next_lane4);
   a_first_starts_frame :
@@ -67,6 +71,8 @@ module mst_mac_tx_chk (
       mtx_link_ready && !start |=> mtx_next_lane4 == $past(mtx_next_lane4));
   a_not_ready_inside :
   assert property (@(posedge clk) disable iff ($sampled(rst)) in_frame |-> !mtx_link_ready);
+  a_ready_falls_after_start :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) start && ready_before |=> !mtx_link_ready);
 
   // WIRE
   a_idle_after_reset :

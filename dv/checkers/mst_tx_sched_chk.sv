@@ -36,9 +36,9 @@ module mst_tx_sched_chk (
   a_no_start_after_ok :
   assert property (@(posedge clk) disable iff (rst) sch_order_ok |=> !sch_start);
   a_ok_needs_free_builder :
-  assert property (@(posedge clk) disable iff (rst) sch_order_ok |-> $past(
-      bld_free && mtx_link_ready
-  ));
+  assert property (@(posedge clk) disable iff (rst) sch_order_ok |-> bld_free && mtx_link_ready);
+  a_ok_not_with_start :
+  assert property (@(posedge clk) disable iff (rst) sch_order_ok |-> !ord_start && !sch_start);
 
   // OWN STARTS
   a_start_pulse :

@@ -47,59 +47,64 @@ module mst_mac_tx (
   localparam [1:0] DIC_MAX = 2'd3;
 
   // INPUT SIDE STATE
-  reg            in_frame_reg;
-  reg            frame_lane4_reg;
-  reg     [ 3:0] word_count_reg;
-  reg            pad_active_reg;
-  reg     [ 3:0] pad_index_reg;
+  reg in_frame_reg;
+  reg frame_lane4_reg;
+  reg [3:0] word_count_reg;
+  reg pad_active_reg;
+  reg [3:0] pad_index_reg;
 
   // FIRST REGISTER
-  reg     [63:0] r1_data_reg;
-  reg     [ 7:0] r1_ctrl_reg;
-  reg     [ 7:0] r1_keep_reg;
-  reg            r1_crc_en_reg;
-  reg            r1_first_reg;
-  reg            r1_final_reg;
-  reg            r1_error_reg;
-  reg            r1_term_reg;
+  reg [63:0] r1_data_reg;
+  reg [7:0] r1_ctrl_reg;
+  reg [7:0] r1_keep_reg;
+  reg r1_crc_en_reg;
+  reg r1_first_reg;
+  reg r1_final_reg;
+  reg r1_error_reg;
+  reg r1_term_reg;
 
   // OUTPUT REGISTER AND TAIL
-  reg     [63:0] tx_data_reg;
-  reg     [ 7:0] tx_ctrl_reg;
-  reg     [31:0] crc_reg;
-  reg            tail_valid_reg;
-  reg     [63:0] tail_data_reg;
-  reg     [ 7:0] tail_ctrl_reg;
-  reg     [ 2:0] tail_term_lane_reg;
+  reg [63:0] tx_data_reg;
+  reg [7:0] tx_ctrl_reg;
+  reg [31:0] crc_reg;
+  reg tail_valid_reg;
+  reg [63:0] tail_data_reg;
+  reg [7:0] tail_ctrl_reg;
 
   // LINK PACING
-  reg            link_ready_reg;
-  reg            next_lane4_reg;
-  reg            wait_reg;
-  reg            wait_lane4_reg;
-  reg     [ 1:0] dic_reg;
-  reg            sof_stb_reg;
-  reg            eof_stb_reg;
-  reg            eof_good_reg;
+  reg link_ready_reg;  // a first word in the next cycle is taken
+  reg slot_open_reg;  // a first word in this cycle is taken
+  reg last_taken_reg;  // last data word entered the first register on the previous edge
+  reg next_lane4_reg;
+  reg wait_reg;
+  reg wait_lane4_reg;
+  reg [1:0] dic_reg;
+  reg sof_stb_reg;
+  reg eof_stb_reg;
+  reg eof_good_reg;
 
   // ---------------------------------------------------------------------------
   // PATCH POINT DECODE
   // ---------------------------------------------------------------------------
 
-  wire           start_take = s_tx_valid && s_tx_first && link_ready_reg && !in_frame_reg;
+  wire start_take = s_tx_valid && s_tx_first && slot_open_reg && !in_frame_reg;
+  // An order is decided in the cycle after its last word, so an abort there still ends the
+  // frame with /E/ and the FCS held in the first register is never merged.
+  wire late_kill = last_taken_reg && s_tx_abort;
   // An underrun is ended like an abort, so a frame that lost a word can never
   // leave with a good FCS.
-  wire           kill = (start_take && s_tx_abort) || (in_frame_reg && (s_tx_abort || !s_tx_valid));
-  wire           take_word = (start_take || (in_frame_reg && s_tx_valid)) && !kill;
-  wire           take_last = take_word && s_tx_last;
-  wire    [ 3:0] word_index = start_take ? 4'd0 : word_count_reg;
-  wire           word_lane4 = start_take ? next_lane4_reg : frame_lane4_reg;
+  wire           kill = (start_take && s_tx_abort) || (in_frame_reg && (s_tx_abort || !s_tx_valid)) ||
+      late_kill;
+  wire take_word = (start_take || (in_frame_reg && s_tx_valid)) && !kill;
+  wire take_last = take_word && s_tx_last;
+  wire [3:0] word_index = start_take ? 4'd0 : word_count_reg;
+  wire word_lane4 = start_take ? next_lane4_reg : frame_lane4_reg;
 
-  reg     [ 7:0] keep_in;
-  reg     [ 7:0] keep_fill;
-  reg     [ 7:0] keep_word;
-  reg     [63:0] data_word;
-  integer        lane;
+  reg [7:0] keep_in;
+  reg [7:0] keep_fill;
+  reg [7:0] keep_word;
+  reg [63:0] data_word;
+  integer lane;
 
   always @(*) begin
     keep_in = s_tx_keep;
@@ -165,9 +170,10 @@ module mst_mac_tx (
       end
 
       if (kill) begin
-        in_frame_reg <= 1'b0;
-        r1_data_reg  <= ERROR_DATA;
-        r1_error_reg <= 1'b1;
+        in_frame_reg   <= 1'b0;
+        pad_active_reg <= 1'b0;
+        r1_data_reg    <= ERROR_DATA;
+        r1_error_reg   <= 1'b1;
       end else if (take_word) begin
         in_frame_reg  <= !s_tx_last;
         r1_data_reg   <= data_word;
@@ -256,29 +262,29 @@ module mst_mac_tx (
   // FRAME END AND START LANE
   // ---------------------------------------------------------------------------
 
+  // Ready leads the slot by one cycle, so that a start registered from the ready cycle presents
+  // its first word in the slot. The slot is planned when the final word or the /E/ word sits in
+  // the first register, which is also the last cycle in which an order can be aborted, and it is
+  // then always two or three cycles away.
   wire       final_spill = final_bytes >= 4'd4;
-  reg        eof_now;
-  reg        eof_good;
+  wire       end_final = r1_final_reg && !late_kill;
+  wire       end_plan = end_final || r1_error_reg;
+  wire       end_next_cycle = r1_error_reg || final_spill;  // the /T/ leaves one word later
   reg  [2:0] term_lane;
   reg  [4:0] start_pos;
   reg  [1:0] dic_next;
   wire [1:0] term_mod = term_lane[1:0];
   wire [4:0] ipg_end = {2'b00, term_lane} + IPG_BYTES;
+  wire       eof_now = tail_valid_reg || (end_final && !final_spill) || r1_term_reg;
+  wire       eof_good = !r1_term_reg;
 
   always @(*) begin
-    eof_now   = 1'b0;
-    eof_good  = 1'b0;
-    term_lane = 3'd0;
-    if (tail_valid_reg) begin
-      eof_now   = 1'b1;
-      eof_good  = 1'b1;
-      term_lane = tail_term_lane_reg;
-    end else if (r1_final_reg && !final_spill) begin
-      eof_now   = 1'b1;
-      eof_good  = 1'b1;
+    if (r1_error_reg) begin
+      term_lane = 3'd0;
+    end else if (final_spill) begin
+      term_lane = final_bytes[2:0] - 3'd4;
+    end else begin
       term_lane = final_bytes[2:0] + 3'd4;
-    end else if (r1_term_reg) begin
-      eof_now = 1'b1;
     end
 
     // deficit idle count: delete up to three idles, else pad to the next start lane
@@ -296,19 +302,23 @@ module mst_mac_tx (
     end
   end
 
+  // The start word goes one word after the /T/ word for position 12 and two words after it
+  // otherwise. Ready is raised now when the slot is two cycles away, and a cycle later when three.
+  wire announce_now = end_plan && (!end_next_cycle || start_pos == START_NEXT_WORD);
+  wire announce_later = end_plan && end_next_cycle && start_pos != START_NEXT_WORD;
+
   // ---------------------------------------------------------------------------
   // OUTPUT REGISTER
   // ---------------------------------------------------------------------------
 
   always @(posedge clk) begin
     if (rst) begin
-      tx_data_reg        <= IDLE_DATA;
-      tx_ctrl_reg        <= CTRL_ALL;
-      crc_reg            <= CRC_INIT;
-      tail_valid_reg     <= 1'b0;
-      tail_data_reg      <= IDLE_DATA;
-      tail_ctrl_reg      <= CTRL_ALL;
-      tail_term_lane_reg <= 3'd0;
+      tx_data_reg    <= IDLE_DATA;
+      tx_ctrl_reg    <= CTRL_ALL;
+      crc_reg        <= CRC_INIT;
+      tail_valid_reg <= 1'b0;
+      tail_data_reg  <= IDLE_DATA;
+      tail_ctrl_reg  <= CTRL_ALL;
     end else begin
       tail_valid_reg <= 1'b0;
       if (r1_crc_en_reg) begin
@@ -321,14 +331,13 @@ module mst_mac_tx (
       end else if (tail_valid_reg) begin
         tx_data_reg <= tail_data_reg;
         tx_ctrl_reg <= tail_ctrl_reg;
-      end else if (r1_final_reg) begin
+      end else if (end_final) begin
         tx_data_reg <= merged_data[63:0];
         tx_ctrl_reg <= merged_ctrl[7:0];
         if (final_spill) begin
-          tail_valid_reg     <= 1'b1;
-          tail_data_reg      <= merged_data[127:64];
-          tail_ctrl_reg      <= merged_ctrl[15:8];
-          tail_term_lane_reg <= final_bytes[2:0] - 3'd4;
+          tail_valid_reg <= 1'b1;
+          tail_data_reg  <= merged_data[127:64];
+          tail_ctrl_reg  <= merged_ctrl[15:8];
         end
       end else begin
         tx_data_reg <= r1_data_reg;
@@ -344,6 +353,8 @@ module mst_mac_tx (
   always @(posedge clk) begin
     if (rst) begin
       link_ready_reg <= 1'b0;
+      slot_open_reg  <= 1'b0;
+      last_taken_reg <= 1'b0;
       next_lane4_reg <= 1'b0;
       wait_reg       <= 1'b1;
       wait_lane4_reg <= 1'b0;
@@ -352,28 +363,34 @@ module mst_mac_tx (
       eof_stb_reg    <= 1'b0;
       eof_good_reg   <= 1'b0;
     end else begin
-      sof_stb_reg  <= start_take;
-      eof_stb_reg  <= eof_now;
-      eof_good_reg <= eof_now && eof_good;
-      wait_reg     <= 1'b0;
+      sof_stb_reg    <= start_take;
+      eof_stb_reg    <= eof_now;
+      eof_good_reg   <= eof_now && eof_good;
+      last_taken_reg <= take_last;
+      slot_open_reg  <= link_ready_reg && !start_take;
+      wait_reg       <= 1'b0;
 
       if (start_take) begin
         link_ready_reg <= 1'b0;
-      end else if (eof_now) begin
-        dic_reg <= dic_next;
-        if (start_pos == START_NEXT_WORD) begin
-          link_ready_reg <= 1'b1;
-          next_lane4_reg <= 1'b1;
-        end else begin
-          wait_reg       <= 1'b1;
-          wait_lane4_reg <= start_pos[2];
-        end
-      end else if (wait_reg) begin
+      end else if (announce_now || wait_reg) begin
         link_ready_reg <= 1'b1;
+      end
+
+      if (announce_now) begin
+        next_lane4_reg <= start_pos[2];
+      end else if (wait_reg) begin
         next_lane4_reg <= wait_lane4_reg;
-      end else if (link_ready_reg) begin
-        // Ready and lane hold until a start, so a first word that follows the
-        // sampled status by a cycle still finds them. A missed slot leaves a long gap.
+      end
+
+      if (announce_later) begin
+        wait_reg       <= 1'b1;
+        wait_lane4_reg <= start_pos[2];
+      end
+
+      if (end_plan) begin
+        dic_reg <= dic_next;
+      end else if (slot_open_reg && !start_take) begin
+        // A missed slot leaves a gap of at least one more word, which pays off any deficit.
         dic_reg <= 2'd0;
       end
     end

@@ -97,17 +97,17 @@ module mst_frame_builder (
     input wire [47:0] prs_arp_req_mac,
 
     // WORD STREAM
-    output reg        bld_valid,
-    output reg [63:0] bld_data,
-    output reg [ 7:0] bld_keep,
-    output reg        bld_first,
-    output reg        bld_last,
-    output reg        bld_lane4,
-    output reg        bld_order,
-    output reg [ 1:0] bld_tag,
-    output reg [ 6:0] bld_payload_pos,
-    output reg [ 6:0] bld_csum_pos,
-    output reg [15:0] bld_tcp_sum,
+    output wire        bld_valid,
+    output wire [63:0] bld_data,
+    output wire [ 7:0] bld_keep,
+    output wire        bld_first,
+    output wire        bld_last,
+    output wire        bld_lane4,
+    output wire        bld_order,
+    output wire [ 1:0] bld_tag,
+    output wire [ 6:0] bld_payload_pos,
+    output wire [ 6:0] bld_csum_pos,
+    output wire [15:0] bld_tcp_sum,
 
     // PATCH POINT
     input wire        pt_valid,
@@ -133,6 +133,7 @@ module mst_frame_builder (
   `include "mst_defs.vh"
 
   localparam integer RTB_PAY_LAT = 4;
+  localparam [MST_WORD_IDX_W-1:0] WORD_AFTER_START = 8'd2;  // words 0 and 1 come from the start
   localparam integer IMAGE_WORDS = 11;
   localparam integer TCP_SUM_OPERANDS = 21;
   localparam [7:0] FLAG_ACK = 8'h10;
@@ -142,6 +143,7 @@ module mst_frame_builder (
   localparam [7:0] FLAG_RST = 8'h04;
   localparam [15:0] ARP_OP_REQUEST = 16'd1;
   localparam [15:0] ARP_OP_REPLY = 16'd2;
+  localparam [3:0] WSCALE_NONE = 4'd15;  // session option value for no window scale offered
 
   // PREPARED FRAME
   wire        prep_idle;
@@ -202,10 +204,11 @@ module mst_frame_builder (
   assign bld_prep_idle = prep_idle;
 
   // FIRST-WORD CACHE
-  // The first word of a frame is loaded on the start edge, before a session table read can
-  // return, so the destination MAC, the start of the source MAC and the layout bits of every
-  // session are copied here by a background scan of the table and engine ports.
-  reg [63:0] cache_head_reg[0:63];
+  // The first word leaves in the start cycle and the second is loaded on the start edge, both
+  // before a session table read can return, so the MAC addresses, the VLAN tag and the layout
+  // bits of every session are copied here by a background scan of the table and engine ports.
+  reg [63:0] cache_head_reg[0:63];  // peer MAC, local MAC bits 47:32
+  reg [47:0] cache_tail_reg[0:63];  // local MAC bits 31:0, VLAN TCI
   reg [63:0] cache_vlan_reg;
   reg [63:0] cache_ts_reg;
   reg [5:0] scan_ptr_reg;
@@ -220,10 +223,12 @@ module mst_frame_builder (
   wire start_arp = !ord_start && prep_class == MST_CLASS_CTRL && prep_ctrl == MST_CTRL_ARP[2:0];
   wire start_arp_reply = start_arp && prep_arp_reply;
   wire [63:0] start_head = cache_head_reg[start_session];
+  wire [47:0] start_tail = cache_tail_reg[start_session];
+  wire [47:0] start_src_mac = {start_head[15:0], start_tail[47:16]};
+  wire [15:0] start_vlan_tci = start_tail[15:0];
   wire start_vlan = cache_vlan_reg[start_session];
   wire start_ts = cache_ts_reg[start_session];
   reg [47:0] start_dst_mac;
-  reg [63:0] start_word;
   reg [6:0] start_payload_pos;
   reg [6:0] start_csum_pos;
 
@@ -232,31 +237,60 @@ module mst_frame_builder (
     else if (start_arp) start_dst_mac = 48'hffff_ffff_ffff;
     else start_dst_mac = start_head[63:16];
 
-    // wire byte 0 is the top byte of the MAC
-    if (start_lane4) begin
-      start_word = {
-        start_dst_mac[23:16],
-        start_dst_mac[31:24],
-        start_dst_mac[39:32],
-        start_dst_mac[47:40],
-        32'd0
-      };
-    end else begin
-      start_word = {
-        start_head[7:0],
-        start_head[15:8],
-        start_dst_mac[7:0],
-        start_dst_mac[15:8],
-        start_dst_mac[23:16],
-        start_dst_mac[31:24],
-        start_dst_mac[39:32],
-        start_dst_mac[47:40]
-      };
-    end
-
     start_csum_pos = 7'd50 + {4'd0, start_lane4, 2'b00} + {4'd0, start_vlan, 2'b00};
     start_payload_pos = start_csum_pos + 7'd4 + {3'd0, start_ts, start_ts, 2'b00};
   end
+
+  // FIRST TWO WORDS
+  // Both come from cached fields and constants only. Synthesis keeps the 16 bytes used here.
+  /* verilator lint_off UNUSEDSIGNAL */  // the IPv4 and TCP part of the start image is not used
+  wire [703:0] start_image;
+  wire [  6:0] start_header_len;
+  wire [  6:0] start_ip_pos;
+  wire [  6:0] start_tcp_pos;
+  wire [ 15:0] start_ip_total;
+  wire [ 15:0] start_tcp_seg_len;
+  wire [287:0] start_tcp_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mst_hdr_image u_start_image (
+      .lane4         (start_lane4),
+      .vlan_on       (start_vlan),
+      .vlan_tci      (start_vlan_tci),
+      .dst_mac       (start_dst_mac),
+      .src_mac       (start_src_mac),
+      .is_arp        (start_arp),
+      .arp_oper      (ARP_OP_REQUEST),
+      .arp_target_mac(48'd0),
+      .arp_target_ip (32'd0),
+      .src_ip        (32'd0),
+      .dst_ip        (32'd0),
+      .src_port      (16'd0),
+      .dst_port      (16'd0),
+      .ip_id         (16'd0),
+      .payload_len   (11'd0),
+      .seq           (32'd0),
+      .ack           (32'd0),
+      .flags         (8'd0),
+      .window        (16'd0),
+      .mss_on        (1'b0),
+      .mss           (16'd0),
+      .wscale_on     (1'b0),
+      .wscale        (4'd0),
+      .ts_on         (1'b0),
+      .tsval         (32'd0),
+      .tsecr         (32'd0),
+      .image         (start_image),
+      .header_len    (start_header_len),
+      .ip_csum_pos   (start_ip_pos),
+      .tcp_csum_pos  (start_tcp_pos),
+      .ip_total_len  (start_ip_total),
+      .tcp_seg_len   (start_tcp_seg_len),
+      .tcp_sum_words (start_tcp_words)
+  );
+
+  wire [63:0] start_word = start_image[63:0];
+  wire [63:0] start_second_word = start_image[127:64];
 
   // SHARED READ PORTS
   assign bld_stb_session = start_any ? start_session : scan_ptr_reg;
@@ -264,63 +298,67 @@ module mst_frame_builder (
   assign bld_sqa_session = start_session;
 
   // RUNNING FRAME
-  reg                       run_active_reg;
-  reg                       run_order_reg;
-  reg  [               1:0] run_class_reg;
-  reg  [               5:0] run_session_reg;
-  reg  [               2:0] run_ctrl_reg;
-  reg                       run_arp_reg;
-  reg                       run_arp_reply_reg;
-  reg  [              31:0] run_arp_ip_reg;
-  reg  [              47:0] run_dst_mac_reg;
-  reg                       run_lane4_reg;
-  reg  [               2:0] run_tmpl_reg;
-  reg  [              10:0] run_len_reg;
-  reg  [              15:0] run_psum_reg;
-  reg  [              10:0] run_handle_reg;
-  reg  [              31:0] run_desc_seq_reg;
-  reg  [               7:0] run_desc_flags_reg;
-  reg  [              31:0] run_snd_nxt_reg;
-  reg  [              15:0] run_ip_id_reg;
-  reg  [              31:0] run_tsval_reg;
-  reg                       run_vlan_reg;
-  reg                       run_ts_reg;
-  reg  [MST_WORD_IDX_W-1:0] word_index_reg;
+  reg run_active_reg;
+  reg run_order_reg;
+  reg [1:0] run_class_reg;
+  reg [5:0] run_session_reg;
+  reg [2:0] run_ctrl_reg;
+  reg run_arp_reg;
+  reg run_arp_reply_reg;
+  reg [31:0] run_arp_ip_reg;
+  reg [47:0] run_dst_mac_reg;
+  reg run_lane4_reg;
+  reg [2:0] run_tmpl_reg;
+  reg [10:0] run_len_reg;
+  reg [15:0] run_psum_reg;
+  reg [10:0] run_handle_reg;
+  reg [31:0] run_desc_seq_reg;
+  reg [7:0] run_desc_flags_reg;
+  reg [31:0] run_snd_nxt_reg;
+  reg [15:0] run_ip_id_reg;
+  reg [31:0] run_tsval_reg;
+  reg run_vlan_reg;
+  reg [15:0] run_vlan_tci_reg;
+  reg [47:0] run_src_mac_reg;
+  reg run_ts_reg;
+  reg [MST_WORD_IDX_W-1:0] word_index_reg;  // word loaded on the coming edge
 
   // layout, from the cycle after the start
-  reg                       layout_valid_reg;
-  reg  [MST_WORD_IDX_W-1:0] last_index_reg;
-  reg  [               7:0] last_keep_reg;
-  reg  [MST_WORD_IDX_W-1:0] pay_first_word_reg;
-  reg                       pay_offset6_reg;
-  reg                       has_payload_reg;
-  reg  [IMAGE_WORDS*64-1:0] image_reg;
-  reg  [               6:0] ip_pos_reg;
-  reg  [               6:0] tcp_pos_reg;
-  reg  [              15:0] ip_const_sum_reg;
-  reg  [              15:0] ip_total_reg;
-  reg  [              15:0] tcp_const_sum_reg;
-  reg  [              15:0] tcp_seg_len_reg;
-  reg  [             287:0] tcp_words_reg;
+  reg layout_valid_reg;
+  reg [MST_WORD_IDX_W-1:0] last_index_reg;
+  reg [7:0] last_keep_reg;
+  reg [MST_WORD_IDX_W-1:0] pay_first_word_reg;
+  reg pay_offset6_reg;
+  reg has_payload_reg;
+  reg [IMAGE_WORDS*64-1:0] image_reg;
+  reg [6:0] ip_pos_reg;
+  reg [6:0] tcp_pos_reg;
+  reg [15:0] ip_const_sum_reg;
+  reg [15:0] ip_total_reg;
+  reg [15:0] tcp_const_sum_reg;
+  reg [15:0] tcp_seg_len_reg;
+  reg [287:0] tcp_words_reg;
 
   // event record of the running frame
-  reg  [               7:0] run_flags_reg;
-  reg  [              31:0] run_seq_reg;
-  reg  [              31:0] run_ack_reg;
-  reg  [              15:0] run_wnd_reg;
-  reg  [              31:0] run_txe_tsval_reg;
+  reg [7:0] run_flags_reg;
+  reg [31:0] run_seq_reg;
+  reg [31:0] run_ack_reg;
+  reg [15:0] run_wnd_reg;
+  reg [31:0] run_txe_tsval_reg;
 
   // HEADER FIELDS OF THE FRAME
   // Valid in the cycle after the start, when the table and engine reads return.
-  wire                      layout_cycle = run_active_reg && word_index_reg == 1;
-  wire                      synchronized = eng_state >= MST_STATE_SYN_RCVD;
-  reg  [              31:0] field_seq;
-  reg                       field_ack_on;
-  reg  [               7:0] field_flags;
-  reg                       field_mss_on;
-  reg                       field_wscale_on;
-  reg                       field_ts_on;
-  reg                       field_vlan_on;
+  wire layout_cycle = run_active_reg && word_index_reg == 2;
+  wire synchronized = eng_state >= MST_STATE_SYN_RCVD;
+  wire                      fin_sent = eng_state == MST_STATE_FIN_WAIT_1 ||
+      eng_state == MST_STATE_CLOSING || eng_state == MST_STATE_LAST_ACK;
+  wire wscale_offered = stb_wscale != WSCALE_NONE;
+  reg [31:0] field_seq;
+  reg field_ack_on;
+  reg [7:0] field_flags;
+  reg field_mss_on;
+  reg field_wscale_on;
+  reg field_ts_on;
 
   always @(*) begin
     field_seq       = run_snd_nxt_reg;
@@ -329,11 +367,9 @@ module mst_frame_builder (
     field_mss_on    = 1'b0;
     field_wscale_on = 1'b0;
     field_ts_on     = eng_ts_on;
-    field_vlan_on   = stb_vlan_on;
     if (run_order_reg) begin
-      field_flags   = FLAG_ACK | FLAG_PSH;
-      field_ts_on   = run_ts_reg;
-      field_vlan_on = run_vlan_reg;
+      field_flags = FLAG_ACK | FLAG_PSH;
+      field_ts_on = run_ts_reg;
     end else begin
       case (run_class_reg)
         MST_CLASS_RETX: begin
@@ -350,16 +386,20 @@ module mst_frame_builder (
               field_ack_on    = 1'b0;
               field_flags     = FLAG_SYN;
               field_mss_on    = 1'b1;
-              field_wscale_on = 1'b1;
+              field_wscale_on = wscale_offered;
               field_ts_on     = stb_ts_offer;
             end
             MST_CTRL_SYNACK[2:0]: begin
               field_seq       = eng_iss;
               field_flags     = FLAG_SYN | FLAG_ACK;
               field_mss_on    = 1'b1;
-              field_wscale_on = eng_snd_wscale_ok;
+              field_wscale_on = eng_snd_wscale_ok && wscale_offered;
             end
-            MST_CTRL_FIN[2:0]: field_flags = FLAG_FIN | FLAG_ACK;
+            MST_CTRL_FIN[2:0]: begin
+              // SND.NXT already counts a FIN that was sent, so its retransmission steps back.
+              field_flags = FLAG_FIN | FLAG_ACK;
+              if (fin_sent) field_seq = run_snd_nxt_reg - 32'd1;
+            end
             MST_CTRL_RST[2:0]: begin
               // A synchronized connection is reset as by ABORT, without ACK. Otherwise the
               // reset answers a segment, so it carries SEQ 0 and ACKs RCV.NXT.
@@ -400,10 +440,10 @@ module mst_frame_builder (
 
   mst_hdr_image u_image (
       .lane4         (run_lane4_reg),
-      .vlan_on       (field_vlan_on),
-      .vlan_tci      (stb_vlan_tci),
+      .vlan_on       (run_vlan_reg),
+      .vlan_tci      (run_vlan_tci_reg),
       .dst_mac       (run_dst_mac_reg),
-      .src_mac       (stb_local_mac),
+      .src_mac       (run_src_mac_reg),
       .is_arp        (run_arp_reg),
       .arp_oper      (run_arp_reply_reg ? ARP_OP_REPLY : ARP_OP_REQUEST),
       .arp_target_mac(run_arp_reply_reg ? run_dst_mac_reg : 48'd0),
@@ -438,9 +478,11 @@ module mst_frame_builder (
   wire [10:0] frame_end = frame_bytes - 11'd1;
 
   // CHECKSUMS
-  // Summed in the second cycle after the start from the registered fields, and written into the
-  // image before the IPv4 checksum word (word 3 at the earliest) is sent.
-  wire        sum_cycle = run_active_reg && layout_valid_reg && word_index_reg == 2 && !run_arp_reg;
+  // Summed in the second cycle after the start from the registered fields. The IPv4 checksum
+  // word (word 3 at the earliest) is loaded in that same cycle, so the sum is also placed into
+  // it on the way, and the image takes both sums for the later words.
+  wire        sum_cycle = run_active_reg && layout_valid_reg && word_index_reg == 3 && !run_arp_reg;
+  wire [15:0] ip_csum_field;
   wire [15:0] ip_sum;
   wire [15:0] tcp_sum;
 
@@ -451,6 +493,8 @@ module mst_frame_builder (
       .operands({ip_const_sum_reg, ip_total_reg, run_ip_id_reg}),
       .sum     (ip_sum)
   );
+
+  assign ip_csum_field = {~ip_sum[7:0], ~ip_sum[15:8]};
 
   mst_csum_csa #(
       .N    (TCP_SUM_OPERANDS),
@@ -463,6 +507,7 @@ module mst_frame_builder (
   // DRAINING FRAME
   // The last word has left the builder and the frame waits for its end at the patch point.
   reg drain_valid_reg;
+  reg drain_wait_reg;  // order frame past its last word, waiting for the decision cycle
   reg drain_order_reg;
   reg [5:0] drain_session_reg;
   reg [2:0] drain_kind_reg;
@@ -497,8 +542,11 @@ module mst_frame_builder (
     image_word = 64'd0;
     for (word = 0; word < IMAGE_WORDS; word = word + 1) begin
       if ({24'd0, word_index_reg} == word) begin
-        image_word = (word == 1) ? image[127:64] : image_reg[64*word+:64];
+        image_word = (word == 2) ? image[191:128] : image_reg[64*word+:64];
       end
+    end
+    if (sum_cycle && ip_pos_reg[6:3] == word_index_reg[3:0]) begin
+      image_word[{ip_pos_reg[2:0], 3'b000}+:16] = ip_csum_field;
     end
 
     if (!run_order_reg) begin
@@ -529,13 +577,23 @@ module mst_frame_builder (
       word_index_reg + 1'b1 >= pay_first_word_reg && pay_rel_next[1:0] == 2'd0 &&
       {pay_rel_next, 3'd0} < run_len_reg && !pt_abort;
   assign bld_tpl_rd_addr = {run_session_reg, run_tmpl_reg, pay_rel_next[4:2]};
-  assign bld_pay_start = run_active_reg && !run_order_reg && layout_valid_reg && has_payload_reg &&
-      word_index_reg + RTB_PAY_LAT[MST_WORD_IDX_W-1:0] == pay_first_word_reg;
+  // The first payload word can be word 6, so the stream may have to start in the layout cycle,
+  // from the layout of that cycle.
+  wire [MST_WORD_IDX_W-1:0] pay_first_now = layout_valid_reg ? pay_first_word_reg :
+      {4'd0, image_header_len[6:3]};
+  wire has_payload_now = layout_valid_reg ? has_payload_reg : run_len_reg != 11'd0;
+  assign bld_pay_start = run_active_reg && !run_order_reg && (layout_valid_reg || layout_cycle) &&
+      has_payload_now && word_index_reg + RTB_PAY_LAT[MST_WORD_IDX_W-1:0] == pay_first_now;
   assign bld_pay_handle = run_handle_reg;
   assign bld_pay_len = run_len_reg;
 
-  wire drain_end = drain_valid_reg && (pt_abort || pt_valid && pt_last);
+  // An order is decided in the cycle after its last word, where the patcher can still abort it.
+  wire drain_last = drain_valid_reg && !drain_wait_reg && pt_valid && pt_last && !pt_abort;
+  wire drain_end = drain_valid_reg && (pt_abort || drain_wait_reg || drain_last && !drain_order_reg);
   wire run_abort = !drain_valid_reg && run_active_reg && pt_abort;
+  wire start_abort = start_any && pt_abort;
+  wire [2:0] start_kind = ord_start ? MST_TXE_ORDER : (prep_class == MST_CLASS_HOST ? MST_TXE_HOST :
+      (prep_class == MST_CLASS_RETX ? MST_TXE_RETX : MST_TXE_CTRL));
   wire [2:0] run_kind = run_order_reg ? MST_TXE_ORDER : (run_class_reg == MST_CLASS_HOST ?
       MST_TXE_HOST : (run_class_reg == MST_CLASS_RETX ? MST_TXE_RETX : MST_TXE_CTRL));
 
@@ -559,8 +617,9 @@ module mst_frame_builder (
 
   assign bld_prep_ready = prep_ready && !prep_conflict;
 
-  // No frame starts until the scan has filled the cache once after reset.
-  assign bld_free = cache_ready_reg && !host_in_flight && (!run_active_reg || is_last);
+  // No frame starts until the scan has filled the cache once after reset. The first word of the
+  // next frame goes out in its start cycle, so the previous frame must have left and ended.
+  assign bld_free = cache_ready_reg && !host_in_flight && !run_active_reg && !drain_valid_reg;
 
   // BLOCKED EVENT HOLD
   reg blocked_hold_reg;
@@ -573,8 +632,34 @@ module mst_frame_builder (
   always @(posedge clk) begin
     if (scan_valid_reg) begin
       cache_head_reg[scan_session_reg] <= {stb_peer_mac, stb_local_mac[47:32]};
+      cache_tail_reg[scan_session_reg] <= {stb_local_mac[31:0], stb_vlan_tci};
     end
   end
+
+  // WORD STREAM OUTPUT
+  // Registered words, with the first word of a frame taken straight from the start cycle.
+  reg        out_valid_reg;
+  reg [63:0] out_data_reg;
+  reg [ 7:0] out_keep_reg;
+  reg        out_last_reg;
+  reg        out_lane4_reg;
+  reg        out_order_reg;
+  reg [ 1:0] out_tag_reg;
+  reg [ 6:0] out_payload_pos_reg;
+  reg [ 6:0] out_csum_pos_reg;
+  reg [15:0] out_tcp_sum_reg;
+
+  assign bld_valid = start_any || out_valid_reg;
+  assign bld_data = start_any ? start_word : out_data_reg;
+  assign bld_keep = start_any ? (start_lane4 ? 8'hf0 : 8'hff) : out_keep_reg;
+  assign bld_first = start_any;
+  assign bld_last = !start_any && out_last_reg;
+  assign bld_lane4 = start_any ? start_lane4 : out_lane4_reg;
+  assign bld_order = start_any ? ord_start : out_order_reg;
+  assign bld_tag = start_any ? ord_start_tag : out_tag_reg;
+  assign bld_payload_pos = start_any ? start_payload_pos : out_payload_pos_reg;
+  assign bld_csum_pos = start_any ? start_csum_pos : out_csum_pos_reg;
+  assign bld_tcp_sum = out_tcp_sum_reg;
 
   // REGISTERS
   always @(posedge clk) begin
@@ -607,17 +692,17 @@ module mst_frame_builder (
       blocked_hold_reg     <= 1'b0;
       blocked_session_reg  <= 6'd0;
       ip_id_reg            <= 16'd0;
-      bld_valid            <= 1'b0;
-      bld_first            <= 1'b0;
-      bld_last             <= 1'b0;
-      bld_lane4            <= 1'b0;
-      bld_order            <= 1'b0;
-      bld_tag              <= 2'd0;
-      bld_payload_pos      <= 7'd0;
-      bld_csum_pos         <= 7'd0;
-      bld_tcp_sum          <= 16'd0;
-      bld_data             <= 64'd0;
-      bld_keep             <= 8'd0;
+      drain_wait_reg       <= 1'b0;
+      out_valid_reg        <= 1'b0;
+      out_last_reg         <= 1'b0;
+      out_lane4_reg        <= 1'b0;
+      out_order_reg        <= 1'b0;
+      out_tag_reg          <= 2'd0;
+      out_payload_pos_reg  <= 7'd0;
+      out_csum_pos_reg     <= 7'd0;
+      out_tcp_sum_reg      <= 16'd0;
+      out_data_reg         <= 64'd0;
+      out_keep_reg         <= 8'd0;
       bld_txe_valid        <= 1'b0;
       bld_txe_session      <= 6'd0;
       bld_txe_kind         <= MST_TXE_CTRL;
@@ -645,42 +730,40 @@ module mst_frame_builder (
         cache_ts_reg[scan_session_reg]   <= eng_ts_on;
       end
 
-      // frame start
+      // frame start, which loads the second word
       if (start_any) begin
-        run_active_reg    <= 1'b1;
-        run_order_reg     <= ord_start;
-        run_class_reg     <= ord_start ? MST_CLASS_ORDER : prep_class;
-        run_session_reg   <= start_session;
-        run_ctrl_reg      <= prep_ctrl;
-        run_arp_reg       <= start_arp;
-        run_arp_reply_reg <= start_arp_reply;
-        run_lane4_reg     <= start_lane4;
-        run_tmpl_reg      <= ord_start_tmpl;
-        run_len_reg       <= ord_start ? {2'd0, ord_start_len} : prep_len;
-        run_vlan_reg      <= start_vlan;
-        run_ts_reg        <= start_ts;
-        word_index_reg    <= {{(MST_WORD_IDX_W - 1) {1'b0}}, 1'b1};
-        layout_valid_reg  <= 1'b0;
-        bld_valid         <= 1'b1;
-        bld_first         <= 1'b1;
-        bld_last          <= 1'b0;
-        bld_lane4         <= start_lane4;
-        bld_order         <= ord_start;
-        bld_tag           <= ord_start_tag;
-        bld_payload_pos   <= start_payload_pos;
-        bld_csum_pos      <= start_csum_pos;
-        bld_tcp_sum       <= 16'd0;
-        bld_data          <= start_word;
-        bld_keep          <= start_lane4 ? 8'hf0 : 8'hff;
+        run_active_reg      <= !pt_abort;
+        run_order_reg       <= ord_start;
+        run_class_reg       <= ord_start ? MST_CLASS_ORDER : prep_class;
+        run_session_reg     <= start_session;
+        run_ctrl_reg        <= prep_ctrl;
+        run_arp_reg         <= start_arp;
+        run_arp_reply_reg   <= start_arp_reply;
+        run_lane4_reg       <= start_lane4;
+        run_tmpl_reg        <= ord_start_tmpl;
+        run_len_reg         <= ord_start ? {2'd0, ord_start_len} : prep_len;
+        run_vlan_reg        <= start_vlan;
+        run_ts_reg          <= start_ts;
+        word_index_reg      <= WORD_AFTER_START;
+        layout_valid_reg    <= 1'b0;
+        out_valid_reg       <= !pt_abort;
+        out_last_reg        <= 1'b0;
+        out_lane4_reg       <= start_lane4;
+        out_order_reg       <= ord_start;
+        out_tag_reg         <= ord_start_tag;
+        out_payload_pos_reg <= start_payload_pos;
+        out_csum_pos_reg    <= start_csum_pos;
+        out_tcp_sum_reg     <= 16'd0;
+        out_data_reg        <= start_second_word;
+        out_keep_reg        <= 8'hff;
         if (!start_arp) begin
           ip_id_reg <= ip_id_reg + 16'd1;
         end
       end else if (loading) begin
-        bld_valid      <= 1'b1;
-        bld_first      <= 1'b0;
-        bld_last       <= is_last;
-        bld_data       <= word_data & keep_mask;
-        bld_keep       <= word_keep;
+        out_valid_reg  <= 1'b1;
+        out_last_reg   <= is_last;
+        out_data_reg   <= word_data & keep_mask;
+        out_keep_reg   <= word_keep;
         word_index_reg <= word_index_reg + 1'b1;
         if (is_last) begin
           run_active_reg <= 1'b0;
@@ -690,15 +773,14 @@ module mst_frame_builder (
           has_payload_reg  <= (run_len_reg != 11'd0);
         end
         if (sum_cycle) begin
-          bld_tcp_sum <= tcp_sum;
+          out_tcp_sum_reg <= tcp_sum;
         end
       end else begin
-        bld_valid      <= 1'b0;
-        bld_first      <= 1'b0;
-        bld_last       <= 1'b0;
-        bld_order      <= 1'b0;
-        bld_data       <= 64'd0;
-        bld_keep       <= 8'd0;
+        out_valid_reg  <= 1'b0;
+        out_last_reg   <= 1'b0;
+        out_order_reg  <= 1'b0;
+        out_data_reg   <= 64'd0;
+        out_keep_reg   <= 8'd0;
         run_active_reg <= 1'b0;
       end
 
@@ -708,6 +790,7 @@ module mst_frame_builder (
       end else if (drain_end) begin
         drain_valid_reg <= 1'b0;
       end
+      drain_wait_reg <= drain_last && drain_order_reg;
 
       // sequence hold
       if (drain_end && drain_advances) begin
@@ -718,6 +801,10 @@ module mst_frame_builder (
         seq_hold_count_reg   <= 2'd2;
         seq_hold_session_reg <= run_session_reg;
         seq_hold_host_reg    <= run_kind == MST_TXE_HOST;
+      end else if (start_abort) begin
+        seq_hold_count_reg   <= 2'd2;
+        seq_hold_session_reg <= start_session;
+        seq_hold_host_reg    <= start_kind == MST_TXE_HOST;
       end else if (hold_active) begin
         seq_hold_count_reg <= seq_hold_count_reg - 2'd1;
       end
@@ -740,7 +827,7 @@ module mst_frame_builder (
         bld_txe_wnd     <= drain_wnd_reg;
         bld_txe_tsval   <= drain_tsval_reg;
         bld_txe_good    <= !pt_abort;
-        bld_txe_psum    <= drain_order_reg ? pt_payload_sum : drain_psum_reg;
+        bld_txe_psum    <= drain_order_reg && !drain_wait_reg ? pt_payload_sum : drain_psum_reg;
       end else if (run_abort) begin
         bld_txe_valid   <= 1'b1;
         bld_txe_session <= run_session_reg;
@@ -754,6 +841,20 @@ module mst_frame_builder (
         bld_txe_tsval   <= run_txe_tsval_reg;
         bld_txe_good    <= 1'b0;
         bld_txe_psum    <= run_psum_reg;
+      end else if (start_abort) begin
+        // A frame aborted on its first word reports before any header field is known.
+        bld_txe_valid   <= 1'b1;
+        bld_txe_session <= start_session;
+        bld_txe_kind    <= start_kind;
+        bld_txe_ctrl    <= start_arp ? MST_CTRL_ARP[2:0] : prep_ctrl;
+        bld_txe_flags   <= 8'd0;
+        bld_txe_seq     <= ord_start ? sqa_snd_nxt : prep_seq;
+        bld_txe_len     <= ord_start ? {2'd0, ord_start_len} : prep_len;
+        bld_txe_ack     <= 32'd0;
+        bld_txe_wnd     <= 16'd0;
+        bld_txe_tsval   <= 32'd0;
+        bld_txe_good    <= 1'b0;
+        bld_txe_psum    <= ord_start ? ord_start_psum : prep_psum;
       end else if (blocked_hold_reg) begin
         blocked_hold_reg <= 1'b0;
         bld_txe_valid    <= 1'b1;
@@ -777,6 +878,8 @@ module mst_frame_builder (
     if (start_any) begin
       run_arp_ip_reg     <= prep_arp_ip;
       run_dst_mac_reg    <= start_dst_mac;
+      run_src_mac_reg    <= start_src_mac;
+      run_vlan_tci_reg   <= start_vlan_tci;
       run_psum_reg       <= ord_start ? ord_start_psum : prep_psum;
       run_handle_reg     <= prep_handle;
       run_desc_seq_reg   <= prep_seq;
@@ -818,6 +921,10 @@ module mst_frame_builder (
       if (pay_rel[1:0] == 2'd0) begin
         row_reg <= tpl_rd_data;
       end
+    end
+
+    if (drain_last && drain_order_reg) begin
+      drain_psum_reg <= pt_payload_sum;
     end
 
     if (loading && is_last) begin

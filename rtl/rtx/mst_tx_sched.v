@@ -12,7 +12,7 @@ module mst_tx_sched (
     input  wire [63:0] ord_busy,
     input  wire        ord_blocked_valid,
     input  wire [ 5:0] ord_blocked_session,
-    output reg         sch_order_ok,
+    output wire        sch_order_ok,
 
     // SESSION ENGINE
     input wire [511:0] eng_ctrl_req,
@@ -195,17 +195,21 @@ module mst_tx_sched (
   wire guard_trip = (cfg_starve_limit != 8'd0) && (order_run_reg >= cfg_starve_limit);
 
   // START DECISION
+  // The MAC raises ready one cycle before its slot, and both starts are registered from the
+  // ready cycle, so the order permission is combinational from registers to reach the slot too.
   wire link_free = mtx_link_ready && bld_free && !ord_start && !sch_start;
   wire prep_startable = prep_valid_reg && bld_prep_ready && still_wanted;
   wire want_other = prep_startable && (!ord_pending || guard_trip);
-  wire start_now = want_other && link_free && !sch_order_ok;
+  wire start_now = want_other && link_free;
   wire cancel_now = prep_valid_reg && bld_prep_ready && !still_wanted && !sch_prep_cancel;
-  // A prepared control segment takes the link from the cycle after it is issued, because the
-  // builder has it ready one cycle later and the order permission must fall a cycle ahead.
+  // A prepared control segment holds the order permission back in the cycle before the builder
+  // has it ready, because ord_pending lags a new order candidate by a cycle.
   wire               ctrl_soon = prep_valid_reg && prep_class_reg == MST_CLASS_CTRL && still_wanted &&
       (!ord_pending || guard_trip);
   wire               order_ok_now = link_free && !start_now && !want_other && !ctrl_soon &&
       !(guard_trip && lower_waiting);
+
+  assign sch_order_ok = order_ok_now;
 
   // PREPARATION CHOICE
   // A new frame is prepared only once the builder has taken in the previous request.
@@ -321,7 +325,6 @@ module mst_tx_sched (
   // REGISTERS
   always @(posedge clk) begin
     if (rst) begin
-      sch_order_ok          <= 1'b0;
       sch_prep_stb          <= 1'b0;
       sch_prep_class        <= MST_CLASS_CTRL;
       sch_prep_session      <= 6'd0;
@@ -425,11 +428,10 @@ module mst_tx_sched (
         prep_valid_reg <= 1'b0;
       end
 
-      // start and order permission
+      // own start
       sch_start       <= start_now;
       sch_start_lane4 <= mtx_next_lane4;
       sch_prep_cancel <= cancel_now;
-      sch_order_ok    <= order_ok_now;
 
       // starvation count
       if (sch_start) begin

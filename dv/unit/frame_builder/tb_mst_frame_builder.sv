@@ -9,7 +9,7 @@ module tb_mst_frame_builder;
   localparam integer FRAMES = 6000;
   localparam integer WATCHDOG_CYCLES = 400_000;
   localparam integer PT_LATENCY = 3;  // deepest patcher model
-  int pt_latency = 2;  // +pt_latency=N selects 1 to PT_LATENCY
+  int pt_latency = 2;  // +pt_latency=N selects 0 to PT_LATENCY
   localparam integer CACHE_SETTLE = 160;  // cycles for the builder's session scan to see new settings
 
   // CLOCK AND RESET
@@ -227,7 +227,7 @@ module tb_mst_frame_builder;
     cfg_local_port[s] <= $urandom;
     cfg_peer_port[s]  <= $urandom;
     cfg_mss[s]        <= $urandom_range(536, 1460);
-    cfg_wscale[s]     <= $urandom_range(0, 14);
+    cfg_wscale[s]     <= ($urandom_range(0, 3) == 0) ? 4'd15 : $urandom_range(0, 14);
     cfg_ts_offer[s]   <= $urandom_range(0, 1);
     st_ts_on[s]       <= $urandom_range(0, 1);
   endtask
@@ -243,6 +243,9 @@ module tb_mst_frame_builder;
     st_iss[s]       <= $urandom;
     st_wscale_ok[s] <= $urandom_range(0, 1);
   endtask
+
+  int wscale_omitted = 0;
+  int fin_retransmits = 0;
 
   // REFERENCE FRAME GENERATOR
   class frame_t;
@@ -332,17 +335,26 @@ module tb_mst_frame_builder;
           ack_on = 0;
           flags = 8'h02;
           mss_on = 1;
-          ws_on = 1;
+          ws_on = cfg_wscale[s] != 15;
           ts_on = cfg_ts_offer[s];
           tsecr = 0;
+          if (!ws_on) wscale_omitted++;
         end
         MST_CTRL_SYNACK: begin
           seq = st_iss[s];
           flags = 8'h12;
           mss_on = 1;
-          ws_on = st_wscale_ok[s];
+          ws_on = st_wscale_ok[s] && cfg_wscale[s] != 15;
+          if (st_wscale_ok[s] && !ws_on) wscale_omitted++;
         end
-        MST_CTRL_FIN: flags = 8'h11;
+        MST_CTRL_FIN: begin
+          // a FIN that was sent already is counted in SND.NXT
+          flags = 8'h11;
+          if (st_state[s] inside {MST_STATE_FIN_WAIT_1, MST_STATE_CLOSING, MST_STATE_LAST_ACK}) begin
+            seq = st_snd_nxt[s] - 1;
+            fin_retransmits++;
+          end
+        end
         MST_CTRL_RST: begin
           if (st_state[s] >= MST_STATE_SYN_RCVD) begin
             ack_on = 0;
@@ -587,7 +599,7 @@ module tb_mst_frame_builder;
   int order_latency_min = 1000;
   int other_latency_max = 0;
 
-  always @(posedge clk) begin
+  task automatic record_start();
     if (rst) begin
       tb_ip_id <= 0;
     end else if (ord_start || sch_start) begin
@@ -628,7 +640,7 @@ module tb_mst_frame_builder;
       started_q.push_back(f);
       start_cycle_q.push_back(cycle);
     end
-  end
+  endtask
 
   // SND.NXT MODEL
   // SND.NXT moves on the edge that takes the good event of an order or host frame. A frame that
@@ -732,7 +744,7 @@ module tb_mst_frame_builder;
     end
   endtask
 
-  always @(posedge clk) begin
+  task automatic monitor_step();
     if (rst) begin
       cur = null;
       expect_more = 0;
@@ -751,7 +763,7 @@ module tb_mst_frame_builder;
           end else begin
             cur   = started_q.pop_front();
             start = start_cycle_q.pop_front();
-            check_eq("first word one cycle after the start", cycle - start, 1);
+            check_eq("first word in the start cycle", cycle - start, 0);
             if (cur.order) begin
               if (cycle - start > order_latency_max) order_latency_max = cycle - start;
             end else if (cycle - start > other_latency_max) begin
@@ -797,63 +809,76 @@ module tb_mst_frame_builder;
         end
       end
     end
-  end
+  endtask
 
   // PATCHER MODEL
-  // Words reach the patch point pt_latency cycles after the builder. Some order frames are
-  // aborted at a random word, and the rest of the aborted frame is squashed.
+  // Words reach the patch point pt_latency cycles after the builder, or in the same cycle for a
+  // latency of 0 as in the design. The plan picks order frames to abort at a word or in the
+  // cycle after their last word, and the rest of a frame aborted inside is squashed.
+  localparam integer PLANNED_FRAMES = 20000;
+  localparam integer LATE_ABORT = 100;  // plan value for the cycle after the last word
+  int abort_plan[PLANNED_FRAMES];
   logic [PT_LATENCY-1:0] pipe_valid;
   logic [PT_LATENCY-1:0] pipe_last;
   logic [PT_LATENCY-1:0] pipe_first;
+  logic [PT_LATENCY-1:0] pipe_order;
   int pipe_id[PT_LATENCY];
   int bld_frame_id = -1;
   int pt_count;  // words of the frame at the patch point already passed
-  int abort_id = -1;
-  int abort_word;
   int squash_id = -1;
+  logic late_check = 0;  // an order frame is in the cycle after its last word
+  int late_id;
   frame_t pt_frame;
   int pt_stage;
-  wire pt_first = pipe_first[pt_stage];
+  int late_aborts = 0;
+  int first_aborts = 0;
+  wire [31:0] incoming_id = (bld_valid && bld_first) ? bld_frame_id + 1 : bld_frame_id;
+  wire pt_first = (pt_latency == 0) ? bld_first : pipe_first[pt_stage];
+  wire pt_order = (pt_latency == 0) ? bld_order : pipe_order[pt_stage];
+  wire [31:0] pt_id = (pt_latency == 0) ? incoming_id : pipe_id[pt_stage];
   wire [31:0] pt_word = pt_first ? 0 : pt_count;
+  wire pt_abort_inside = pt_valid && pt_order && abort_plan[pt_id%PLANNED_FRAMES] == pt_word;
+  wire pt_abort_late = late_check && abort_plan[late_id%PLANNED_FRAMES] == LATE_ABORT;
 
-  assign pt_valid = pipe_valid[pt_stage];
-  assign pt_last  = pipe_last[pt_stage];
-  assign pt_abort = pt_valid && pipe_id[pt_stage] == abort_id && pt_word == abort_word;
+  assign pt_valid = (pt_latency == 0) ? bld_valid : pipe_valid[pt_stage];
+  assign pt_last  = (pt_latency == 0) ? bld_last : pipe_last[pt_stage];
+  assign pt_abort = pt_abort_inside || pt_abort_late;
 
   initial begin
     void'($value$plusargs("pt_latency=%d", pt_latency));
-    if (pt_latency < 1 || pt_latency > PT_LATENCY)
+    if (pt_latency < 0 || pt_latency > PT_LATENCY)
       $fatal(1, "pt_latency %0d out of range", pt_latency);
-    pt_stage = pt_latency - 1;
+    pt_stage = (pt_latency == 0) ? 0 : pt_latency - 1;
+    for (int i = 0; i < PLANNED_FRAMES; i++) begin
+      abort_plan[i] = -1;
+      if ($urandom_range(0, 5) == 0) begin
+        abort_plan[i] = ($urandom_range(0, 3) == 0) ? LATE_ABORT : $urandom_range(0, 7);
+      end
+    end
   end
 
-  always @(posedge clk) begin
+  task automatic patcher_step();
     if (rst) begin
       pipe_valid <= '0;
       pipe_last  <= '0;
       pipe_first <= '0;
-      abort_id   <= -1;
+      pipe_order <= '0;
       squash_id  <= -1;
+      late_check <= 0;
       end_q.delete();
     end else begin
-      int incoming_id;
-      incoming_id = (bld_valid && bld_first) ? bld_frame_id + 1 : bld_frame_id;
-      if (bld_valid && bld_first) begin
-        bld_frame_id <= bld_frame_id + 1;
-        if (bld_order && $urandom_range(0, 5) == 0) begin
-          abort_id   <= incoming_id;
-          abort_word <= $urandom_range(0, 7);
-        end
-      end
+      if (bld_valid && bld_first) bld_frame_id <= bld_frame_id + 1;
       pipe_valid[0] <= bld_valid && incoming_id != squash_id &&
-          !(pt_abort && incoming_id == pipe_id[pt_stage]);
+          !(pt_abort_inside && incoming_id == pt_id);
       pipe_last[0] <= bld_last;
       pipe_first[0] <= bld_first;
+      pipe_order[0] <= bld_order;
       pipe_id[0] <= incoming_id;
       for (int i = 1; i < PT_LATENCY; i++) begin
-        pipe_valid[i] <= pipe_valid[i-1] && !(pt_abort && pipe_id[i-1] == pipe_id[pt_stage]);
+        pipe_valid[i] <= pipe_valid[i-1] && !(pt_abort_inside && pipe_id[i-1] == pt_id);
         pipe_last[i]  <= pipe_last[i-1];
         pipe_first[i] <= pipe_first[i-1];
+        pipe_order[i] <= pipe_order[i-1];
         pipe_id[i]    <= pipe_id[i-1];
       end
       if (pt_valid) begin
@@ -863,17 +888,25 @@ module tb_mst_frame_builder;
         end
         pt_count <= pt_word + 1;
       end
-      if (pt_abort) begin
-        squash_id <= pipe_id[pt_stage];
+      late_check <= pt_valid && pt_last && pt_order && !pt_abort_inside;
+      late_id    <= pt_id;
+      if (pt_abort_inside) begin
+        squash_id <= pt_id;
         pt_frame.aborted = 1;
         aborts_injected++;
+        if (pt_first) first_aborts++;
         if (cur == pt_frame) compare_frame(cur, 1);
         end_q.push_back(pt_frame);
-      end else if (pt_valid && pt_last) begin
+      end else if (pt_abort_late) begin
+        pt_frame.aborted = 1;
+        aborts_injected++;
+        late_aborts++;
+        end_q.push_back(pt_frame);
+      end else if (late_check || pt_valid && pt_last && !pt_order) begin
         end_q.push_back(pt_frame);
       end
     end
-  end
+  endtask
 
   // TRANSMIT EVENT CHECK
   logic pt_end_previous;
@@ -881,12 +914,12 @@ module tb_mst_frame_builder;
   int events_checked = 0;
   int blocked_seen = 0;
 
-  always @(posedge clk) begin
+  task automatic event_step();
     if (rst) begin
       pt_end_previous <= 0;
       blocked_q.delete();
     end else begin
-      pt_end_previous <= pt_abort || (pt_valid && pt_last);
+      pt_end_previous <= pt_abort_inside || late_check || (pt_valid && pt_last && !pt_order);
       if (pt_end_previous && !(bld_txe_valid && bld_txe_kind != MST_TXE_BLOCKED)) begin
         fail("no transmit event on the edge after the frame end");
       end
@@ -917,6 +950,15 @@ module tb_mst_frame_builder;
         end
       end
     end
+  endtask
+
+  // One process runs the models in order, so a first word of the start cycle is matched to its
+  // start and seen by the patcher model at a latency of 0.
+  always @(posedge clk) begin
+    record_start();
+    monitor_step();
+    patcher_step();
+    event_step();
   end
 
   // DRIVER TASKS
@@ -1180,6 +1222,10 @@ module tb_mst_frame_builder;
 
     drain_all();
     check_eq("descriptor drops seen", drops_seen, drops_expected);
+    if (wscale_omitted == 0) fail("no SYN or SYN-ACK without the window scale option");
+    if (fin_retransmits == 0) fail("no retransmitted FIN");
+    if (late_aborts == 0) fail("no abort in the cycle after the last word");
+    if (pt_latency == 0 && first_aborts == 0) fail("no abort on the first word");
     if (zero_sum_frames == 0) fail("no zero-checksum frame was sent");
     if (started_q.size() != 0 || end_q.size() != 0) fail("frames left unfinished");
     $display(
@@ -1190,6 +1236,9 @@ module tb_mst_frame_builder;
              zero_sum_frames, events_checked, blocked_seen);
     $display("start to first word: orders %0d cycle(s), other frames %0d cycle(s)",
              order_latency_max, other_latency_max);
+    $display("aborts after the last word %0d, on the first word %0d, FIN retransmits %0d",
+             late_aborts, first_aborts, fin_retransmits);
+    $display("SYN and SYN-ACK without window scale %0d", wscale_omitted);
     $display("first order start after reset: %0d cycles, SND.NXT order checks %0d", scan_cycles,
              seq_hold_checks);
     if (errors == 0) $display("PASS tb_mst_frame_builder: %0d checks", checks);

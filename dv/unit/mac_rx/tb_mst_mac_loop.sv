@@ -95,6 +95,8 @@ module tb_mst_mac_loop;
     @(negedge clk);
     while (!mtx_link_ready) @(negedge clk);
     offset = mtx_next_lane4 ? 4 : 0;
+    // ready leads the slot by one cycle, so the first word goes in the next cycle
+    @(negedge clk);
     words  = (length + offset + 7) / 8;
     for (int w = 0; w < words; w++) begin
       bit [63:0] word;

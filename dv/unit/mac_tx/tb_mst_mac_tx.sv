@@ -87,7 +87,8 @@ module tb_mst_mac_tx;
 
   frame_t expected[$];
 
-  // Preamble, data, padding and FCS as they must follow /S/.
+  // Preamble, data, padding and FCS as they must follow /S/. An abort_word of -2 is an abort in
+  // the cycle after the last word, which sends every lane of the last word and no FCS.
   function automatic frame_t reference(input byte data[$], input bit lane4,
                                        input integer abort_word, input bit tight);
     frame_t        frame;
@@ -96,8 +97,16 @@ module tb_mst_mac_tx;
     frame.lane4 = lane4;
     frame.tight = tight;
     frame.length = data.size();
-    frame.aborted = abort_word >= 0;
+    frame.aborted = abort_word >= 0 || abort_word == -2;
     body = data;
+    if (abort_word == -2) begin
+      int words = (data.size() + (lane4 ? 4 : 0) + 7) / 8;
+      while (body.size() < 8 * words - (lane4 ? 4 : 0)) body.push_back(8'h00);
+      for (int i = 0; i < 6; i++) frame.wire_bytes.push_back(8'h55);
+      frame.wire_bytes.push_back(8'hd5);
+      foreach (body[i]) frame.wire_bytes.push_back(body[i]);
+      return frame;
+    end
     while (body.size() < MIN_FRAME) body.push_back(8'h00);
     fcs = crc32(body);
     for (int i = 0; i < 4; i++) body.push_back(fcs[8*i+:8]);
@@ -280,8 +289,8 @@ module tb_mst_mac_tx;
   // PATCH POINT DRIVER
   // ---------------------------------------------------------------------------
 
-  // Words are driven on the falling edge, so the registered ready and lane of
-  // the current cycle are seen before the first word is presented.
+  // Words are driven on the falling edge. The first word follows the cycle in which ready and
+  // the lane were seen, which is the contract of every upstream unit.
   task automatic idle_inputs();
     s_tx_valid <= 1'b0;
     s_tx_first <= 1'b0;
@@ -291,10 +300,10 @@ module tb_mst_mac_tx;
     s_tx_data  <= {$urandom, $urandom};
   endtask
 
-  // abort_word < 0 sends the whole frame; delay counts ready cycles left unused.
+  // abort_word -1 sends the whole frame and -2 aborts in the cycle after the last word. delay
+  // counts ready cycles left unused.
   task automatic send_frame(input integer length, input integer abort_word, input bit abort_valid,
-                            input integer delay, input integer reset_word = -1,
-                            input bit lag = 0);
+                            input integer delay, input integer reset_word = -1, input bit lag = 0);
     byte    data                                  [$];
     bit     lane4;
     integer offset;
@@ -310,7 +319,8 @@ module tb_mst_mac_tx;
       @(negedge clk);
     end
     lane4 = mtx_next_lane4;
-    // a registered upstream presents the first word a cycle after it saw ready
+    @(negedge clk);
+    // a later first word finds ready and the lane held
     if (lag) begin
       tight = 0;
       @(negedge clk);
@@ -351,6 +361,11 @@ module tb_mst_mac_tx;
       @(negedge clk);
     end
     idle_inputs();
+    if (abort_word == -2) begin
+      s_tx_abort <= 1'b1;
+      @(negedge clk);
+      idle_inputs();
+    end
   endtask
 
   task automatic drain();
@@ -394,7 +409,8 @@ module tb_mst_mac_tx;
     drain();
 
     // first words a cycle after ready was seen
-    repeat (300) send_frame($urandom_range(1, 200), ($urandom_range(0, 5) == 0) ? 1 : -1, 1, 0, -1, 1);
+    repeat (300)
+    send_frame($urandom_range(1, 200), ($urandom_range(0, 5) == 0) ? 1 : -1, 1, 0, -1, 1);
     drain();
 
     // abort in every word position, with and without valid
@@ -405,10 +421,17 @@ module tb_mst_mac_tx;
     end
     drain();
 
+    // abort in the cycle after the last word, every length around the padding limit
+    for (int length = 1; length <= 90; length += 1) begin
+      send_frame(length, -2, 0, 0);
+      send_frame($urandom_range(1, 120), -1, 0, 0);
+    end
+    drain();
+
     // a long back-to-back run for the average gap
     repeat (2000)
-    send_frame($urandom_range(40, 140), ($urandom_range(0, 9) == 0) ? $urandom_range(0, 20) : -1, 1,
-               0);
+    send_frame($urandom_range(40, 140), ($urandom_range(0, 9) == 0) ? $urandom_range(0, 20
+               ) : (($urandom_range(0, 19) == 0) ? -2 : -1), 1, 0);
     drain();
 
     // reset in mid-frame, then a frame on the first ready cycle

@@ -256,7 +256,23 @@ module tb_mst_tx_sched;
   end
 
   // MAC MODEL
-  int gap = 0;
+  // Ready is raised one cycle before the slot, and every start must follow a ready cycle.
+  int   gap = 0;
+  logic ready_before = 0;
+  logic ready_rose_before = 0;
+  int   slot_starts = 0;
+  int   slot_hits = 0;
+
+  always @(posedge clk) begin
+    if (!rst && (ord_start || sch_start)) begin
+      check_true("start without ready in the cycle before", ready_before);
+      slot_starts++;
+      if (ready_rose_before) slot_hits++;
+    end
+    ready_rose_before <= mtx_link_ready && !ready_before;
+    ready_before <= mtx_link_ready;
+  end
+
   always @(posedge clk) begin
     mtx_next_lane4 <= $urandom_range(0, 1);
     if (rst) begin
@@ -567,6 +583,25 @@ module tb_mst_tx_sched;
     wait_quiet();
   endtask
 
+  // Orders and control frames that wait for the link take the first slot that ready announces.
+  task automatic test_slot();
+    int starts_before;
+    int hits_before;
+    wait_quiet();
+    force mtx_link_ready = 0;
+    orders_left = 30;
+    for (int s = 0; s < 6; s++) eng_ctrl_req[(40+s)*8+MST_CTRL_ACK] = 1;
+    cfg_starve_limit = 3;
+    wait_cycles(20);
+    starts_before = slot_starts;
+    hits_before   = slot_hits;
+    release mtx_link_ready;
+    wait_quiet();
+    check_eq("frames started in the slot test", slot_starts - starts_before, 36);
+    check_eq("starts in the first announced slot", slot_hits - hits_before, 36);
+    cfg_starve_limit = 16;
+  endtask
+
   task automatic test_arp_reply();
     int first = starts.size();
     bld_arp_reply_pending <= 1;
@@ -669,6 +704,8 @@ module tb_mst_tx_sched;
     $display("%0d: round robin done, %0d frames so far", cycle, starts.size());
     test_arp_reply();
     $display("%0d: arp reply done, %0d frames so far", cycle, starts.size());
+    test_slot();
+    $display("%0d: slot test done, %0d frames so far", cycle, starts.size());
     random_traffic(20_000);
     $display("%0d: random traffic 20_000 done, %0d frames so far", cycle, starts.size());
     test_reset();
