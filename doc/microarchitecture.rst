@@ -106,17 +106,29 @@ MAC transmit status, all registered:
 ===================  =====  ==============================================================
 signal               width  meaning
 ===================  =====  ==============================================================
-``mtx_link_ready``   1      a first word may be presented at the patch point this cycle
-``mtx_next_lane4``   1      the lane that a first word presented this cycle must use
+``mtx_link_ready``   1      a first word presented at the patch point in the next cycle is
+                            taken. It rises one cycle before the MAC's earliest slot under
+                            the deficit idle count and stays high, with ``mtx_next_lane4``
+                            unchanged, through the cycle in which a first word is taken
+``mtx_next_lane4``   1      the lane of the next start
 ``mtx_sof_stb``      1      the start word left on this edge (pulse aligned to the pins)
 ``mtx_eof_stb``      1      the terminate word left on this edge
 ``mtx_eof_good``     1      with ``mtx_eof_stb``: 1 for a normal FCS, 0 for an error end
 ===================  =====  ==============================================================
 
-An abort (``pt_abort`` with or without ``pt_valid``) inside a frame makes the
-MAC load a word of /E/ characters into its first register in place of the
-word at the patch point, then a /T/ word. No word of the aborted frame after
-that is sent and its FCS is never placed.
+A first word in cycle X is taken only if ready was high in cycle X-1 and no
+start was taken in X-1. The MAC plans the next slot in the cycle in which the
+final word, or an /E/ word, is in its first register. That cycle is also the
+last one in which an order can be aborted, and the slot is then two or three
+cycles away, so ready is never withdrawn once raised. The slot is 3 or 4
+cycles after the last data word was at the patch point. A missed slot resets
+the deficit count.
+
+An abort (``pt_abort`` with or without ``pt_valid``) inside a frame, or in the
+cycle after its last data word, makes the MAC load a word of /E/ characters
+into its first register in place of the word at the patch point, then a /T/
+word. No word of the aborted frame after that is sent and its FCS is never
+placed.
 
 Orders
 ------
@@ -127,13 +139,14 @@ scheduler keeps the link free for it.
 =======================  ==========  =====  ==========================================================
 signal                   dir         width  meaning
 =======================  ==========  =====  ==========================================================
-``sch_order_ok``         sch to ord  1      registered. An order start registered on the next edge
-                                            will be taken. While high the scheduler starts no other
-                                            frame on the next edge
+``sch_order_ok``         sch to ord  1      comb from registers. An order start registered on the
+                                            next edge will be taken. While high the scheduler starts
+                                            no other frame on the next edge
 ``ord_pending``          ord to sch  1      registered. Some order could start but for the link
 ``ord_start``            ord to bld  1      registered pulse, only on an edge after a cycle with
-                                            ``sch_order_ok``. The builder presents the first word of
-                                            the order frame at the patch point in this cycle
+                                            ``sch_order_ok``, never in two cycles in a row. The
+                                            builder presents the first word of the order frame at
+                                            the patch point in this cycle, combinationally
 ``ord_start_tag``        ord to bld  2      slot
 ``ord_start_session``    ord to bld  6
 ``ord_start_tmpl``       ord to bld  3
@@ -218,8 +231,11 @@ acknowledges the segment.
 Transmit events
 ---------------
 
-The builder reports every frame that it ends on the patch-point bus, on the
-edge after the last data word or the abort was at the patch point.
+The builder reports every frame that it ends on the patch-point bus. A
+non-order frame is reported on the edge after its last data word or its abort
+was at the patch point. An order frame is reported on the edge after its
+decision cycle, the cycle after its last data word, in which a late abort can
+still end it.
 
 =======================  =====  ================================================
 signal                   width  meaning
