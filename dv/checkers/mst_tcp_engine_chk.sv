@@ -19,6 +19,7 @@ module mst_tcp_engine_chk #(
     input logic                  eng_una_valid,
     input logic [SESSIONS*8-1:0] eng_ctrl_req,
     input logic [  SESSIONS-1:0] ord_busy,
+    input logic [  SESSIONS-1:0] rtb_host_pending,
     input logic [  SESSIONS-1:0] eng_sendable,
     input logic [  SESSIONS-1:0] eng_closed,
     input logic                  sample_valid_reg,
@@ -88,7 +89,7 @@ module mst_tcp_engine_chk #(
   assert property (@(posedge clk) disable iff (rst) eng_reset_stb |=> !eng_reset_stb)
   else $error("session reset strobe longer than one cycle");
 
-  // FIN HELD WHILE ORDERS ARE OPEN
+  // FIN HELD WHILE ORDERS OR HOST SEGMENTS ARE OPEN
   logic [SESSIONS-1:0] fin_bits;
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) fin_bits[s] = eng_ctrl_req[s*8+FIN_KIND];
@@ -97,6 +98,10 @@ module mst_tcp_engine_chk #(
   a_fin_hold :
   assert property (@(posedge clk) disable iff (rst) (fin_bits & $past(ord_busy)) == '0)
   else $error("FIN requested while an order is open");
+
+  a_fin_host_hold :
+  assert property (@(posedge clk) disable iff (rst) (fin_bits & $past(rtb_host_pending)) == '0)
+  else $error("FIN requested while host segments wait");
 
   // SESSION FLAGS
   a_sendable_open :

@@ -69,6 +69,9 @@ module mst_frame_builder (
     input  wire [15:0] eng_mss,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire        eng_snd_wscale_ok,
+    input  wire        eng_rst_reply,
+    input  wire        eng_rst_ack_form,
+    input  wire [31:0] eng_rst_seq,
 
     // RETRANSMIT BUFFER
     output wire        bld_seg_req,
@@ -349,12 +352,12 @@ module mst_frame_builder (
   // HEADER FIELDS OF THE FRAME
   // Valid in the cycle after the start, when the table and engine reads return.
   wire layout_cycle = run_active_reg && word_index_reg == 2;
-  wire synchronized = eng_state >= MST_STATE_SYN_RCVD;
   wire                      fin_sent = eng_state == MST_STATE_FIN_WAIT_1 ||
       eng_state == MST_STATE_CLOSING || eng_state == MST_STATE_LAST_ACK;
   wire wscale_offered = stb_wscale != WSCALE_NONE;
   reg [31:0] field_seq;
   reg field_ack_on;
+  reg [31:0] field_ack_value;
   reg [7:0] field_flags;
   reg field_mss_on;
   reg field_wscale_on;
@@ -363,6 +366,7 @@ module mst_frame_builder (
   always @(*) begin
     field_seq       = run_snd_nxt_reg;
     field_ack_on    = 1'b1;
+    field_ack_value = eng_rcv_nxt;
     field_flags     = FLAG_ACK;
     field_mss_on    = 1'b0;
     field_wscale_on = 1'b0;
@@ -401,14 +405,18 @@ module mst_frame_builder (
               if (fin_sent) field_seq = run_snd_nxt_reg - 32'd1;
             end
             MST_CTRL_RST[2:0]: begin
-              // A synchronized connection is reset as by ABORT, without ACK. Otherwise the
-              // reset answers a segment, so it carries SEQ 0 and ACKs RCV.NXT.
-              if (synchronized) begin
-                field_ack_on = 1'b0;
-                field_flags  = FLAG_RST;
-              end else begin
-                field_seq   = 32'd0;
-                field_flags = FLAG_RST | FLAG_ACK;
+              // A reply to a segment takes the engine's stored SEQ or ACK. A host abort
+              // sends SND.NXT.
+              field_ack_on = 1'b0;
+              field_flags  = FLAG_RST;
+              if (eng_rst_reply) begin
+                field_seq = eng_rst_seq;
+                if (eng_rst_ack_form) begin
+                  field_seq       = 32'd0;
+                  field_ack_on    = 1'b1;
+                  field_ack_value = eng_rst_seq;
+                  field_flags     = FLAG_RST | FLAG_ACK;
+                end
               end
             end
             MST_CTRL_PROBE[2:0]: field_seq = eng_snd_una - 32'd1;
@@ -425,7 +433,7 @@ module mst_frame_builder (
     end
   end
 
-  wire [31:0] field_ack = field_ack_on ? eng_rcv_nxt : 32'd0;
+  wire [31:0] field_ack = field_ack_on ? field_ack_value : 32'd0;
   wire [ 31:0] field_tsecr = (run_ctrl_reg == MST_CTRL_SYN[2:0] && !run_order_reg &&
       run_class_reg == MST_CLASS_CTRL) ? 32'd0 : eng_ts_recent;
 

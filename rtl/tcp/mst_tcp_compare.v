@@ -1,6 +1,6 @@
 // Compare stage of the session engine: sequence compares and candidate values, registered.
 module mst_tcp_compare #(
-    parameter integer RECORD_W = 618,
+    parameter integer RECORD_W = 684,
     parameter integer SAMPLE_W = 28
 ) (
     input wire clk,
@@ -52,6 +52,7 @@ module mst_tcp_compare #(
     output reg [31:0] rcv_nxt_data,
     output reg [31:0] rcv_nxt_fin,
     output reg [31:0] seq_plus_one,
+    output reg [31:0] seq_end,
     output reg f_paws_fail,
     output reg f_seq_le_last_ack,
     output reg f_ack_gt_una,
@@ -59,6 +60,7 @@ module mst_tcp_compare #(
     output reg f_ack_lt_una,
     output reg f_ack_le_nxt,
     output reg f_ack_gt_iss,
+    output reg f_ack_too_old,
     output reg f_ack_covers_fin,
     output reg f_ack_covers_rtt,
     output reg f_all_acked,
@@ -69,6 +71,7 @@ module mst_tcp_compare #(
     output reg f_wl2_le,
     output reg [31:0] wnd_scaled,
     output reg f_wnd_same,
+    output reg f_wnd_above_max,
     output reg [31:0] ssthresh_loss,
     output reg [31:0] cwnd_fast,
     output reg [31:0] cwnd_plus_mss,
@@ -134,6 +137,7 @@ module mst_tcp_compare #(
   wire [31:0] r_rto_dl = p_rec[REC_RTO_DL+:32];
   wire [31:0] r_delack_dl = p_rec[REC_DELACK_DL+:32];
   wire [31:0] r_idle_dl = p_rec[REC_IDLE_DL+:32];
+  wire [31:0] r_max_snd_wnd = p_rec[REC_MAX_SND_WND+:32];
 
   // RECEIVE COMPARES
   wire [11:0] seg_total = {1'b0, ev_len} + {11'd0, ev_flags[MST_TCP_SYN]} +
@@ -158,6 +162,7 @@ module mst_tcp_compare #(
   wire [31:0] ack_rtt = ev_ack - r_rtt_seq;
   wire [31:0] wl1_diff = ev_seq - r_wl1;
   wire [31:0] wl2_diff = ev_ack - r_wl2;
+  wire [31:0] ack_floor = ev_ack + r_max_snd_wnd - r_snd_una;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] flight = sqa_snd_nxt - r_snd_una;
   wire [31:0] wnd_scaled_next = {16'd0, ev_wnd} << r_snd_ws;
@@ -234,6 +239,7 @@ module mst_tcp_compare #(
     rcv_nxt_data <= r_rcv_nxt + {21'd0, keep_next};
     rcv_nxt_fin <= r_rcv_nxt + {21'd0, keep_next} + 32'd1;
     seq_plus_one <= ev_seq + 32'd1;
+    seq_end <= ev_seq + {20'd0, seg_total};
     f_paws_fail <= r_ts_on && ev_ts_valid && paws_diff[31];
     f_seq_le_last_ack <= last_ack_diff[31] || (last_ack_diff == 32'd0);
     f_ack_gt_una <= !ack_una[31] && (ack_una != 32'd0);
@@ -241,6 +247,7 @@ module mst_tcp_compare #(
     f_ack_lt_una <= ack_una[31];
     f_ack_le_nxt <= ack_nxt[31] || (ack_nxt == 32'd0);
     f_ack_gt_iss <= !ack_iss[31] && (ack_iss != 32'd0);
+    f_ack_too_old <= ack_floor[31];
     f_ack_covers_fin <= !ack_fin[31] && (ack_fin != 32'd0);
     f_ack_covers_rtt <= !ack_rtt[31];
     f_all_acked <= (ack_nxt == 32'd0);
@@ -251,6 +258,7 @@ module mst_tcp_compare #(
     f_wl2_le <= !wl2_diff[31];
     wnd_scaled <= wnd_scaled_next;
     f_wnd_same <= (wnd_scaled_next == r_snd_wnd);
+    f_wnd_above_max <= (wnd_scaled_next > r_max_snd_wnd);
     ssthresh_loss <= ssthresh_loss_next;
     cwnd_fast <= cwnd_fast_next;
     cwnd_plus_mss <= r_cwnd + mss_wide;

@@ -95,6 +95,7 @@ module mst_tcp_engine #(
     output reg                   eng_reset_stb,
     output reg  [           5:0] eng_reset_session,
     input  wire [  SESSIONS-1:0] ord_busy,
+    input  wire [  SESSIONS-1:0] rtb_host_pending,
     output reg                   eng_evt_valid,
     output reg  [           5:0] eng_evt_session,
     output reg  [           3:0] eng_evt_state,
@@ -110,6 +111,9 @@ module mst_tcp_engine #(
     output wire [31:0] eng_iss,
     output wire [15:0] eng_mss,
     output wire        eng_snd_wscale_ok,
+    output wire        eng_rst_reply,
+    output wire        eng_rst_ack_form,
+    output wire [31:0] eng_rst_seq,
 
     // STATUS READ PORT
     input  wire [ 5:0] stb_status_session,
@@ -157,7 +161,7 @@ module mst_tcp_engine #(
   localparam integer TXQ_W = SESSION_W + 3 + 3 + 8 + 32 + 11 + 32 + 16 + 1;
   localparam integer QUEUE_DEPTH = 4;
 
-  localparam integer VIEW_W = 32 + 24 + 4 + 32 + 1 + 32 + 4 + 32 + 16 + 1;
+  localparam integer VIEW_W = 32 + 24 + 4 + 32 + 1 + 32 + 4 + 32 + 16 + 1 + 1 + 1 + 32;
   localparam integer STATUS_W = 4 + 32 + 32 + 32 + 32 + 1;
   localparam integer SCAN_W = 3 * 33;
 
@@ -531,23 +535,25 @@ module mst_tcp_engine #(
   wire [SESSION_W-1:0] p_session = p_event_reg[EVB_SESSION+:SESSION_W];
   assign eng_sqa_session = p_session;
 
-  reg  [     31:0] rto_mem      [0:SESSIONS-1];
-  reg  [REC_W-1:0] c_rec_reg;
-  wire [     23:0] cfg_quota;
-  wire [      3:0] cfg_wscale;
-  wire             cfg_ts_offer;
-  wire [     31:0] now;
+  reg  [        31:0] rto_mem       [0:SESSIONS-1];
+  reg  [SESSIONS-1:0] rto_ready_reg;
+  reg  [   REC_W-1:0] c_rec_reg;
+  wire [        23:0] cfg_quota;
+  wire [         3:0] cfg_wscale;
+  wire                cfg_ts_offer;
+  wire [        31:0] now;
   wire f_seq_eq, f_seq_after, f_seq_in_wnd, f_last_in_wnd, f_trim_all, f_back_le_len;
   wire f_keep_full, f_paws_fail, f_seq_le_last_ack;
-  wire f_ack_gt_una, f_ack_eq_una, f_ack_lt_una, f_ack_le_nxt, f_ack_gt_iss;
+  wire f_ack_gt_una, f_ack_eq_una, f_ack_lt_una, f_ack_le_nxt, f_ack_gt_iss, f_ack_too_old;
   wire f_ack_covers_fin, f_ack_covers_rtt, f_all_acked, f_flight_zero, f_una_at_fin;
-  wire f_wl1_lt, f_wl1_eq, f_wl2_le, f_wnd_same, f_ca_step, f_below_ssthresh;
+  wire f_wl1_lt, f_wl1_eq, f_wl2_le, f_wnd_same, f_wnd_above_max, f_ca_step, f_below_ssthresh;
   wire f_txe_ack_cur, f_txe_wnd_cover, f_rto_due, f_delack_due, f_idle_due, f_credit_opens;
   wire [10:0] trim;
   wire [10:0] keep;
   wire [31:0] rcv_nxt_data;
   wire [31:0] rcv_nxt_fin;
   wire [31:0] seq_plus_one;
+  wire [31:0] seq_end;
   wire [31:0] wnd_scaled;
   wire [31:0] ssthresh_loss;
   wire [31:0] cwnd_fast;
@@ -590,7 +596,7 @@ module mst_tcp_engine #(
       .stb_eng_mss       (stb_eng_mss),
       .stb_eng_wscale    (stb_eng_wscale),
       .stb_eng_ts_offer  (stb_eng_ts_offer),
-      .rto_stored        (rto_mem[p_session]),
+      .rto_stored        (rto_ready_reg[p_session] ? rto_mem[p_session] : rto_init_reg),
       .cfg_rto_init      (rto_init_reg),
       .cfg_rto_max       (rto_max_reg),
       .cfg_delack_ticks  (delack_ticks_reg),
@@ -614,6 +620,7 @@ module mst_tcp_engine #(
       .rcv_nxt_data      (rcv_nxt_data),
       .rcv_nxt_fin       (rcv_nxt_fin),
       .seq_plus_one      (seq_plus_one),
+      .seq_end           (seq_end),
       .f_paws_fail       (f_paws_fail),
       .f_seq_le_last_ack (f_seq_le_last_ack),
       .f_ack_gt_una      (f_ack_gt_una),
@@ -621,6 +628,7 @@ module mst_tcp_engine #(
       .f_ack_lt_una      (f_ack_lt_una),
       .f_ack_le_nxt      (f_ack_le_nxt),
       .f_ack_gt_iss      (f_ack_gt_iss),
+      .f_ack_too_old     (f_ack_too_old),
       .f_ack_covers_fin  (f_ack_covers_fin),
       .f_ack_covers_rtt  (f_ack_covers_rtt),
       .f_all_acked       (f_all_acked),
@@ -631,6 +639,7 @@ module mst_tcp_engine #(
       .f_wl2_le          (f_wl2_le),
       .wnd_scaled        (wnd_scaled),
       .f_wnd_same        (f_wnd_same),
+      .f_wnd_above_max   (f_wnd_above_max),
       .ssthresh_loss     (ssthresh_loss),
       .cwnd_fast         (cwnd_fast),
       .cwnd_plus_mss     (cwnd_plus_mss),
@@ -718,6 +727,7 @@ module mst_tcp_engine #(
       .rcv_nxt_data     (rcv_nxt_data),
       .rcv_nxt_fin      (rcv_nxt_fin),
       .seq_plus_one     (seq_plus_one),
+      .seq_end          (seq_end),
       .f_paws_fail      (f_paws_fail),
       .f_seq_le_last_ack(f_seq_le_last_ack),
       .f_ack_gt_una     (f_ack_gt_una),
@@ -725,6 +735,7 @@ module mst_tcp_engine #(
       .f_ack_lt_una     (f_ack_lt_una),
       .f_ack_le_nxt     (f_ack_le_nxt),
       .f_ack_gt_iss     (f_ack_gt_iss),
+      .f_ack_too_old    (f_ack_too_old),
       .f_ack_covers_fin (f_ack_covers_fin),
       .f_ack_covers_rtt (f_ack_covers_rtt),
       .f_all_acked      (f_all_acked),
@@ -735,6 +746,7 @@ module mst_tcp_engine #(
       .f_wl2_le         (f_wl2_le),
       .wnd_scaled       (wnd_scaled),
       .f_wnd_same       (f_wnd_same),
+      .f_wnd_above_max  (f_wnd_above_max),
       .ssthresh_loss    (ssthresh_loss),
       .cwnd_fast        (cwnd_fast),
       .cwnd_plus_mss    (cwnd_plus_mss),
@@ -795,7 +807,10 @@ module mst_tcp_engine #(
     n_state,
     next_rec[REC_ISS+:32],
     next_rec[REC_PEER_MSS+:16],
-    next_rec[REC_WS_OK]
+    next_rec[REC_WS_OK],
+    next_rec[REC_RST_REPLY],
+    next_rec[REC_RST_ACK_FORM],
+    next_rec[REC_RST_SEQ+:32]
   };
   wire [STATUS_W-1:0] status_wr_data = {
     n_state, n_snd_una, n_rcv_nxt, n_snd_wnd, n_cwnd, next_rec[REC_RTT_FIRST]
@@ -885,7 +900,10 @@ module mst_tcp_engine #(
   assign eng_state         = view[VIEW_W-126-:4];
   assign eng_iss           = view[VIEW_W-130-:32];
   assign eng_mss           = view[VIEW_W-162-:16];
-  assign eng_snd_wscale_ok = view[0];
+  assign eng_snd_wscale_ok = view[34];
+  assign eng_rst_reply     = view[33];
+  assign eng_rst_ack_form  = view[32];
+  assign eng_rst_seq       = view[31:0];
   assign eng_rcv_wnd       = (view_field > 24'h00ffff) ? 16'hffff : view_field[15:0];
 
   // STATUS PORT
@@ -910,7 +928,7 @@ module mst_tcp_engine #(
   always @(*) begin
     eng_st_srtt = {{(32 - SRTT_W) {1'b0}}, srtt_mem[status_session_reg]};
     eng_st_rto  = rto_mem[status_session_reg];
-    if (status_rtt_first) begin
+    if (status_rtt_first || !rto_ready_reg[status_session_reg]) begin
       eng_st_srtt = 32'd0;
       eng_st_rto  = rto_init_reg;
     end
@@ -933,10 +951,10 @@ module mst_tcp_engine #(
       eng_sendable <= {SESSIONS{1'b0}};
       eng_closed   <= {SESSIONS{1'b1}};
     end else begin
-      // FIN waits two cycles clear of ord_busy, so an ARM taken on the edge
-      // that closed the session has raised ord_busy before the FIN shows.
-      fin_arm_reg <= fin_want_reg & ~ord_busy;
-      fin_req_reg <= fin_arm_reg & fin_want_reg & ~ord_busy;
+      // FIN waits two cycles clear of ord_busy and the pending host segments, so an
+      // ARM taken on the edge that closed the session has raised ord_busy before the FIN shows.
+      fin_arm_reg <= fin_want_reg & ~ord_busy & ~rtb_host_pending;
+      fin_req_reg <= fin_arm_reg & fin_want_reg & ~ord_busy & ~rtb_host_pending;
       if (c_valid_reg) begin
         ctrl_req_reg[c_session*8+:8] <= (ctrl_req_reg[c_session*8+:8] & ~ctrl_clr) | ctrl_set;
         eng_retx_req[c_session] <= (eng_retx_req[c_session] && !retx_clr) || retx_set;
@@ -1078,6 +1096,22 @@ module mst_tcp_engine #(
     end
     if (est_rto_valid) begin
       rto_mem[est_rto_session] <= est_rto;
+    end
+  end
+
+  // The first estimate reaches rto_mem five cycles after its sample, and two more events of the
+  // session can arm a timer in that time. They take the initial RTO, not the previous
+  // connection's value.
+  always @(posedge clk) begin
+    if (rst) begin
+      rto_ready_reg <= {SESSIONS{1'b0}};
+    end else begin
+      if (est_rto_valid) begin
+        rto_ready_reg[est_rto_session] <= 1'b1;
+      end
+      if (c_valid_reg && sample_valid && c_rec_reg[REC_RTT_FIRST]) begin
+        rto_ready_reg[c_session] <= 1'b0;
+      end
     end
   end
 

@@ -41,7 +41,11 @@ localparam integer REC_FIN_SEQ      = REC_RTT_START + 32;
 localparam integer REC_RTO_DL       = REC_FIN_SEQ + 32;
 localparam integer REC_DELACK_DL    = REC_RTO_DL + 32;
 localparam integer REC_IDLE_DL      = REC_DELACK_DL + 32;
-localparam integer REC_W            = REC_IDLE_DL + 32;
+localparam integer REC_MAX_SND_WND  = REC_IDLE_DL + 32;
+localparam integer REC_RST_SEQ      = REC_MAX_SND_WND + 32;  // SEQ, or ACK of the RST,ACK form
+localparam integer REC_RST_REPLY    = REC_RST_SEQ + 32;
+localparam integer REC_RST_ACK_FORM = REC_RST_REPLY + 1;
+localparam integer REC_W            = REC_RST_ACK_FORM + 1;
 
 localparam integer RX_AVAIL_W       = 24;
 

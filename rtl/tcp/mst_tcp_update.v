@@ -1,6 +1,6 @@
 // Next connection record and actions for one event of the session engine.
 module mst_tcp_update #(
-    parameter integer RECORD_W = 618
+    parameter integer RECORD_W = 684
 ) (
     input wire [RECORD_W-1:0] cur_rec,
 
@@ -39,6 +39,7 @@ module mst_tcp_update #(
     input wire [31:0] rcv_nxt_data,      // RCV.NXT + kept bytes
     input wire [31:0] rcv_nxt_fin,       // the same plus the FIN
     input wire [31:0] seq_plus_one,
+    input wire [31:0] seq_end,           // SEG.SEQ + SEG.LEN
     input wire        f_paws_fail,
     input wire        f_seq_le_last_ack,
 
@@ -48,6 +49,7 @@ module mst_tcp_update #(
     input wire        f_ack_lt_una,
     input wire        f_ack_le_nxt,
     input wire        f_ack_gt_iss,
+    input wire        f_ack_too_old,     // below SND.UNA - MAX.SND.WND
     input wire        f_ack_covers_fin,
     input wire        f_ack_covers_rtt,
     input wire        f_all_acked,
@@ -58,6 +60,7 @@ module mst_tcp_update #(
     input wire        f_wl2_le,
     input wire [31:0] wnd_scaled,
     input wire        f_wnd_same,
+    input wire        f_wnd_above_max,
 
     // CONGESTION CONTROL CANDIDATES
     input wire [31:0] ssthresh_loss,
@@ -134,6 +137,7 @@ module mst_tcp_update #(
   wire [15:0] peer_mss = cur_rec[REC_PEER_MSS+:16];
   wire [23:0] rx_avail = cur_rec[REC_RX_AVAIL+:24];
   wire [31:0] ssthresh = cur_rec[REC_SSTHRESH+:32];
+  wire [31:0] max_snd_wnd = cur_rec[REC_MAX_SND_WND+:32];
 
   wire seg_syn = ev_flags[MST_TCP_SYN];
   wire seg_ack = ev_flags[MST_TCP_ACK];
@@ -146,6 +150,8 @@ module mst_tcp_update #(
   wire [3:0] backoff_up = (backoff == BACKOFF_MAX) ? backoff : backoff + 4'd1;
   wire ws_agreed = ev_ws_valid && (cfg_wscale != WSCALE_OFF);
   wire ts_agreed = ev_ts_valid && cfg_ts_offer;
+  wire [31:0] max_wnd_next = f_wnd_above_max ? wnd_scaled : max_snd_wnd;
+  wire txe_rst = (ev_kind == MST_TXE_CTRL) && (ev_ctrl == MST_CTRL_RST[2:0]);
 
   assign state_changed = (next_rec[REC_STATE+:4] != state);
 
@@ -153,6 +159,7 @@ module mst_tcp_update #(
   reg       ack_now;
   reg       go_closed;
   reg       data_ok;
+  reg       rst_reply;
 
   always @(*) begin
     next_rec     = cur_rec;
@@ -171,6 +178,7 @@ module mst_tcp_update #(
     ack_now      = 1'b0;
     go_closed    = 1'b0;
     data_ok      = 1'b0;
+    rst_reply    = 1'b0;
     st           = state;
 
     case (ev_type)
@@ -182,7 +190,10 @@ module mst_tcp_update #(
           end
 
           MST_STATE_LISTEN: begin
-            if (seg_syn && !seg_ack && !seg_rst) begin
+            if (seg_rst) begin
+            end else if (seg_ack) begin
+              rst_reply = 1'b1;
+            end else if (seg_syn) begin
               next_rec[REC_STATE+:4] = MST_STATE_SYN_RCVD;
               next_rec[REC_ISS+:32] = iss_choice;
               next_rec[REC_SND_UNA+:32] = iss_choice;
@@ -202,6 +213,7 @@ module mst_tcp_update #(
 
           MST_STATE_SYN_SENT: begin
             if (seg_ack && !(f_ack_gt_iss && f_ack_le_nxt)) begin
+              rst_reply = !seg_rst;
             end else if (seg_rst) begin
               if (seg_ack) begin
                 go_closed = 1'b1;
@@ -221,14 +233,15 @@ module mst_tcp_update #(
               next_rec[REC_RETRIES+:4] = 4'd0;
               ctrl_clr[MST_CTRL_SYN] = 1'b1;
               if (seg_ack) begin
-                next_rec[REC_STATE+:4]    = MST_STATE_ESTABLISHED;
-                next_rec[REC_SND_UNA+:32] = ev_ack;
-                next_rec[REC_SND_WND+:32] = wnd_scaled;
-                next_rec[REC_WL1+:32]     = ev_seq;
-                next_rec[REC_WL2+:32]     = ev_ack;
-                next_rec[REC_IDLE_ON]     = cfg_keepalive_on;
-                next_rec[REC_IDLE_DL+:32] = idle_dl_keep;
-                ack_now                   = 1'b1;
+                next_rec[REC_STATE+:4]        = MST_STATE_ESTABLISHED;
+                next_rec[REC_SND_UNA+:32]     = ev_ack;
+                next_rec[REC_SND_WND+:32]     = wnd_scaled;
+                next_rec[REC_MAX_SND_WND+:32] = max_wnd_next;
+                next_rec[REC_WL1+:32]         = ev_seq;
+                next_rec[REC_WL2+:32]         = ev_ack;
+                next_rec[REC_IDLE_ON]         = cfg_keepalive_on;
+                next_rec[REC_IDLE_DL+:32]     = idle_dl_keep;
+                ack_now                       = 1'b1;
               end else begin
                 next_rec[REC_STATE+:4]    = MST_STATE_SYN_RCVD;
                 ctrl_set[MST_CTRL_SYNACK] = 1'b1;
@@ -264,18 +277,23 @@ module mst_tcp_update #(
               // ACK STEP
               if (state == MST_STATE_SYN_RCVD) begin
                 if (f_ack_gt_una && f_ack_le_nxt) begin
-                  st                        = MST_STATE_ESTABLISHED;
-                  data_ok                   = 1'b1;
-                  next_rec[REC_SND_UNA+:32] = ev_ack;
-                  next_rec[REC_SND_WND+:32] = wnd_scaled;
-                  next_rec[REC_WL1+:32]     = ev_seq;
-                  next_rec[REC_WL2+:32]     = ev_ack;
-                  next_rec[REC_RTO_ON]      = 1'b0;
-                  next_rec[REC_BACKOFF+:4]  = 4'd0;
-                  next_rec[REC_RETRIES+:4]  = 4'd0;
-                  ctrl_clr[MST_CTRL_SYNACK] = 1'b1;
+                  st                            = MST_STATE_ESTABLISHED;
+                  data_ok                       = 1'b1;
+                  next_rec[REC_SND_UNA+:32]     = ev_ack;
+                  next_rec[REC_SND_WND+:32]     = wnd_scaled;
+                  next_rec[REC_MAX_SND_WND+:32] = max_wnd_next;
+                  next_rec[REC_WL1+:32]         = ev_seq;
+                  next_rec[REC_WL2+:32]         = ev_ack;
+                  next_rec[REC_RTO_ON]          = 1'b0;
+                  next_rec[REC_BACKOFF+:4]      = 4'd0;
+                  next_rec[REC_RETRIES+:4]      = 4'd0;
+                  ctrl_clr[MST_CTRL_SYNACK]     = 1'b1;
+                end else begin
+                  rst_reply = 1'b1;
                 end
-              end else if (!f_ack_le_nxt) begin
+              end else if (!f_ack_le_nxt || f_ack_too_old) begin
+                // RFC 5961 section 5: an ACK outside SND.UNA - MAX.SND.WND to SND.NXT is dropped
+                // with an ACK.
                 ack_now = 1'b1;
               end else begin
                 data_ok = 1'b1;
@@ -324,9 +342,10 @@ module mst_tcp_update #(
                   end
                 end
                 if (!f_ack_lt_una && (f_wl1_lt || (f_wl1_eq && f_wl2_le))) begin
-                  next_rec[REC_SND_WND+:32] = wnd_scaled;
-                  next_rec[REC_WL1+:32]     = ev_seq;
-                  next_rec[REC_WL2+:32]     = ev_ack;
+                  next_rec[REC_SND_WND+:32]     = wnd_scaled;
+                  next_rec[REC_MAX_SND_WND+:32] = max_wnd_next;
+                  next_rec[REC_WL1+:32]         = ev_seq;
+                  next_rec[REC_WL2+:32]         = ev_ack;
                   if (persist && wnd_scaled != 32'd0) begin
                     next_rec[REC_RTO_ON]     = 1'b0;
                     next_rec[REC_PERSIST]    = 1'b0;
@@ -414,7 +433,8 @@ module mst_tcp_update #(
             next_rec[REC_RTO_DL+:32] = rto_dl_cur;
           end
         end else if (ev_good) begin
-          if (ev_flags[MST_TCP_ACK]) begin
+          // The ACK field of a RST,ACK reply is not RCV.NXT.
+          if (ev_flags[MST_TCP_ACK] && !txe_rst) begin
             next_rec[REC_LAST_ACK+:32] = ev_ack;
             if (f_txe_ack_cur && f_txe_wnd_cover) begin
               ctrl_clr[MST_CTRL_ACK]  = 1'b1;
@@ -473,7 +493,10 @@ module mst_tcp_update #(
             if (state != MST_STATE_CLOSED) begin
               cmd_err = 1'b1;
             end else begin
+              // A RST still owed to the previous connection is dropped, because its
+              // SND.NXT form would take the new ISS.
               next_rec                   = {RECORD_W{1'b0}};
+              ctrl_clr                   = CTRL_ALL;
               next_rec[REC_RTT_FIRST]    = 1'b1;
               next_rec[REC_RX_AVAIL+:24] = cfg_quota;
               next_rec[REC_PEER_MSS+:16] = DEFAULT_MSS;
@@ -511,7 +534,8 @@ module mst_tcp_update #(
               if (state == MST_STATE_SYN_RCVD || state == MST_STATE_ESTABLISHED ||
                   state == MST_STATE_FIN_WAIT_1 || state == MST_STATE_FIN_WAIT_2 ||
                   state == MST_STATE_CLOSE_WAIT) begin
-                ctrl_set[MST_CTRL_RST] = 1'b1;
+                ctrl_set[MST_CTRL_RST]  = 1'b1;
+                next_rec[REC_RST_REPLY] = 1'b0;
               end
             end
           end
@@ -593,6 +617,14 @@ module mst_tcp_update #(
     if (ack_now) begin
       ctrl_set[MST_CTRL_ACK]  = 1'b1;
       next_rec[REC_DELACK_ON] = 1'b0;
+    end
+
+    // RESET REPLY
+    if (rst_reply) begin
+      ctrl_set[MST_CTRL_RST]     = 1'b1;
+      next_rec[REC_RST_REPLY]    = 1'b1;
+      next_rec[REC_RST_ACK_FORM] = !seg_ack;
+      next_rec[REC_RST_SEQ+:32]  = seg_ack ? ev_ack : seq_end;
     end
 
     // CLOSED

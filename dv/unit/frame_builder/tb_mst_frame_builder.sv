@@ -90,6 +90,9 @@ module tb_mst_frame_builder;
   logic [31:0] eng_iss;
   logic [15:0] eng_mss;
   logic eng_snd_wscale_ok;
+  logic eng_rst_reply;
+  logic eng_rst_ack_form;
+  logic [31:0] eng_rst_seq;
   wire bld_seg_req;
   wire [5:0] bld_seg_session;
   wire bld_seg_kind;
@@ -161,6 +164,9 @@ module tb_mst_frame_builder;
   logic [3:0] st_state[SESSIONS];
   logic [31:0] st_iss[SESSIONS];
   logic st_wscale_ok[SESSIONS];
+  logic st_rst_reply[SESSIONS];
+  logic st_rst_ack_form[SESSIONS];
+  logic [31:0] st_rst_seq[SESSIONS];
   byte unsigned tpl_bytes[SESSIONS][MST_TMPLS][MST_PAYLOAD_MAX];
 
   function automatic logic [15:0] fold(input longint unsigned total);
@@ -204,6 +210,9 @@ module tb_mst_frame_builder;
     eng_iss           <= st_iss[bld_eng_session];
     eng_mss           <= 16'd1460;
     eng_snd_wscale_ok <= st_wscale_ok[bld_eng_session];
+    eng_rst_reply     <= st_rst_reply[bld_eng_session];
+    eng_rst_ack_form  <= st_rst_ack_form[bld_eng_session];
+    eng_rst_seq       <= st_rst_seq[bld_eng_session];
     if (bld_tpl_rd_en) begin
       for (int i = 0; i < 32; i++) begin
         tpl_rd_data[8*i+:8] <= tpl_bytes[bld_tpl_rd_addr[11:6]][bld_tpl_rd_addr[5:3]][32*bld_tpl_rd_addr[2:0]+i];
@@ -234,17 +243,21 @@ module tb_mst_frame_builder;
 
   task automatic randomize_state(input int s);
     logic [31:0] una = ($urandom_range(0, 15) == 0) ? 32'd0 : $urandom;  // zero: SEQ wraps below
-    st_rcv_nxt[s]   <= $urandom;
-    st_rcv_wnd[s]   <= $urandom;
-    st_ts_recent[s] <= $urandom;
-    st_snd_una[s]   <= una;
-    st_snd_nxt[s]   <= una + $urandom_range(0, 3000);
-    st_state[s]     <= $urandom_range(0, 10);
-    st_iss[s]       <= $urandom;
-    st_wscale_ok[s] <= $urandom_range(0, 1);
+    st_rcv_nxt[s]      <= $urandom;
+    st_rcv_wnd[s]      <= $urandom;
+    st_ts_recent[s]    <= $urandom;
+    st_snd_una[s]      <= una;
+    st_snd_nxt[s]      <= una + $urandom_range(0, 3000);
+    st_state[s]        <= $urandom_range(0, 10);
+    st_iss[s]          <= $urandom;
+    st_wscale_ok[s]    <= $urandom_range(0, 1);
+    st_rst_reply[s]    <= $urandom_range(0, 1);
+    st_rst_ack_form[s] <= $urandom_range(0, 1);
+    st_rst_seq[s]      <= $urandom;
   endtask
 
   int wscale_omitted = 0;
+  int rst_forms[3];  // abort, SEQ=SEG.ACK, SEQ 0 with ACK
   int fin_retransmits = 0;
 
   // REFERENCE FRAME GENERATOR
@@ -316,6 +329,7 @@ module tb_mst_frame_builder;
     bit mss_on = 0, ws_on = 0, ts_on = st_ts_on[s], ack_on = 1;
     logic [ 7:0] flags = 8'h10;
     logic [31:0] seq = st_snd_nxt[s];
+    logic [31:0] ack = st_rcv_nxt[s];
     logic [31:0] tsecr = st_ts_recent[s];
     int opt_len, tcp_len, ip_start, tcp_start;
     byte unsigned q[$];
@@ -356,12 +370,20 @@ module tb_mst_frame_builder;
           end
         end
         MST_CTRL_RST: begin
-          if (st_state[s] >= MST_STATE_SYN_RCVD) begin
-            ack_on = 0;
-            flags  = 8'h04;
+          // RFC 9293 section 3.5.2 for replies, SEQ=SND.NXT for a host abort
+          ack_on = 0;
+          flags  = 8'h04;
+          if (!st_rst_reply[s]) begin
+            rst_forms[0]++;
+          end else if (!st_rst_ack_form[s]) begin
+            seq = st_rst_seq[s];
+            rst_forms[1]++;
           end else begin
-            seq   = 0;
+            seq = 0;
+            ack_on = 1;
+            ack = st_rst_seq[s];
             flags = 8'h14;
+            rst_forms[2]++;
           end
         end
         MST_CTRL_PROBE: seq = st_snd_una[s] - 1;
@@ -423,7 +445,7 @@ module tb_mst_frame_builder;
     push16(q, cfg_local_port[s]);
     push16(q, cfg_peer_port[s]);
     push32(q, seq);
-    push32(q, ack_on ? st_rcv_nxt[s] : 32'd0);
+    push32(q, ack_on ? ack : 32'd0);
     q.push_back(8'(tcp_len / 4 * 16));
     q.push_back(flags);
     push16(q, st_rcv_wnd[s]);
@@ -464,7 +486,7 @@ module tb_mst_frame_builder;
         (f.cls == MST_CLASS_RETX ? MST_TXE_RETX : MST_TXE_CTRL));
     f.flags = flags;
     f.seq = seq;
-    f.ack = ack_on ? st_rcv_nxt[s] : 32'd0;
+    f.ack = ack_on ? ack : 32'd0;
     f.wnd = st_rcv_wnd[s];
     f.tsval = ts_on ? tsval : 32'd0;
   endtask
@@ -1178,6 +1200,22 @@ module tb_mst_frame_builder;
     end
     drain_all();
 
+    // the three reset forms on both lanes, with the SEQ field across its wrap
+    for (int form = 0; form < 3; form++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        int s;
+        s = $urandom_range(0, SESSIONS - 1);
+        randomize_state(s);
+        st_rst_reply[s] <= (form != 0);
+        st_rst_ack_form[s] <= (form == 2);
+        st_rst_seq[s] <= lane ? 32'hffff_ffff : $urandom;
+        @(posedge clk);
+        prepare(MST_CLASS_CTRL, s, MST_CTRL_RST, 0, ready);
+        start_prepared(lane);
+      end
+    end
+    drain_all();
+
     // random traffic in four configuration rounds
     blocked_on = 1;
     for (int round = 0; round < 4; round++) begin
@@ -1224,6 +1262,7 @@ module tb_mst_frame_builder;
     check_eq("descriptor drops seen", drops_seen, drops_expected);
     if (wscale_omitted == 0) fail("no SYN or SYN-ACK without the window scale option");
     if (fin_retransmits == 0) fail("no retransmitted FIN");
+    for (int form = 0; form < 3; form++) if (rst_forms[form] < 2) fail("a reset form was not sent");
     if (late_aborts == 0) fail("no abort in the cycle after the last word");
     if (pt_latency == 0 && first_aborts == 0) fail("no abort on the first word");
     if (zero_sum_frames == 0) fail("no zero-checksum frame was sent");
@@ -1239,6 +1278,8 @@ module tb_mst_frame_builder;
     $display("aborts after the last word %0d, on the first word %0d, FIN retransmits %0d",
              late_aborts, first_aborts, fin_retransmits);
     $display("SYN and SYN-ACK without window scale %0d", wscale_omitted);
+    $display("resets: abort form %0d, SEQ=SEG.ACK %0d, SEQ 0 with ACK %0d", rst_forms[0],
+             rst_forms[1], rst_forms[2]);
     $display("first order start after reset: %0d cycles, SND.NXT order checks %0d", scan_cycles,
              seq_hold_checks);
     if (errors == 0) $display("PASS tb_mst_frame_builder: %0d checks", checks);

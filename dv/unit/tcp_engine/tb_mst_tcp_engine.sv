@@ -82,6 +82,7 @@ module tb_mst_tcp_engine;
   logic eng_reset_stb;
   logic [5:0] eng_reset_session;
   logic [S-1:0] ord_busy = '0;
+  logic [S-1:0] rtb_host_pending = '0;
   logic eng_evt_valid;
   logic [5:0] eng_evt_session;
   logic [3:0] eng_evt_state;
@@ -90,6 +91,8 @@ module tb_mst_tcp_engine;
   logic [31:0] eng_rcv_nxt, eng_ts_recent, eng_snd_una, eng_iss;
   logic [15:0] eng_rcv_wnd, eng_mss;
   logic eng_ts_on, eng_snd_wscale_ok;
+  logic eng_rst_reply, eng_rst_ack_form;
+  logic [31:0] eng_rst_seq;
   logic [3:0] eng_state;
 
   logic [5:0] stb_status_session = 0;
@@ -177,6 +180,7 @@ module tb_mst_tcp_engine;
       .eng_reset_stb       (eng_reset_stb),
       .eng_reset_session   (eng_reset_session),
       .ord_busy            (ord_busy),
+      .rtb_host_pending    (rtb_host_pending),
       .eng_evt_valid       (eng_evt_valid),
       .eng_evt_session     (eng_evt_session),
       .eng_evt_state       (eng_evt_state),
@@ -190,6 +194,9 @@ module tb_mst_tcp_engine;
       .eng_iss             (eng_iss),
       .eng_mss             (eng_mss),
       .eng_snd_wscale_ok   (eng_snd_wscale_ok),
+      .eng_rst_reply       (eng_rst_reply),
+      .eng_rst_ack_form    (eng_rst_ack_form),
+      .eng_rst_seq         (eng_rst_seq),
       .stb_status_session  (stb_status_session),
       .eng_st_state        (eng_st_state),
       .eng_st_snd_una      (eng_st_snd_una),
@@ -287,6 +294,7 @@ module tb_mst_tcp_engine;
     bit [31:0] last_ack;
     bit [31:0] snd_una;
     bit [31:0] snd_wnd;
+    bit [31:0] max_snd_wnd;
     bit [31:0] wl1;
     bit [31:0] wl2;
     bit [31:0] ts_recent;
@@ -303,6 +311,9 @@ module tb_mst_tcp_engine;
     bit req_syn;
     bit req_synack;
     bit req_rst;
+    bit rst_reply;
+    bit rst_ack_form;
+    bit [31:0] rst_seq;
     bit req_probe;
     bit req_ka;
     bit retx;
@@ -348,6 +359,7 @@ module tb_mst_tcp_engine;
   task automatic model_closed(int s);
     m[s].state = MST_STATE_CLOSED;
     m[s].fin_want = 0;
+    m[s].req_rst = 0;
     m[s].req_ack = 0;
     m[s].req_syn = 0;
     m[s].req_synack = 0;
@@ -359,9 +371,25 @@ module tb_mst_tcp_engine;
   endtask
 
   task automatic model_reset(int s);
-    m[s].req_rst = 0;
     model_closed(s);
     m[s].resets++;
+  endtask
+
+  int rst_replies = 0;
+  int old_acks = 0;
+
+  // RFC 9293 section 3.5.2: the reset answers with SEG.ACK, or with SEQ 0 and SEG.SEQ + SEG.LEN.
+  task automatic model_rst_reply(int s, bit ackf, bit [31:0] ack, bit [31:0] seg_end);
+    m[s].req_rst = 1;
+    m[s].rst_reply = 1;
+    m[s].rst_ack_form = !ackf;
+    m[s].rst_seq = ackf ? ack : seg_end;
+    rst_replies++;
+  endtask
+
+  task automatic model_send_window(int s, bit [31:0] wnd);
+    m[s].snd_wnd = wnd;
+    if (wnd > m[s].max_snd_wnd) m[s].max_snd_wnd = wnd;
   endtask
 
   task automatic model_negotiate(int s, bit mss_v, int mss, bit ws_v, int ws, bit ts_v,
@@ -393,7 +421,10 @@ module tb_mst_tcp_engine;
     case (m[s].state)
       MST_STATE_CLOSED: ;
       MST_STATE_LISTEN:
-      if (syn && !ackf && !rstf) begin
+      if (rstf) begin
+      end else if (ackf) begin
+        model_rst_reply(s, ackf, ack, seq + seglen);
+      end else if (syn) begin
         model_negotiate(s, mss_v, mss, ws_v, ws, ts_v, tsval);
         m[s].rcv_nxt = seq + 1;
         m[s].last_ack = seq + 1;
@@ -403,6 +434,7 @@ module tb_mst_tcp_engine;
       end
       MST_STATE_SYN_SENT: begin
         if (ackf && !(seq_gt(ack, m[s].iss) && seq_le(ack, snd_nxt[s]))) begin
+          if (!rstf) model_rst_reply(s, ackf, ack, seq + seglen);
         end else if (rstf) begin
           if (ackf) model_reset(s);
         end else if (syn) begin
@@ -412,7 +444,7 @@ module tb_mst_tcp_engine;
           m[s].rto_on  = 0;
           if (ackf) begin
             m[s].snd_una = ack;
-            m[s].snd_wnd = wnd;
+            model_send_window(s, wnd);
             m[s].wl1 = seq;
             m[s].wl2 = ack;
             m[s].state = MST_STATE_ESTABLISHED;
@@ -436,6 +468,7 @@ module tb_mst_tcp_engine;
               m[s].state = MST_STATE_LISTEN;
               m[s].req_synack = 0;
               m[s].req_ack = 0;
+              m[s].req_rst = 0;
               m[s].rto_on = 0;
               m[s].resets++;
             end else model_reset(s);
@@ -450,14 +483,17 @@ module tb_mst_tcp_engine;
             if (seq_gt(ack, m[s].snd_una) && seq_le(ack, snd_nxt[s])) begin
               m[s].state = MST_STATE_ESTABLISHED;
               m[s].snd_una = ack;
-              m[s].snd_wnd = wnd_bytes;
+              model_send_window(s, wnd_bytes);
               m[s].wl1 = seq;
               m[s].wl2 = ack;
               m[s].req_synack = 0;
               m[s].rto_on = 0;
               ok = 1;
+            end else begin
+              model_rst_reply(s, ackf, ack, seq + seglen);
             end
-          end else if (seq_gt(ack, snd_nxt[s])) begin
+          end else if (seq_gt(ack, snd_nxt[s]) || seq_lt(ack, m[s].snd_una - m[s].max_snd_wnd)) begin
+            old_acks += seq_lt(ack, m[s].snd_una - m[s].max_snd_wnd);
             ack_now = 1;
           end else begin
             ok = 1;
@@ -501,7 +537,7 @@ module tb_mst_tcp_engine;
                 ) || (m[s].wl1 == seq && seq_le(
                     m[s].wl2, ack
                 )))) begin
-              m[s].snd_wnd = wnd_bytes;
+              model_send_window(s, wnd_bytes);
               m[s].wl1 = seq;
               m[s].wl2 = ack;
               if (m[s].persist && wnd_bytes != 0) begin
@@ -576,7 +612,7 @@ module tb_mst_tcp_engine;
       return;
     end
     if (!good) return;
-    if (flags[MST_TCP_ACK]) begin
+    if (flags[MST_TCP_ACK] && !(kind == MST_TXE_CTRL && ctrl == MST_CTRL_RST)) begin
       m[s].last_ack = ack;
       if (ack == m[s].rcv_nxt && wnd >= wnd_field(s)) begin
         m[s].req_ack = 0;
@@ -658,7 +694,8 @@ module tb_mst_tcp_engine;
                                           MST_STATE_FIN_WAIT_1, MST_STATE_FIN_WAIT_2,
                                           MST_STATE_CLOSE_WAIT};
         model_reset(s);
-        m[s].req_rst = send_rst;
+        m[s].req_rst   = send_rst;
+        m[s].rst_reply = 0;
       end
       MST_CMD_CREDIT: begin
         old = m[s].rx_avail;
@@ -806,6 +843,13 @@ module tb_mst_tcp_engine;
     expect_eq({where, " resets"}, resets_seen[s], m[s].resets);
     if (evt_seen[s]) expect_eq({where, " last state event"}, evt_state[s], m[s].state);
     expect_eq({where, " RST request"}, eng_ctrl_req[s*8+MST_CTRL_RST], m[s].req_rst);
+    if (m[s].req_rst) begin
+      expect_eq({where, " RST reply"}, eng_rst_reply, m[s].rst_reply);
+      if (m[s].rst_reply) begin
+        expect_eq({where, " RST ACK form"}, eng_rst_ack_form, m[s].rst_ack_form);
+        expect_eq({where, " RST sequence"}, eng_rst_seq, m[s].rst_seq);
+      end
+    end
     if (m[s].state != MST_STATE_CLOSED) begin
       expect_eq({where, " rcv_nxt"}, eng_rcv_nxt, m[s].rcv_nxt);
       expect_eq({where, " snd_una"}, eng_snd_una, m[s].snd_una);
@@ -819,7 +863,7 @@ module tb_mst_tcp_engine;
       expect_eq({where, " SYN request"}, eng_ctrl_req[s*8+MST_CTRL_SYN], m[s].req_syn);
       expect_eq({where, " SYN-ACK request"}, eng_ctrl_req[s*8+MST_CTRL_SYNACK], m[s].req_synack);
       expect_eq({where, " FIN request"}, eng_ctrl_req[s*8+MST_CTRL_FIN],
-                m[s].fin_want && !ord_busy[s]);
+                m[s].fin_want && !ord_busy[s] && !rtb_host_pending[s]);
       expect_eq({where, " probe request"}, eng_ctrl_req[s*8+MST_CTRL_PROBE], m[s].req_probe);
       expect_eq({where, " keepalive request"}, eng_ctrl_req[s*8+MST_CTRL_KEEPALIVE], m[s].req_ka);
       expect_eq({where, " retransmit request"}, eng_retx_req[s], m[s].retx);
@@ -867,11 +911,11 @@ module tb_mst_tcp_engine;
   bit [31:0] peer_seq[S];  // next sequence number of the peer
 
   task automatic establish_active(int s, bit [31:0] iss, bit [31:0] peer_isn, int peer_ws = 15,
-                                  bit peer_ts = 0);
+                                  bit peer_ts = 0, int peer_wnd = 16'hffff);
     host_cmd(s, MST_CMD_OPEN, iss, 1);
     check_session(s, "open");
     drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, iss, 0, 1, 0, wnd_field(s), F_SYN);
-    drive_seg(s, peer_isn, iss + 1, F_SYN | F_ACK, 16'hffff, 0, 1, 1400, peer_ws != 15, peer_ws,
+    drive_seg(s, peer_isn, iss + 1, F_SYN | F_ACK, peer_wnd, 0, 1, 1400, peer_ws != 15, peer_ws,
               peer_ts, 32'd1000);
     check_session(s, "established");
     drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, iss + 1, 0);
@@ -994,6 +1038,44 @@ module tb_mst_tcp_engine;
     drive_txe(s, MST_TXE_RETX, 0, m[s].snd_una, 200);
     drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
     check_session(s, "acknowledged after RTO");
+  endtask
+
+  // An ACK that arms the RTO right after the connection's first sample takes the initial RTO,
+  // not the estimate that the previous connection left in the session.
+  task automatic test_first_sample_rto(int s);
+    longint rto = RTO_INIT * TICK;
+    bit [31:0] una;
+    cfg_rto_init = RTO_MAX;
+    establish_active(s, 32'h0a00_0000, 32'h0b00_0000);
+    drive_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 100);
+    check_session(s, "timed segment of the first connection");
+    repeat (150 * TICK) @(posedge clk);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 8000, 0);
+    check_session(s, "long sample taken");
+    expect_eq("RTO left by the first connection", eng_st_rto, RTO_MAX);
+    cfg_rto_init = RTO_INIT;
+    host_cmd(s, MST_CMD_ABORT);
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, snd_nxt[s], 0, 1, 0, 0, F_RST);
+    check_session(s, "first connection aborted");
+
+    establish_active(s, 32'h0c00_0000, 32'h0d00_0000);
+    una = snd_nxt[s];
+    for (int i = 0; i < 3; i++) drive_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 100);
+    check_session(s, "three segments in flight");
+    retx_rise[s] = -1;
+    drive_seg(s, peer_seq[s], una + 100, F_ACK, 8000, 0);
+    drive_seg(s, peer_seq[s], una + 200, F_ACK, 8000, 0);
+    wait_request(s, -1, rto - 40, rto + 80 + 64, "retransmission after the first sample");
+    m[s].retx = 1;
+    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
+    m[s].cwnd = m[s].mss;
+    m[s].recovery = 0;
+    m[s].dupacks = 0;
+    m[s].acked_bytes = 0;
+    check_session(s, "RTO from the initial value");
+    drive_txe(s, MST_TXE_RETX, 0, m[s].snd_una, 100);
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 8000, 0);
+    check_session(s, "all acknowledged after the retransmission");
   endtask
 
   task automatic test_passive_open_and_close(int s);
@@ -1150,6 +1232,141 @@ module tb_mst_tcp_engine;
     host_cmd(s, MST_CMD_CLOSE);
     host_cmd(s, 7);
     check_session(s, "bad commands refused");
+  endtask
+
+  // Segments that the non-synchronized states answer with a reset, and the abort form after them.
+  task automatic test_reset_replies();
+    int s;
+    int replies_before = rst_replies;
+
+    // LISTEN
+    s = 30;
+    host_cmd(s, MST_CMD_LISTEN);
+    drive_seg(s, 32'h1111_0000, 32'habcd_0123, F_ACK, 1000, 0);
+    check_session(s, "ACK in LISTEN answered with SEQ=SEG.ACK");
+    drive_seg(s, 32'h1111_0000, 32'h0bad_0000, F_RST | F_ACK, 0, 0);
+    check_session(s, "RST in LISTEN ignored, reply kept");
+    drive_seg(s, 32'h2222_0000, 32'h0000_0005, F_ACK | F_FIN, 1000, 30);
+    check_session(s, "newer ACK in LISTEN replaces the reply");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, 32'h0000_0005, 0, 1, 0, 0, F_RST);
+    check_session(s, "reply sent from LISTEN");
+    drive_seg(s, 32'h3333_0000, 32'h9, F_SYN | F_ACK, 1000, 0);
+    check_session(s, "SYN-ACK in LISTEN answered");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, 32'h9, 0, 1, 0, 0, F_RST);
+
+    // SYN-RCVD: SEG.ACK at SND.UNA and beyond SND.NXT
+    drive_seg(s, 32'h4444_0000, 0, F_SYN, 4000, 0);
+    check_session(s, "SYN-RCVD for the reply cases");
+    drive_seg(s, 32'h4444_0001, m[s].iss, F_ACK, 4000, 0);
+    check_session(s, "SYN-RCVD ACK of ISS answered");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, m[s].iss, 0, 1, 0, 0, F_RST);
+    drive_seg(s, 32'h4444_0001, m[s].iss + 2, F_ACK, 4000, 0);
+    check_session(s, "SYN-RCVD ACK beyond SND.NXT answered");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYNACK, m[s].iss, 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_SYN | F_ACK);
+    check_session(s, "SYN-ACK leaves the reply pending");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, m[s].iss + 2, 0, 1, 0, 0, F_RST);
+    drive_seg(s, 32'h4444_0001, m[s].iss + 1, F_ACK, 4000, 0);
+    check_session(s, "SYN-RCVD then ESTABLISHED");
+
+    // SYN-SENT: SEG.ACK at ISS and beyond SND.NXT, and an RST with a bad ACK
+    s = 31;
+    host_cmd(s, MST_CMD_OPEN, 32'h4000_0000, 1);
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, 32'h4000_0000, 0, 1, 0, wnd_field(s), F_SYN);
+    drive_seg(s, 32'h7777_0000, 32'h4000_0000, F_SYN | F_ACK, 4000, 0);
+    check_session(s, "SYN-SENT ACK of ISS answered");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, 32'h4000_0000, 0, 1, 0, 0, F_RST);
+    check_session(s, "SYN-SENT reply sent");
+    drive_seg(s, 32'h7777_0000, 32'h4000_0002, F_ACK, 4000, 0);
+    check_session(s, "SYN-SENT ACK beyond SND.NXT answered");
+    drive_seg(s, 32'h7777_0000, 32'h4000_0009, F_RST | F_ACK, 0, 0);
+    check_session(s, "SYN-SENT RST with a bad ACK dropped");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, 32'h4000_0002, 0, 1, 0, 0, F_RST);
+    drive_seg(s, 32'h7777_0000, 32'h4000_0001, F_SYN | F_ACK, 4000, 0);
+    check_session(s, "SYN-SENT then ESTABLISHED");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+
+    // A reply still pending when the host aborts becomes the SND.NXT form
+    s = 34;
+    host_cmd(s, MST_CMD_LISTEN);
+    drive_seg(s, 32'h5000, 0, F_SYN, 4000, 0);
+    check_session(s, "SYN-RCVD before the abort");
+    drive_seg(s, 32'h5001, m[s].iss + 7, F_ACK, 4000, 0);
+    check_session(s, "reply pending before the abort");
+    host_cmd(s, MST_CMD_ABORT);
+    check_session(s, "abort takes the SND.NXT form");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_RST, snd_nxt[s], 0, 1, 0, 0, F_RST);
+    check_session(s, "abort RST sent");
+
+    // A reply pending in LISTEN is dropped by a close
+    s = 35;
+    host_cmd(s, MST_CMD_LISTEN);
+    drive_seg(s, 32'h6000, 32'h77, F_ACK, 4000, 0);
+    host_cmd(s, MST_CMD_CLOSE);
+    check_session(s, "close drops the pending reply");
+    checks++;
+    if (rst_replies - replies_before != 9) begin
+      errors++;
+      $error("%0d reset replies modelled, expected 9", rst_replies - replies_before);
+    end
+  endtask
+
+  // RFC 5961 section 5: SEG.ACK below SND.UNA - MAX.SND.WND is dropped with an ACK.
+  task automatic test_old_ack();
+    int s = 32;
+    int old_before = old_acks;
+    bit [31:0] una;
+    establish_active(s, 32'hffff_fc00, 32'h0100_0000, 15, 0, 600);
+    for (int i = 0; i < 4; i++) drive_txe(s, MST_TXE_ORDER, 0, snd_nxt[s], 500);
+    check_session(s, "orders in flight");
+    drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 900, 0);
+    check_session(s, "window grew to 900, all acknowledged");
+    una = m[s].snd_una;
+    drive_seg(s, peer_seq[s], una - 900, F_ACK, 900, 40);
+    peer_seq[s] += 40;
+    check_session(s, "ACK at SND.UNA - MAX.SND.WND accepted");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    drive_seg(s, peer_seq[s], una - 901, F_ACK, 900, 40);
+    check_session(s, "older ACK dropped with an ACK");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    drive_seg(s, peer_seq[s], una, F_ACK, 100, 0);
+    check_session(s, "smaller window keeps MAX.SND.WND");
+    drive_seg(s, peer_seq[s], una - 900, F_ACK, 100, 40);
+    peer_seq[s] += 40;
+    check_session(s, "old ACK inside MAX.SND.WND still accepted");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0);
+    checks++;
+    if (old_acks - old_before != 1) begin
+      errors++;
+      $error("%0d old ACKs modelled, expected 1", old_acks - old_before);
+    end
+  endtask
+
+  // A FIN waits for the session's pending host segments as for its open orders.
+  task automatic test_fin_hold(int s);
+    establish_active(s, 32'h0123_0000, 32'h0456_0000);
+    rtb_host_pending[s] = 1'b1;
+    host_cmd(s, MST_CMD_CLOSE);
+    check_session(s, "close held by pending host segments");
+    ord_busy[s] = 1'b1;
+    rtb_host_pending[s] = 1'b0;
+    check_session(s, "close held by an order after the host segments");
+    ord_busy[s] = 1'b0;
+    check_session(s, "FIN requested after both");
+    rtb_host_pending[s] = 1'b1;
+    check_session(s, "FIN withdrawn for a new host segment");
+    rtb_host_pending[s] = 1'b0;
+    check_session(s, "FIN requested again");
+    // A pending bit that clears for single cycles keeps the FIN down.
+    for (int i = 0; i <= 4; i++) begin
+      @(negedge clk);
+      if (i > 0) expect_eq("FIN while the pending bit toggles", eng_ctrl_req[s*8+MST_CTRL_FIN], 0);
+      if (i < 4) rtb_host_pending[s] = (i % 2 == 0);
+    end
+    check_session(s, "FIN back after the toggling");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_FIN, snd_nxt[s], 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_FIN | F_ACK);
+    check_session(s, "FIN sent after the hold");
   endtask
 
   task automatic test_syn_retries(int s);
@@ -1382,6 +1599,10 @@ module tb_mst_tcp_engine;
     test_simultaneous_open(5);
     test_syn_retries(6);
     test_resets();
+    test_reset_replies();
+    test_old_ack();
+    test_fin_hold(33);
+    test_first_sample_rto(36);
     test_event_rate(7);
     test_random(10, 600);
     test_keepalive(9);
@@ -1389,6 +1610,7 @@ module tb_mst_tcp_engine;
 
     $display("decisions: %0d committed (%0d trimmed at the front), %0d dropped", commits, trims,
              drops);
+    $display("reset replies %0d, ACKs below SND.UNA - MAX.SND.WND %0d", rst_replies, old_acks);
     if (errors == 0 && checks > 300) $display("PASS tcp_engine: %0d checks", checks);
     else $error("tcp_engine: %0d errors in %0d checks", errors, checks);
     $finish;
