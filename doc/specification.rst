@@ -354,6 +354,34 @@ congestion control with fast retransmit on the third duplicate ACK.
   closes and is reported as reset. TIME-WAIT lasts 2 MSL and restarts on a
   retransmitted FIN.
 
+Resets and challenge ACKs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A received RST resets the session only when its SEQ equals RCV.NXT. An RST
+elsewhere in the window, and any SYN in a synchronized state, draws a
+challenge ACK (RFC 5961 sections 3 and 4). In a synchronized state a segment
+whose SEG.ACK is below SND.UNA - MAX.SND.WND is dropped and answered with an
+ACK (RFC 5961 section 5), where MAX.SND.WND is the largest scaled window seen
+since the open. The challenge-ACK rate limit of RFC 5961 section 7 is not
+built.
+
+The engine answers these segments with a reset and leaves the session state
+unchanged (RFC 9293 section 3.10.7):
+
+* LISTEN: any segment with ACK and without RST,
+* SYN-SENT: ACK set, RST clear, and SEG.ACK at or below ISS or above SND.NXT,
+* SYN-RCVD: an acceptable segment without SYN or RST whose SEG.ACK is at or
+  below SND.UNA or above SND.NXT.
+
+The reply is ``<SEQ=SEG.ACK><CTL=RST>``. A host abort in a synchronized state
+sends ``<SEQ=SND.NXT><CTL=RST>``. Each session keeps one pending reset, and a
+later reply replaces an earlier one that has not been sent. No reset is sent
+for a segment that matches no session or a CLOSED session.
+
+A FIN is requested two cycles after the session has no order armed and no
+host segment pending, and the request is withdrawn in the cycle after either
+reappears.
+
 Timers
 ~~~~~~
 
