@@ -1,0 +1,239 @@
+Test plan
+=========
+
+The top-level testbench drives ``mst_toe`` through bus-functional models and
+checks it against one transaction-level reference model. The model and the
+tests were written from the specification and the interface document, without
+the RTL. Where the model and the RTL disagree, the specification decides
+which one is fixed.
+
+Testbench
+---------
+
+The testbench is module-based SystemVerilog with tasks. It runs in the
+simulator for the test targets and in Verilator for line and branch coverage,
+so it avoids constructs that Verilator refuses (queue slices, ``randomize()``
+with size constraints, passing queue elements by reference).
+
+=========================  ======================  ==================================================
+part                       file                    job
+=========================  ======================  ==================================================
+reference model            dv/model                frames, checksums, late fields, FIX, balance slot,
+                                                   deadlines, order outcomes, RTT estimator
+25GMII PCS                 dv/bfm/mst_pcs_bfm.sv   transmit monitor (lane-0 and lane-4 starts,
+                                                   preamble, SFD, FCS, /E/, missing /T/, gap),
+                                                   receive driver, pcap files
+exchange peer              dv/bfm/mst_bfm_pkg.sv   TCP endpoint with its own checksum code. It answers
+                                                   SYN, ACKs cumulatively, advertises a window, closes,
+                                                   resets, sends data, and can delay, drop, duplicate
+                                                   and reorder segments
+host memory                mst_axi_mem_bfm.sv      AXI4 slave, 128-bit INCR bursts, latency and
+                                                   backpressure, 4 KiB and 256-byte burst checks
+register master            mst_axil_master_bfm.sv  AXI4-Lite read and write tasks
+strategy driver            mst_strat_bfm.sv        beats aimed at an exact edge, status monitor
+scoreboard                 dv/tb/mst_tb_pkg.sv     wire against model byte for byte, status beats
+                                                   against model outcomes, stream invariants
+top                        dv/tb/tb_top.sv         clock (2.56 ns), resets, watchdog, cover groups,
+                                                   test selection by ``+TEST=name``
+=========================  ======================  ==================================================
+
+Edges are numbered from time zero. A beat counts as accepted on the edge
+where valid and ready are both high, and a word leaves on the edge that
+loads it into the MAC output register, so the monitor sees it in the cycle
+after that edge. The strategy driver raises valid half a cycle before the
+edge a beat is aimed at and records the edge on which it was taken, so a
+beat that meets a low ready is reported as late.
+
+Reference model
+---------------
+
+The model computes every byte of an order frame from the session settings,
+the template and the accepted late fields: Ethernet, the optional 802.1Q tag,
+IPv4, TCP with the timestamp option when negotiated, padding and FCS. Its
+checksum code is a plain RFC 1071 sum, and the peer has a second, separate
+implementation. A handful of header fields are chosen by the engine at run
+time (ACK, window, TSval, TSecr and IP identification). The scoreboard takes
+them from the wire, checks their rules (ACK and TSval never go back, the IP
+identification advances by one per IPv4 frame) and then predicts the rest of
+the frame with them, both checksums included.
+
+The order outcome is a pure function of the edges: ARM, each FIELD, commit,
+abort, session reset and the observed start word and lane. Every possible
+end of the order is a candidate (edge, rank) pair and the earliest wins. On
+one edge a strategy abort or session reset outranks a range failure, which
+outranks a late-field miss, which outranks the good decision. The deadline
+of each input is taken from the specification's table of last accepted edges
+(own word, TCP checksum word, FIX trailer, commit).
+
+The RFC 6298 estimator is one function, ``rtt_update``, which holds every
+rounding of the specification (S = 8 SRTT and V = 4 RTTVAR, truncating
+shifts, sample saturation, RTO clamps). ``rto_timeout`` gives the backed-off
+timeout.
+
+Checks in every test
+--------------------
+
+* Every good frame's IPv4 and TCP checksums verify, in the scoreboard and
+  again by tshark on the pcap files.
+* An order frame that ends with a good FCS matches the model byte for byte,
+  padding and FCS included, and its order's model outcome is ``SENT``.
+* An order frame whose model outcome is not ``SENT`` ends with /E/ and never
+  carries a good FCS, and SND.NXT does not move (the next order frame of the
+  session carries the same SEQ).
+* New data always starts at the model's SND.NXT, and a retransmission carries
+  bytes identical to the original, checked by the scoreboard and by the peer.
+* The peer's received stream equals the committed byte stream of each
+  session at the end of the test.
+* Every order ends with exactly one status beat, with the model's code, the
+  order's session and its order id. Rejections and ``PROTOCOL`` beats are
+  matched to the beat that caused them.
+* The transmit bus carries only idles, well-formed frames and at least 9 idle
+  bytes between a terminate and the next start.
+* AXI bursts are INCR, 16 bytes per beat, at most 256 bytes and never cross
+  4 KiB.
+* A watchdog ends a run that passes its edge budget with ``$fatal``.
+
+Directed tests
+--------------
+
+Each test is a make target ``test-top-<name>`` in ``dv/tests/tests.mk`` and
+runs the pcap check after the simulation. R1 to R4 are the priorities of the
+customer's requirements, T the targets, C the corner cases, I the invariants
+and RST the reset clause. DR1.n and DR2.n are rows n of the first and second
+design review tables.
+
+==============================  =========================================  ===============================  ===============
+target                          what it does                               cover points                     answers
+==============================  =========================================  ===============================  ===============
+open-close                      four sessions (VLAN and timestamps in      peer closes first, host closes   R3
+                                every combination) open, exchange data     first
+                                and close from either side
+open-close-scapy                handshake, data, FIN and last ACK from     SYN options, TSecr echo, ISS     R3
+                                scapy frames, SYN compared with the model  near 2^32
+order-conservative              binary fields of 1 to 8 bytes, both        lane, VLAN, timestamps, kind     R1, R2
+                                byte orders, odd offsets, with and         and width, balance slot, FIX
+                                without slot, FIX, four sessions
+order-spec-commit               the same with speculative starts           mode x outcome                   R2
+order-spec-abort                aborts two edges before the start, on the  abort phase (before start,       R2, I, DR2.5
+                                start edge, in the header, in the          start edge, header, payload,
+                                payload and on the decision edge, each     decision edge)
+                                followed by a good order
+abort-commit-same-beat          commit and abort on one beat in flight     ``ABORTED``, ``RANGE``           C, DR1.7
+                                and before the start, out-of-range binary
+                                and ASCII values with commit
+field-deadline                  a field of every kind on its deadline      slip 0 and +1 for binary, ASCII  C, DR1.9,
+                                edge and one edge late, slot and no slot,  and FIX, lane                    DR1.10, DR2.1
+                                FIX, both start lanes
+csum-ffff                       a field value chosen so that the TCP sum   checksum 0x0000                  C, R1
+                                is 0xFFFF
+seq-wrap-retx                   ISS 0xFFFFFF00, the order that spans 2^32  retransmission across the wrap   C, R1
+                                is lost and resent
+rto-resend                      the peer drops an order and the RTO        one retransmission               DR1.1
+                                resends it
+retx-reloaded-template          the template is reloaded before the        retransmission from the buffer   C
+                                retransmission, which must keep the
+                                original bytes
+dupack3                         one of six orders lost, three duplicate    fast retransmit before RTO       R3
+                                ACKs bring it back
+rtt-estimator                   four orders with round trips of 3 to 23    SRTT and RTO registers after     T
+                                ticks. SRTT and RTO must equal the model   each sample
+                                for samples within two ticks of the delay
+zero-window                     a conservative order waits on a zero       order after the window update    DR1.2
+                                window and leaves when it opens
+persist-probe                   the same with the window update lost, a    probe seen by the peer           DR1.1, DR2.2
+                                probe recovers it
+blocked-arms-stream             arms to a window-blocked session between   ``REJ_WAITING``, no lost arm     DR1.8, DR2.3
+                                60 orders on another session
+status-fifo                     four open orders end by a host abort       ``SESSION_RESET``, rejections    DR1.13
+                                while rejected arms keep arriving
+fin-after-orders                close while a committed order waits for    FIN after the order              DR1.14, DR2.4
+                                its window
+reset-core                      ``rst`` three words into a frame, quiet    outputs in reset, first edge     RST
+                                outputs during reset, a register read and  after reset
+                                an ARM on the first edge after it
+reset-core-random               the same from a random start state         random start                     RST
+reset-bus                       ``rst_bus`` alone while order records      AXI link quiet in reset          RST, DR2.6
+                                stream to the event ring and orders keep
+                                flowing
+latency-targets                 arm to start word and commit to start      worst case of 16 each            T
+                                word on an idle link
+sustained-rate                  200 orders of 64-byte frames aimed at one  edges per order, arms taken on   T, DR1.11
+                                per 10.5 words on one session              their edge
+order-conservative-nospec       order-conservative in the build without    ``SPEC_EN`` = 0                  shipped builds
+                                speculation
+order-conservative-noinstr      the same without instrumentation           ``INSTR_EN`` = 0                 shipped builds
+==============================  =========================================  ===============================  ===============
+
+Campaign
+--------
+
+``make campaign`` runs 100,000 order frames with seed ``DV_SEED``. Eight
+sessions draw VLAN, timestamps and mode at random, and each gets eight random
+templates: FIX with ASCII quantity and price, or up to four binary and ASCII
+fields at random offsets with an optional balance slot. About 3 % of field
+values are out of range and 4 % of orders are aborted. The campaign passes
+with zero checksum, length and decimal errors against the model. The first
+differing byte of a frame decides which of the three counts it goes to.
+``test-top-campaign-short`` is the same with 2,000 frames and runs in CI.
+
+Cover points
+------------
+
+The cover groups sit in ``tb_top`` and are sampled from the scoreboard.
+
+=============  ========================================================================
+group          points
+=============  ========================================================================
+order          outcome code, mode, start lane, VLAN, timestamps, balance slot, FIX,
+               abort phase, mode x outcome, lane x VLAN x timestamps
+field          kind, width, slip against the deadline (early, on the edge, one late),
+               kind x slip
+status         every rejection code and ``PROTOCOL``
+=============  ========================================================================
+
+Self-tests
+----------
+
+These run without the RTL and must always pass.
+
+=======================  ===================================================================
+target                   checks
+=======================  ===================================================================
+test-model-selftest      RFC 1071 example, CRC-32 check value, sequence comparison across the
+                         wrap, RTT vectors worked by hand, 64 frames against scapy, 218 ASCII
+                         conversions against Python, FIX BodyLength and CheckSum, balance slot
+                         sum over 500 random templates, deadline and outcome rules
+test-bfm-selftest        two PCS models back to back (both lanes, /E/, bad FCS, missing /T/),
+                         the peer against model-built frames (handshake across the wrap, ACKs,
+                         retransmission compare, loss, window, duplication, RST), AXI memory
+                         bursts, AXI-Lite against a small register file, strategy beats under
+                         a ready pattern, the scoreboard on model-built order frames (good,
+                         aborted, corrupted), pcap checked by tshark
+test-cases-current       the committed scapy cases match what the generator writes
+Verilator runs           ``test-model-selftest-verilator`` and ``test-bfm-selftest-verilator``
+                         repeat the first two in Verilator
+=======================  ===================================================================
+
+The scapy cases are generated by ``dv/tests/cases/gen_cases.py``. tshark and
+scapy must be installed, and a missing tshark fails the pcap check.
+
+Measured targets
+----------------
+
+==========================================  ==========================  ========
+target                                      value                       measured
+==========================================  ==========================  ========
+arm to start word, speculative, idle link   3 edges or fewer            not run
+commit to start word, conservative          8 edges or fewer            not run
+sustained orders on one session             one per 10.5 words, no arm  not run
+                                            lost
+checksum, length and decimal errors         0 in 100,000 frames         not run
+==========================================  ==========================  ========
+
+Status
+------
+
+The model and BFM self-tests pass in the simulator and in Verilator. Every
+top-level test compiles and runs against the current top, and none of them
+passes yet, because no session reaches a state in which orders are accepted.
+The targets above have not been measured, and the campaign has not been run.

@@ -1,0 +1,685 @@
+package mst_model_pkg;
+
+  `include "mst_defs.vh"
+
+  import mst_types_pkg::bytes_t;
+
+  // LATE FIELD AND TEMPLATE LIMITS
+  localparam integer FIELDS = 4;
+  localparam longint unsigned ASCII_MAGNITUDE_LIMIT = 64'd1000000000000000;  // 10^15
+
+  // ONE'S-COMPLEMENT ARITHMETIC
+
+  function automatic bit [15:0] ones_add(bit [15:0] a, bit [15:0] b);
+    bit [16:0] s;
+    s = {1'b0, a} + {1'b0, b};
+    return s[15:0] + {15'd0, s[16]};
+  endfunction
+
+  function automatic bit [15:0] rot8(bit [15:0] a);
+    return {a[7:0], a[15:8]};
+  endfunction
+
+  // RFC 1071 sum of data[start +: len], byte start counted as the high byte of a word
+  function automatic bit [15:0] ones_sum(input bytes_t data, input int start, input int len,
+                                         input bit [15:0] init = 16'h0000);
+    bit [31:0] acc;
+    acc = {16'd0, init};
+    for (int i = 0; i < len; i += 2) begin
+      bit [15:0] word;
+      word[15:8] = data[start+i];
+      word[7:0]  = (i + 1 < len) ? data[start+i+1] : 8'h00;
+      acc += {16'd0, word};
+    end
+    while (acc[31:16] != 0) acc = {16'd0, acc[15:0]} + {16'd0, acc[31:16]};
+    return acc[15:0];
+  endfunction
+
+  // Contribution of bytes at payload offset off to a sum whose words start at even offsets.
+  function automatic bit [15:0] aligned_sum(input bytes_t data, input int off, input int len);
+    bit [15:0] s;
+    s = ones_sum(data, off, len);
+    return (off % 2 != 0) ? rot8(s) : s;
+  endfunction
+
+  // CRC-32 (IEEE 802.3)
+
+  function automatic bit [31:0] crc32(input bytes_t data, input int len);
+    bit [31:0] crc;
+    crc = 32'hffffffff;
+    for (int i = 0; i < len; i++) begin
+      crc ^= {24'd0, data[i]};
+      for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'hedb88320) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  // MODULO 2^32 SEQUENCE COMPARISON
+
+  function automatic bit seq_lt(bit [31:0] a, bit [31:0] b);
+    bit [31:0] d;
+    d = a - b;
+    return d[31];
+  endfunction
+
+  function automatic bit seq_le(bit [31:0] a, bit [31:0] b);
+    return (a == b) || seq_lt(a, b);
+  endfunction
+
+  function automatic bit seq_gt(bit [31:0] a, bit [31:0] b);
+    return seq_lt(b, a);
+  endfunction
+
+  function automatic bit seq_ge(bit [31:0] a, bit [31:0] b);
+    return seq_le(b, a);
+  endfunction
+
+  // Usable send window min(SND.WND, cwnd) - (SND.NXT - SND.UNA), saturated at zero
+  function automatic bit [31:0] usable_window(bit [31:0] snd_wnd, bit [31:0] cwnd,
+                                              bit [31:0] snd_nxt, bit [31:0] snd_una);
+    bit [31:0] limit, flight;
+    limit  = (snd_wnd < cwnd) ? snd_wnd : cwnd;
+    flight = snd_nxt - snd_una;
+    return (flight >= limit) ? 32'd0 : limit - flight;
+  endfunction
+
+  // RFC 6298 ESTIMATOR
+
+  // S = 8 x SRTT and V = 4 x RTTVAR in timer ticks, 31 bits each, every shift truncating.
+  // Every rounding of the estimator is in this function.
+  typedef struct packed {
+    bit        valid;
+    bit [30:0] srtt;     // S
+    bit [30:0] rttvar;   // V
+    bit [31:0] rto;      // ticks
+  } rtt_state_t;
+
+  localparam bit [31:0] RTT_SAMPLE_MAX = 32'h0fff_ffff;
+
+  function automatic rtt_state_t rtt_update(rtt_state_t st, bit [31:0] sample, bit [31:0] rto_min,
+                                            bit [31:0] rto_max);
+    rtt_state_t nx;
+    bit [32:0] rto, eight_r, diff;
+    bit [31:0] r;
+    nx = st;
+    r = (sample > RTT_SAMPLE_MAX) ? RTT_SAMPLE_MAX : sample;
+    if (!st.valid) begin
+      nx.valid  = 1'b1;
+      nx.srtt   = 31'(r << 3);
+      nx.rttvar = 31'(r << 1);
+    end else begin
+      eight_r = {1'b0, r} << 3;
+      diff = ({2'b0, st.srtt} >= eight_r) ? {2'b0, st.srtt} - eight_r : eight_r - {2'b0, st.srtt};
+      nx.rttvar = 31'({2'b0, st.rttvar} - ({2'b0, st.rttvar} >> 2) + (diff >> 3));
+      nx.srtt   = 31'({2'b0, st.srtt} - ({2'b0, st.srtt} >> 3) + {1'b0, r});
+    end
+    rto = ({2'b0, nx.srtt} >> 3) + ((nx.rttvar > 0) ? {2'b0, nx.rttvar} : 33'd1);
+    if (rto > {1'b0, rto_max}) rto = {1'b0, rto_max};
+    if (rto < {1'b0, rto_min}) rto = {1'b0, rto_min};
+    nx.rto = rto[31:0];
+    return nx;
+  endfunction
+
+  // Retransmission timeout after 'backoff' expiries, backoff saturating at 15
+  function automatic bit [31:0] rto_timeout(bit [31:0] base, int backoff, bit [31:0] rto_max);
+    bit [47:0] t;
+    if (backoff > 15) backoff = 15;
+    t = {16'd0, base} << backoff;
+    return (t > {16'd0, rto_max}) ? rto_max : t[31:0];
+  endfunction
+
+  // DECIMAL AND BINARY PLACEMENT
+
+  // Fixed width ASCII of an integer in units of 10^-scale: a leading '-' when negative
+  // (or '+' when plus_sign is set), zero padding, and a point before the last scale digits.
+  function automatic bit format_ascii(longint value, int width, int scale, bit plus_sign,
+                                      output bytes_t text);
+    bit neg;
+    longint unsigned mag;
+    bytes_t digits;
+    int ndigits, body;
+    text = {};
+    neg = value < 0;
+    mag = neg ? longint'(-value) : longint'(value);
+    if (mag >= ASCII_MAGNITUDE_LIMIT) return 1'b0;
+    do begin
+      digits.push_front(8'h30 + 8'(mag % 10));
+      mag = mag / 10;
+    end while (mag != 0);
+    while (digits.size() < scale + 1) digits.push_front(8'h30);
+    ndigits = digits.size();
+    body = ndigits + ((scale > 0) ? 1 : 0) + ((neg || plus_sign) ? 1 : 0);
+    if (body > width) return 1'b0;
+    if (neg) text.push_back(8'h2d);
+    else if (plus_sign) text.push_back(8'h2b);
+    for (int i = 0; i < width - body; i++) text.push_back(8'h30);
+    for (int i = 0; i < ndigits; i++) begin
+      if (scale > 0 && i == ndigits - scale) text.push_back(8'h2e);
+      text.push_back(digits[i]);
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bytes_t format_binary(bit [63:0] value, int width, bit little_endian);
+    bytes_t b;
+    for (int i = 0; i < width; i++) begin
+      if (little_endian) b.push_back(value[8*i+:8]);
+      else b.push_back(value[8*(width-1-i)+:8]);
+    end
+    return b;
+  endfunction
+
+  // TEMPLATES
+
+  typedef struct {
+    bit        valid;
+    int        offset;        // payload byte of the first character or byte
+    bit [1:0]  kind;          // MST_FK_*
+    int        width;         // bytes (binary 1, 2, 4, 8) or characters (ASCII)
+    int        scale;         // ASCII decimal places
+    bit        plus_sign;
+    bit [63:0] limit;         // binary: unsigned maximum, ASCII: maximum magnitude
+  } field_t;
+
+  class mst_template;
+    bytes_t    payload;       // placeholder bytes as loaded by the host
+    field_t    field[FIELDS];
+    bit        balance_en;
+    int        balance_offset;
+    bit        fix_en;
+
+    function new();
+      foreach (field[i]) field[i].valid = 1'b0;
+    endfunction
+
+    function int length();
+      return payload.size();
+    endfunction
+
+    function int field_count();
+      int n = 0;
+      foreach (field[i]) if (field[i].valid) n++;
+      return n;
+    endfunction
+
+    // Magnitude of the two's-complement value against the field's limit
+    function bit in_range(int index, bit [63:0] value);
+      bit [63:0] magnitude;
+      magnitude = value[63] ? -value : value;
+      return magnitude <= field[index].limit;
+    endfunction
+
+    function bytes_t field_bytes(int index, bit [63:0] value);
+      bytes_t b;
+      field_t f;
+      f = field[index];
+      if (f.kind == MST_FK_ASCII) void'(format_ascii(longint'(value), f.width, f.scale, f.plus_sign, b));
+      else b = format_binary(value, f.width, f.kind == MST_FK_BIN_LE);
+      return b;
+    endfunction
+
+    // Placeholder payload after the store's own commit-time edits (FIX BodyLength and CheckSum)
+    function bytes_t committed_payload();
+      bytes_t p;
+      p = payload;
+      if (fix_en) begin
+        fix_set_body_length(p);
+        fix_set_checksum(p);
+      end
+      return p;
+    endfunction
+
+    // Payload as sent, with every present field placed and the trailer or slot completed
+    function bytes_t render(bit [63:0] values[FIELDS], bit present[FIELDS]);
+      bytes_t base, p, b;
+      bit [15:0] slot, delta;
+      base = committed_payload();
+      p = base;
+      foreach (field[i]) begin
+        if (!field[i].valid || !present[i]) continue;
+        b = field_bytes(i, values[i]);
+        foreach (b[k]) p[field[i].offset+k] = b[k];
+      end
+      if (fix_en) fix_set_checksum(p);
+      if (balance_en) begin
+        slot = {base[balance_offset], base[balance_offset+1]};
+        if (balance_offset % 2 != 0) slot = rot8(slot);
+        foreach (field[i]) begin
+          if (!field[i].valid || !present[i]) continue;
+          delta = ones_add(aligned_sum(base, field[i].offset, field[i].width),
+                           ~aligned_sum(p, field[i].offset, field[i].width));
+          slot = ones_add(slot, delta);
+        end
+        if (balance_offset % 2 != 0) slot = rot8(slot);
+        p[balance_offset]   = slot[15:8];
+        p[balance_offset+1] = slot[7:0];
+      end
+      return p;
+    endfunction
+  endclass
+
+  // FIX
+
+  function automatic int fix_find(input bytes_t p, input string tag, input int from);
+    for (int i = from; i + tag.len() <= p.size(); i++) begin
+      bit hit = 1'b1;
+      for (int k = 0; k < tag.len(); k++) if (p[i+k] != tag[k]) hit = 1'b0;
+      if (hit) return i;
+    end
+    return -1;
+  endfunction
+
+  // Offset of the "10=" trailer, found as the last SOH followed by "10="
+  function automatic int fix_trailer(input bytes_t p);
+    for (int i = p.size() - 4; i >= 0; i--)
+      if (p[i] == 8'h01 && p[i+1] == "1" && p[i+2] == "0" && p[i+3] == "=") return i + 1;
+    return -1;
+  endfunction
+
+  function automatic void put_decimal(ref bytes_t p, input int at, input int width, input int value);
+    for (int k = width - 1; k >= 0; k--) begin
+      p[at+k] = 8'h30 + 8'(value % 10);
+      value = value / 10;
+    end
+  endfunction
+
+  // BodyLength counts from the byte after the SOH that ends tag 9 to the SOH before tag 10,
+  // written over the placeholder digits at their own width.
+  function automatic void fix_set_body_length(ref bytes_t p);
+    int tag9, digits, body_start, trailer, width;
+    tag9 = fix_find(p, "\0019=", 0);
+    trailer = fix_trailer(p);
+    if (tag9 < 0 || trailer < 0) return;
+    digits = tag9 + 3;
+    width = 0;
+    while (p[digits+width] != 8'h01) width++;
+    body_start = digits + width + 1;
+    put_decimal(p, digits, width, trailer - body_start);
+  endfunction
+
+  function automatic bit [7:0] fix_byte_sum(input bytes_t p, input int len);
+    bit [7:0] s = 8'd0;
+    for (int i = 0; i < len; i++) s += p[i];
+    return s;
+  endfunction
+
+  function automatic void fix_set_checksum(ref bytes_t p);
+    int trailer;
+    trailer = fix_trailer(p);
+    if (trailer < 0) return;
+    put_decimal(p, trailer + 3, 3, int'(fix_byte_sum(p, trailer)));
+  endfunction
+
+  // SESSIONS AND FRAMES
+
+  class mst_session_cfg;
+    bit [47:0] local_mac = 48'h02_00_00_00_00_01;
+    bit [47:0] peer_mac  = 48'h02_00_00_00_00_02;
+    bit        vlan_en   = 1'b0;
+    bit [15:0] vlan_tci  = 16'h0064;
+    bit [31:0] local_ip  = 32'h0a_00_00_01;
+    bit [31:0] peer_ip   = 32'h0a_00_00_02;
+    bit [15:0] local_port = 16'd40000;
+    bit [15:0] peer_port  = 16'd9000;
+    bit        ts_on     = 1'b0;       // negotiated
+    bit [15:0] mss       = 16'd1460;
+    bit [3:0]  wscale    = 4'd0;
+    bit [7:0]  ip_tos    = 8'h00;
+    bit [7:0]  ip_ttl    = 8'd64;
+    bit        ip_df     = 1'b1;
+  endclass
+
+  typedef struct {
+    bit [31:0] seq;
+    bit [31:0] ack;
+    bit [7:0]  flags;
+    bit [15:0] window;
+    bit [31:0] tsval;
+    bit [31:0] tsecr;
+    bit [15:0] ip_id;
+  } tcp_fields_t;
+
+  function automatic int eth_header_len(mst_session_cfg cfg);
+    return MST_ETH_HDR + (cfg.vlan_en ? MST_VLAN_TAG : 0);
+  endfunction
+
+  function automatic int tcp_header_len(mst_session_cfg cfg, bit syn = 1'b0);
+    if (syn) return MST_TCP_HDR + (cfg.ts_on ? 20 : 8);
+    return MST_TCP_HDR + (cfg.ts_on ? MST_TCP_TS_OPT : 0);
+  endfunction
+
+  // Frame byte of payload byte 0
+  function automatic int payload_position(mst_session_cfg cfg);
+    return eth_header_len(cfg) + MST_IP_HDR + tcp_header_len(cfg);
+  endfunction
+
+  function automatic int tcp_checksum_position(mst_session_cfg cfg);
+    return eth_header_len(cfg) + MST_IP_HDR + 16;
+  endfunction
+
+  function automatic void put16(ref bytes_t f, input bit [15:0] v);
+    f.push_back(v[15:8]);
+    f.push_back(v[7:0]);
+  endfunction
+
+  function automatic void put32(ref bytes_t f, input bit [31:0] v);
+    put16(f, v[31:16]);
+    put16(f, v[15:0]);
+  endfunction
+
+  // SYN options: MSS, NOP, window scale, then NOP, NOP, timestamps when offered
+  function automatic bytes_t syn_options(mst_session_cfg cfg, tcp_fields_t h);
+    bytes_t o;
+    o = '{8'd2, 8'd4};
+    put16(o, cfg.mss);
+    o.push_back(8'd1);
+    o.push_back(8'd3);
+    o.push_back(8'd3);
+    o.push_back({4'd0, cfg.wscale});
+    if (cfg.ts_on) begin
+      o.push_back(8'd1);
+      o.push_back(8'd1);
+      o.push_back(8'd8);
+      o.push_back(8'd10);
+      put32(o, h.tsval);
+      put32(o, h.tsecr);
+    end
+    return o;
+  endfunction
+
+  function automatic bytes_t ts_option(tcp_fields_t h);
+    bytes_t o;
+    o = '{8'd1, 8'd1, 8'd8, 8'd10};
+    put32(o, h.tsval);
+    put32(o, h.tsecr);
+    return o;
+  endfunction
+
+  // Ethernet, optional 802.1Q, IPv4 and TCP with both checksums; no padding, no FCS
+  function automatic bytes_t build_frame(mst_session_cfg cfg, tcp_fields_t h, input bytes_t payload);
+    bytes_t f, opt;
+    int ip_start, tcp_start, tcp_len;
+    bit [15:0] sum;
+    bit syn;
+
+    syn = h.flags[MST_TCP_SYN];
+    if (syn) opt = syn_options(cfg, h);
+    else if (cfg.ts_on) opt = ts_option(h);
+
+    // ETHERNET
+    for (int i = 5; i >= 0; i--) f.push_back(cfg.peer_mac[8*i+:8]);
+    for (int i = 5; i >= 0; i--) f.push_back(cfg.local_mac[8*i+:8]);
+    if (cfg.vlan_en) begin
+      put16(f, MST_ETYPE_VLAN);
+      put16(f, cfg.vlan_tci);
+    end
+    put16(f, MST_ETYPE_IPV4);
+
+    // IPV4
+    ip_start = f.size();
+    tcp_len = MST_TCP_HDR + opt.size() + payload.size();
+    f.push_back(8'h45);
+    f.push_back(cfg.ip_tos);
+    put16(f, 16'(MST_IP_HDR + tcp_len));
+    put16(f, h.ip_id);
+    put16(f, cfg.ip_df ? 16'h4000 : 16'h0000);
+    f.push_back(cfg.ip_ttl);
+    f.push_back(MST_IPPROTO_TCP);
+    put16(f, 16'h0000);
+    put32(f, cfg.local_ip);
+    put32(f, cfg.peer_ip);
+    sum = ~ones_sum(f, ip_start, MST_IP_HDR);
+    f[ip_start+10] = sum[15:8];
+    f[ip_start+11] = sum[7:0];
+
+    // TCP
+    tcp_start = f.size();
+    put16(f, cfg.local_port);
+    put16(f, cfg.peer_port);
+    put32(f, h.seq);
+    put32(f, h.ack);
+    f.push_back(8'((MST_TCP_HDR + opt.size()) / 4) << 4);
+    f.push_back(h.flags);
+    put16(f, h.window);
+    put16(f, 16'h0000);
+    put16(f, 16'h0000);
+    foreach (opt[i]) f.push_back(opt[i]);
+    foreach (payload[i]) f.push_back(payload[i]);
+    sum = tcp_checksum(f, ip_start, tcp_start, tcp_len);
+    f[tcp_start+16] = sum[15:8];
+    f[tcp_start+17] = sum[7:0];
+    return f;
+  endfunction
+
+  function automatic bit [15:0] pseudo_sum(input bytes_t f, input int ip_start, input int tcp_len);
+    bit [15:0] s;
+    s = ones_sum(f, ip_start + 12, 8);
+    s = ones_add(s, 16'(MST_IPPROTO_TCP));
+    return ones_add(s, 16'(tcp_len));
+  endfunction
+
+  // Checksum field value for a TCP segment whose own checksum field may hold anything
+  function automatic bit [15:0] tcp_checksum(input bytes_t f, input int ip_start,
+                                             input int tcp_start, input int tcp_len);
+    bytes_t seg;
+    for (int i = 0; i < tcp_len; i++) seg.push_back(f[tcp_start+i]);
+    seg[16] = 8'h00;
+    seg[17] = 8'h00;
+    return ~ones_sum(seg, 0, tcp_len, pseudo_sum(f, ip_start, tcp_len));
+  endfunction
+
+  // Padding to the minimum frame and the FCS, as the MAC sends them
+  function automatic bytes_t wire_frame(input bytes_t f);
+    bytes_t w;
+    bit [31:0] fcs;
+    w = f;
+    while (w.size() < MST_MIN_FRAME) w.push_back(8'h00);
+    fcs = crc32(w, w.size());
+    for (int i = 0; i < 4; i++) w.push_back(fcs[8*i+:8]);
+    return w;
+  endfunction
+
+  // PARSED FRAMES
+
+  typedef struct {
+    bit          ok;          // IPv4 and TCP
+    bit          vlan;
+    bit [15:0]   vlan_tci;
+    int          ip_start;
+    int          tcp_start;
+    int          payload_start;
+    int          payload_len;
+    bit [31:0]   src_ip;
+    bit [31:0]   dst_ip;
+    bit [15:0]   src_port;
+    bit [15:0]   dst_port;
+    bit          ts_present;
+    bit          ip_sum_ok;
+    bit          tcp_sum_ok;
+    tcp_fields_t h;
+  } parsed_t;
+
+  function automatic parsed_t parse_frame(input bytes_t f);
+    parsed_t r;
+    int e, ihl, doff, total, tcp_len, o;
+    r.ok = 1'b0;
+    if (f.size() < 14) return r;
+    e = 12;
+    r.vlan = {f[12], f[13]} == MST_ETYPE_VLAN;
+    if (r.vlan) begin
+      r.vlan_tci = {f[14], f[15]};
+      e = 16;
+    end
+    if ({f[e], f[e+1]} != MST_ETYPE_IPV4) return r;
+    r.ip_start = e + 2;
+    if (f.size() < r.ip_start + 20) return r;
+    ihl = 4 * f[r.ip_start][3:0];
+    total = {f[r.ip_start+2], f[r.ip_start+3]};
+    if (f[r.ip_start+9] != MST_IPPROTO_TCP || total > f.size() - r.ip_start) return r;
+    r.ip_sum_ok = ones_sum(f, r.ip_start, ihl) == 16'hffff;
+    r.h.ip_id = {f[r.ip_start+4], f[r.ip_start+5]};
+    r.src_ip = {f[r.ip_start+12], f[r.ip_start+13], f[r.ip_start+14], f[r.ip_start+15]};
+    r.dst_ip = {f[r.ip_start+16], f[r.ip_start+17], f[r.ip_start+18], f[r.ip_start+19]};
+    r.tcp_start = r.ip_start + ihl;
+    tcp_len = total - ihl;
+    o = r.tcp_start;
+    r.src_port = {f[o], f[o+1]};
+    r.dst_port = {f[o+2], f[o+3]};
+    r.h.seq = {f[o+4], f[o+5], f[o+6], f[o+7]};
+    r.h.ack = {f[o+8], f[o+9], f[o+10], f[o+11]};
+    doff = 4 * f[o+12][7:4];
+    r.h.flags = f[o+13];
+    r.h.window = {f[o+14], f[o+15]};
+    r.tcp_sum_ok = tcp_checksum(f, r.ip_start, r.tcp_start, tcp_len) == {f[o+16], f[o+17]};
+    r.payload_start = o + doff;
+    r.payload_len = tcp_len - doff;
+    r.ts_present = 1'b0;
+    r.h.tsval = 0;
+    r.h.tsecr = 0;
+    for (int i = o + 20; i < o + doff;) begin
+      if (f[i] == 0) break;
+      if (f[i] == 1) begin
+        i++;
+        continue;
+      end
+      if (f[i] == 8 && f[i+1] == 10) begin
+        r.ts_present = 1'b1;
+        r.h.tsval = {f[i+2], f[i+3], f[i+4], f[i+5]};
+        r.h.tsecr = {f[i+6], f[i+7], f[i+8], f[i+9]};
+      end
+      i += (f[i+1] < 2) ? 2 : int'(f[i+1]);
+    end
+    r.ok = 1'b1;
+    return r;
+  endfunction
+
+  // WIRE POSITIONS AND DEADLINES
+
+  // Edge on which frame byte b leaves, counted from the edge of the start word
+  function automatic int byte_leave_offset(int frame_byte, bit lane4);
+    return 1 + (frame_byte + (lane4 ? 4 : 0)) / 8;
+  endfunction
+
+  // Edges before a word leaves on which a field must be accepted: for the field's own word,
+  // and for the TCP checksum word of a template without a slot
+  localparam integer BIN_LEAD        = 2;
+  localparam integer ASCII_LEAD      = 6;
+  localparam integer CSUM_BIN_LEAD   = 4;
+  localparam integer CSUM_ASCII_LEAD = 8;
+  localparam integer FIX_EXTRA       = 1;
+
+  // Last edge, relative to the start word, on which a field may be accepted
+  function automatic int field_deadline(mst_session_cfg cfg, mst_template t, int index, bit lane4);
+    int lead, own, csum;
+    lead = (t.field[index].kind == MST_FK_ASCII) ? ASCII_LEAD : BIN_LEAD;
+    own = byte_leave_offset(payload_position(cfg) + t.field[index].offset, lane4) - lead;
+    if (t.balance_en) return own;
+    csum = byte_leave_offset(tcp_checksum_position(cfg), lane4) - (t.fix_en ? FIX_EXTRA : 0) -
+           ((t.field[index].kind == MST_FK_ASCII) ? CSUM_ASCII_LEAD : CSUM_BIN_LEAD);
+    return (csum < own) ? csum : own;
+  endfunction
+
+  // Data words of the frame before padding and FCS
+  function automatic int data_words(mst_session_cfg cfg, int payload_len, bit lane4);
+    return (payload_position(cfg) + payload_len + (lane4 ? 4 : 0) + 7) / 8;
+  endfunction
+
+  // Last edge, relative to the start word, on which a commit keeps the frame
+  function automatic int commit_deadline(mst_session_cfg cfg, int payload_len, bit lane4);
+    return data_words(cfg, payload_len, lane4) - 1;
+  endfunction
+
+  // ORDERS
+
+  typedef enum int {BEAT_ARM, BEAT_FIELD, BEAT_CTRL} beat_kind_t;
+
+  // One order as seen at the strategy port and on the wire, edges as absolute cycle numbers
+  class mst_order;
+    int        tag;
+    int        session;
+    int        tmpl;
+    bit        speculative;
+    longint    arm_edge;
+    bit [63:0] value[FIELDS];
+    bit        present[FIELDS];
+    longint    field_edge[FIELDS];
+    bit        range_bad[FIELDS];
+    longint    commit_edge = -1;
+    longint    abort_edge  = -1;
+    longint    reset_edge  = -1;   // session reset while the order was open
+    longint    start_edge  = -1;   // start word left, -1 while not started
+    bit        lane4;
+    bit [31:0] seq;
+    bit [15:0] order_id;
+
+    function new();
+      foreach (present[i]) begin
+        present[i] = 1'b0;
+        range_bad[i] = 1'b0;
+        field_edge[i] = -1;
+      end
+    endfunction
+  endclass
+
+  // Outcome of an order from its edges. Every candidate end is an (edge, rank) pair and the
+  // earliest wins. On one edge a strategy abort or session reset outranks a range failure, which
+  // outranks a miss, which outranks the good decision.
+  function automatic bit [3:0] order_outcome(mst_session_cfg cfg, mst_template t, mst_order o,
+                                             output longint final_edge);
+    longint best_edge, decide, deadline;
+    int best_rank;
+    bit [3:0] best_code;
+    bit all_fields;
+
+    best_edge = -1;
+    best_rank = 4;
+    best_code = MST_ST_SENT;
+
+    if (o.abort_edge >= 0) offer(best_edge, best_rank, best_code, o.abort_edge, 0, MST_ST_ABORTED);
+    if (o.reset_edge >= 0) offer(best_edge, best_rank, best_code, o.reset_edge, 0, MST_ST_SESS_RESET);
+    foreach (o.range_bad[i])
+      if (o.present[i] && o.range_bad[i]) offer(best_edge, best_rank, best_code, o.field_edge[i] + 1, 1, MST_ST_RANGE);
+
+    // Commit with a field missing
+    if (o.commit_edge >= 0) begin
+      all_fields = 1'b1;
+      foreach (t.field[i])
+        if (t.field[i].valid && (!o.present[i] || o.field_edge[i] > o.commit_edge)) all_fields = 1'b0;
+      if (!all_fields) offer(best_edge, best_rank, best_code, o.commit_edge, 2, MST_ST_LATE_MISS);
+    end
+
+    // Deadlines fixed at the start
+    if (o.start_edge >= 0) begin
+      foreach (t.field[i]) begin
+        if (!t.field[i].valid) continue;
+        deadline = o.start_edge + field_deadline(cfg, t, i, o.lane4);
+        if (!o.present[i] || o.field_edge[i] > deadline)
+          offer(best_edge, best_rank, best_code, deadline + 1, 2, MST_ST_LATE_MISS);
+      end
+      decide = o.start_edge + commit_deadline(cfg, t.length(), o.lane4);
+      if (o.commit_edge < 0 || o.commit_edge > decide)
+        offer(best_edge, best_rank, best_code, decide + 1, 2, MST_ST_LATE_MISS);
+      else offer(best_edge, best_rank, best_code, decide, 3, MST_ST_SENT);
+    end
+    final_edge = best_edge;
+    return best_code;
+  endfunction
+
+  function automatic void offer(ref longint best_edge, ref int best_rank, ref bit [3:0] best_code,
+                                input longint at_edge, input int rank, input bit [3:0] code);
+    if (best_edge < 0 || at_edge < best_edge || (at_edge == best_edge && rank < best_rank)) begin
+      best_edge = at_edge;
+      best_rank = rank;
+      best_code = code;
+    end
+  endfunction
+
+  // Order frame with the header fields that the wire carried
+  function automatic bytes_t order_frame(mst_session_cfg cfg, mst_template t, mst_order o, tcp_fields_t h);
+    bytes_t p;
+    p = t.render(o.value, o.present);
+    h.seq = o.seq;
+    return build_frame(cfg, h, p);
+  endfunction
+
+endpackage

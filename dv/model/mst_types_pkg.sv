@@ -1,0 +1,5 @@
+package mst_types_pkg;
+
+  typedef bit [7:0] bytes_t[$];
+
+endpackage

@@ -1,0 +1,568 @@
+package mst_tb_pkg;
+
+  import mst_types_pkg::*;
+  import mst_model_pkg::*;
+  import mst_bfm_pkg::*;
+  import mst_strat_pkg::*;
+
+  `include "mst_defs.vh"
+
+  typedef struct {
+    mst_order      order;
+    strat_status_t status;
+  } final_t;
+
+  // FIELD and CTRL beats of an open order, judged against its final edge
+  typedef struct {
+    mst_order order;
+    bit [1:0] tag;
+    bit [5:0] session;
+    longint   at_edge;
+    bit       commit;
+    bit       abort;
+  } order_beat_t;
+
+  typedef struct {
+    bit [1:0] tag;
+    bit [5:0] session;
+    bit [3:0] code;
+    bit [3:0] alt_code;    // also accepted where the tag may already be free
+    bit       check_id;
+    bit [15:0] order_id;
+    longint   beat_edge;
+  } expected_status_t;
+
+  // Cover samples, one per judged order and one per placed field
+  typedef struct {
+    bit [3:0] code;
+    bit       speculative;
+    bit       started;
+    bit       lane4;
+    bit       vlan;
+    bit       ts;
+    bit       balance;
+    bit       fix;
+    int       abort_phase;   // -1 none, 0 before start, 1 start edge, 2 header, 3 payload, 4 decision edge
+  } order_cover_t;
+
+  typedef struct {
+    bit [1:0] kind;
+    int       width;
+    int       slip;          // acceptance edge minus deadline edge, -1000 when the order never started
+  } field_cover_t;
+
+  // Latency figures of one run, reported against their targets
+  typedef struct {
+    longint arm_to_start_worst;
+    longint commit_to_start_worst;
+    int     arm_samples;
+    int     commit_samples;
+  } latency_t;
+
+  class mst_scoreboard;
+    mst_session_cfg   cfg[64];
+    mst_template      tmpl[64][8];
+    bit               tmpl_valid[64][8];
+    bit               sendable[64];
+    bit               spec_mode[64];
+    bit               window_blocked[64];
+    bit               spec_built = 1'b1;
+
+    bit [31:0]        snd_nxt[64];
+    bit [31:0]        stream_base[64];
+    bytes_t           committed[64];
+    bit [31:0]        last_ack[64];
+    bit [31:0]        last_tsval[64];
+    bit               seen_frame[64];
+    tcp_fields_t      last_header[64];
+    int               lane_count[2];
+    bit               ip_id_seen;
+    bit [15:0]        last_ip_id;
+    int               bad_since_ip_id;
+
+    mst_order         open_order[4];
+    mst_order         session_orders[64][$];
+    final_t           finals[$];
+    expected_status_t expected[$];
+    bit [15:0]        next_order_id;
+    order_beat_t      order_beats[$];
+    strat_status_t    unmatched[$];
+
+    // counts
+    int               errors;
+    int               checksum_errors;
+    int               length_errors;
+    int               decimal_errors;
+    int               frames_good;
+    int               frames_bad;
+    int               order_frames;
+    int               host_frames;
+    int               retransmits;
+    int               control_frames;
+    int               statuses;
+    int               outcome_count[16];
+    latency_t         latency;
+    order_cover_t     order_samples[$];
+    field_cover_t     field_samples[$];
+
+    function new();
+      foreach (cfg[s]) begin
+        cfg[s] = new();
+        cfg[s].local_port = 16'(40000 + s);
+        cfg[s].peer_port = 16'(9000 + s);
+        for (int t = 0; t < 8; t++) begin
+          tmpl[s][t] = new();
+          tmpl_valid[s][t] = 1'b0;
+        end
+      end
+      latency.arm_to_start_worst = -1;
+      latency.commit_to_start_worst = -1;
+    endfunction
+
+    int               expect_errors;   // provoked by a self-test, counted but not reported as errors
+
+    function void error(string what);
+      errors++;
+      if (expect_errors > 0) begin
+        expect_errors--;
+        $display("scoreboard: expected: %s", what);
+      end else $error("scoreboard: %s", what);
+    endfunction
+
+    function void open_session(int s, bit [31:0] iss);
+      snd_nxt[s] = iss + 1;
+      stream_base[s] = iss + 1;
+      committed[s] = {};
+      sendable[s] = 1'b1;
+    endfunction
+
+    // STRATEGY BEATS
+
+    function void expect_status(bit [1:0] tag, bit [5:0] session, bit [3:0] code, longint at_edge,
+                                bit [3:0] alt_code = 4'hf, bit check_id = 1'b0, bit [15:0] order_id = 0);
+      expected_status_t e;
+      e.tag = tag;
+      e.session = session;
+      e.code = code;
+      e.alt_code = (alt_code == 4'hf) ? code : alt_code;
+      e.check_id = check_id;
+      e.order_id = order_id;
+      e.beat_edge = at_edge;
+      expected.push_back(e);
+    endfunction
+
+    function void on_beat(mst_strat_beat b);
+      mst_order o;
+      order_beat_t ob;
+      int s;
+      bit [15:0] id;
+      s = b.session;
+      o = open_order[b.tag];
+
+      // every ARM takes the next order id, accepted or rejected
+      if (b.op == MST_OP_ARM) begin
+        id = next_order_id++;
+        if (o != null)
+          expect_status(b.tag, b.session, MST_ST_REJ_TAG, b.accepted_edge, sendable[s] ? MST_ST_REJ_TAG : MST_ST_REJ_SESSION,
+                        1'b1, id);
+        else if (!sendable[s]) expect_status(b.tag, b.session, MST_ST_REJ_SESSION, b.accepted_edge, 4'hf, 1'b1, id);
+        else if (!tmpl_valid[s][b.template_id]) expect_status(b.tag, b.session, MST_ST_REJ_TEMPLATE, b.accepted_edge, 4'hf, 1'b1, id);
+        else if (window_blocked[s] && waiting_order(s)) expect_status(b.tag, b.session, MST_ST_REJ_WAITING, b.accepted_edge, 4'hf, 1'b1, id);
+        else begin
+          o = new();
+          o.tag = b.tag;
+          o.session = s;
+          o.tmpl = b.template_id;
+          o.speculative = spec_mode[s] && spec_built;
+          o.arm_edge = b.accepted_edge;
+          o.order_id = id;
+          if (b.commit) o.commit_edge = b.accepted_edge;
+          if (b.abort) o.abort_edge = b.accepted_edge;
+          open_order[b.tag] = o;
+          session_orders[s].push_back(o);
+        end
+        return;
+      end
+
+      if (o == null) begin
+        expect_status(b.tag, b.session, MST_ST_PROTOCOL, b.accepted_edge);
+        return;
+      end
+
+      // beats that the order refuses, leaving it untouched
+      if (b.op == MST_OP_FIELD && (!tmpl[o.session][o.tmpl].field[b.field].valid || o.present[b.field] ||
+                                   (o.commit_edge >= 0 && o.commit_edge < b.accepted_edge))) begin
+        expect_status(b.tag, 6'(o.session), MST_ST_PROTOCOL, b.accepted_edge);
+        return;
+      end
+      if (b.op == MST_OP_CTRL && b.commit && !b.abort && o.commit_edge >= 0) begin
+        expect_status(b.tag, 6'(o.session), MST_ST_PROTOCOL, b.accepted_edge);
+        return;
+      end
+
+      if (b.op == MST_OP_FIELD) begin
+        o.present[b.field] = 1'b1;
+        o.value[b.field] = b.value;
+        o.field_edge[b.field] = b.accepted_edge;
+        o.range_bad[b.field] = !tmpl[o.session][o.tmpl].in_range(b.field, b.value);
+      end
+      if (b.commit && o.commit_edge < 0) o.commit_edge = b.accepted_edge;
+      if (b.abort && o.abort_edge < 0) o.abort_edge = b.accepted_edge;
+      ob.order = o;
+      ob.tag = b.tag;
+      ob.session = 6'(o.session);
+      ob.at_edge = b.accepted_edge;
+      ob.commit = b.commit;
+      ob.abort = b.abort;
+      order_beats.push_back(ob);
+    endfunction
+
+    // A beat that lands after its order ended, or on its last edge without causing the end,
+    // finds no open order.
+    function void judge_beats(mst_order o, longint final_edge, bit [3:0] code);
+      for (int i = 0; i < order_beats.size(); i++) begin
+        order_beat_t ob;
+        bit caused;
+        ob = order_beats[i];
+        if (ob.order != o) continue;
+        caused = ob.abort || (ob.commit && code == MST_ST_LATE_MISS && o.commit_edge == final_edge);
+        if (final_edge >= 0 && (ob.at_edge > final_edge || (ob.at_edge == final_edge && !caused && code != MST_ST_SENT)))
+          expect_status(ob.tag, ob.session, MST_ST_PROTOCOL, ob.at_edge);
+        order_beats.delete(i);
+        i--;
+      end
+    endfunction
+
+    // Every open order of the session ends with a session-reset status
+    function void session_reset(int s, longint at_edge);
+      for (int i = 0; i < session_orders[s].size(); i++)
+        if (session_orders[s][i].reset_edge < 0) session_orders[s][i].reset_edge = at_edge;
+      sendable[s] = 1'b0;
+    endfunction
+
+    function bit waiting_order(int s);
+      for (int i = 0; i < session_orders[s].size(); i++) if (session_orders[s][i].start_edge < 0) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // WIRE FRAMES
+
+    function int session_of(input parsed_t p);
+      foreach (cfg[s])
+        if (p.src_port == cfg[s].local_port && p.dst_port == cfg[s].peer_port && p.dst_ip == cfg[s].peer_ip)
+          return s;
+      return -1;
+    endfunction
+
+    // Classifies the first differing byte for the campaign's error counts
+    function void count_difference(mst_session_cfg c, int at, int tmpl_offset_base);
+      int ip;
+      ip = eth_header_len(c);
+      if (at == ip + 10 || at == ip + 11 || at == tcp_checksum_position(c) || at == tcp_checksum_position(c) + 1)
+        checksum_errors++;
+      else if (at == ip + 2 || at == ip + 3) length_errors++;
+      else if (at >= tmpl_offset_base) decimal_errors++;
+    endfunction
+
+    function void compare(input bytes_t expected_bytes, input bytes_t actual, input int s, input string what);
+      int n;
+      n = (expected_bytes.size() < actual.size()) ? expected_bytes.size() : actual.size();
+      for (int i = 0; i < n; i++)
+        if (expected_bytes[i] != actual[i]) begin
+          error($sformatf("session %0d %s: byte %0d is %02h, model %02h", s, what, i, actual[i], expected_bytes[i]));
+          count_difference(cfg[s], i, payload_position(cfg[s]));
+          return;
+        end
+      if (expected_bytes.size() != actual.size()) begin
+        length_errors++;
+        error($sformatf("session %0d %s: %0d bytes, model %0d", s, what, actual.size(), expected_bytes.size()));
+      end
+    endfunction
+
+    function void on_frame(mst_wire_frame w);
+      bytes_t body, expected_wire, expected_body, payload;
+      parsed_t p;
+      int s;
+      mst_order o;
+      bit good;
+      bit [31:0] offset;
+
+      good = w.status == FRAME_GOOD;
+      if (good) frames_good++;
+      else frames_bad++;
+      body = good ? w.without_fcs() : w.data;
+      p = parse_frame(body);
+
+      // one identification per IPv4 frame, aborted frames possibly included
+      if (!good) bad_since_ip_id++;
+      else if (p.ok) begin
+        bit [15:0] step;
+        step = p.h.ip_id - last_ip_id;
+        if (ip_id_seen && (step == 0 || step > 16'(1 + bad_since_ip_id)))
+          error($sformatf("IP identification went from %04h to %04h", last_ip_id, p.h.ip_id));
+        last_ip_id = p.h.ip_id;
+        ip_id_seen = 1'b1;
+        bad_since_ip_id = 0;
+      end
+      if (!p.ok) begin
+        if (good && !({body[12], body[13]} == MST_ETYPE_ARP)) error("good frame that is neither TCP nor ARP");
+        if (!good) start_unknown_order(w);
+        return;
+      end
+      s = session_of(p);
+      if (s < 0) begin
+        error($sformatf("frame from port %0d to %0d matches no session", p.src_port, p.dst_port));
+        return;
+      end
+
+      if (good) begin
+        if (!p.ip_sum_ok) begin
+          checksum_errors++;
+          error($sformatf("session %0d: IPv4 checksum wrong", s));
+        end
+        if (!p.tcp_sum_ok) begin
+          checksum_errors++;
+          error($sformatf("session %0d: TCP checksum wrong", s));
+        end
+        if (p.h.flags[MST_TCP_ACK]) begin
+          if (seen_frame[s] && seq_lt(p.h.ack, last_ack[s]))
+            error($sformatf("session %0d: ACK went back from %08h to %08h", s, last_ack[s], p.h.ack));
+          last_ack[s] = p.h.ack;
+        end
+        if (p.ts_present) begin
+          if (seen_frame[s] && seq_lt(p.h.tsval, last_tsval[s]))
+            error($sformatf("session %0d: TSval went back", s));
+          last_tsval[s] = p.h.tsval;
+        end
+        seen_frame[s] = 1'b1;
+        last_header[s] = p.h;
+      end
+
+      for (int i = 0; i < p.payload_len && p.payload_start + i < body.size(); i++) payload.push_back(body[p.payload_start+i]);
+
+      // order frames: the oldest order of the session that has not yet reached the wire
+      o = null;
+      for (int i = 0; i < session_orders[s].size(); i++)
+        if (session_orders[s][i].start_edge < 0 &&
+            (session_orders[s][i].abort_edge < 0 || session_orders[s][i].abort_edge >= w.start_edge - 3)) begin
+          o = session_orders[s][i];
+          break;
+        end
+      if (o != null && p.payload_len == tmpl[s][o.tmpl].length() && p.h.seq == snd_nxt[s] && !p.h.flags[MST_TCP_SYN]) begin
+        bit [3:0] code;
+        longint decided;
+        o.start_edge = w.start_edge;
+        o.lane4 = w.lane4;
+        o.seq = snd_nxt[s];
+        lane_count[o.lane4]++;
+        code = order_outcome(cfg[s], tmpl[s][o.tmpl], o, decided);
+        order_frames++;
+        record_latency(o);
+        if (good) begin
+          if (code != MST_ST_SENT)
+            error($sformatf("session %0d tag %0d: frame ended good, model outcome %0d", s, o.tag, code));
+          expected_body = order_frame(cfg[s], tmpl[s][o.tmpl], o, p.h);
+          expected_wire = wire_frame(expected_body);
+          compare(expected_wire, w.data, s, "order frame");
+          foreach (payload[i]) committed[s].push_back(payload[i]);
+          snd_nxt[s] += p.payload_len;
+        end else if (code == MST_ST_SENT)
+          error($sformatf("session %0d tag %0d: frame ended with an error, model expects it sent", s, o.tag));
+        return;
+      end
+      if (!good) return;
+
+      if (p.payload_len > 0) begin
+        if (p.h.seq == snd_nxt[s]) begin
+          host_frames++;
+          foreach (payload[i]) committed[s].push_back(payload[i]);
+          snd_nxt[s] += p.payload_len;
+        end else if (seq_lt(p.h.seq, snd_nxt[s]) && seq_ge(p.h.seq, stream_base[s])) begin
+          retransmits++;
+          offset = p.h.seq - stream_base[s];
+          foreach (payload[i])
+            if (offset + i < committed[s].size() && committed[s][offset+i] != payload[i]) begin
+              error($sformatf("session %0d: retransmitted byte at SEQ %08h differs", s, p.h.seq + i));
+              break;
+            end
+        end else error($sformatf("session %0d: data at SEQ %08h, SND.NXT is %08h", s, p.h.seq, snd_nxt[s]));
+      end else control_frames++;
+    endfunction
+
+    // A frame aborted before its header was out belongs to the oldest order still waiting to start
+    function void start_unknown_order(mst_wire_frame w);
+      mst_order best;
+      best = null;
+      foreach (session_orders[s])
+        for (int i = 0; i < session_orders[s].size(); i++)
+          if (session_orders[s][i].start_edge < 0 && session_orders[s][i].arm_edge < w.start_edge &&
+              (best == null || session_orders[s][i].arm_edge < best.arm_edge))
+            best = session_orders[s][i];
+      if (best == null) return;
+      best.start_edge = w.start_edge;
+      best.lane4 = w.lane4;
+    endfunction
+
+    function void record_latency(mst_order o);
+      longint d;
+      if (o.speculative) begin
+        d = o.start_edge - o.arm_edge;
+        latency.arm_samples++;
+        if (d > latency.arm_to_start_worst) latency.arm_to_start_worst = d;
+      end else if (o.commit_edge >= 0) begin
+        d = o.start_edge - o.commit_edge;
+        latency.commit_samples++;
+        if (d > latency.commit_to_start_worst) latency.commit_to_start_worst = d;
+      end
+    endfunction
+
+    // STATUS BEATS
+
+    function void on_status(strat_status_t st);
+      mst_order o;
+      final_t f;
+      statuses++;
+      outcome_count[st.code]++;
+      if (st.code >= MST_ST_REJ_TAG) begin
+        if (!match_expected(st)) unmatched.push_back(st);
+        return;
+      end
+      o = open_order[st.tag];
+      if (o == null) begin
+        error($sformatf("final status code %0d on tag %0d with no open order", st.code, st.tag));
+        return;
+      end
+      if (st.session != o.session) error($sformatf("status tag %0d: session %0d, expected %0d", st.tag, st.session, o.session));
+      if (st.order_id != o.order_id) error($sformatf("status tag %0d: order id %0d, expected %0d", st.tag, st.order_id, o.order_id));
+      open_order[st.tag] = null;
+      f.order = o;
+      f.status = st;
+      finals.push_back(f);
+    endfunction
+
+    function bit match_expected(strat_status_t st);
+      foreach (expected[i])
+        if (expected[i].tag == st.tag && (expected[i].code == st.code || expected[i].alt_code == st.code)) begin
+          if (expected[i].session != st.session && st.code != MST_ST_PROTOCOL)
+            error($sformatf("status tag %0d code %0d: session %0d, expected %0d", st.tag, st.code, st.session,
+                            expected[i].session));
+          if (expected[i].check_id && expected[i].order_id != st.order_id)
+            error($sformatf("status tag %0d code %0d: order id %0d, expected %0d", st.tag, st.code, st.order_id,
+                            expected[i].order_id));
+          expected.delete(i);
+          return 1'b1;
+        end
+      return 1'b0;
+    endfunction
+
+    // Final statuses are judged once the order's frame has ended or can no longer start
+    function void tick(longint now);
+      bit [3:0] code;
+      longint decided;
+      for (int i = 0; i < finals.size(); i++) begin
+        mst_order o;
+        o = finals[i].order;
+        if (o.start_edge < 0 && now < finals[i].status.at_edge + 64) continue;
+        if (o.start_edge >= 0 && now < finals[i].status.at_edge + 8) continue;
+        code = order_outcome(cfg[o.session], tmpl[o.session][o.tmpl], o, decided);
+        judge_beats(o, decided, code);
+        cover_order(o, finals[i].status.code);
+        if (o.start_edge < 0 && code == MST_ST_SENT)
+          error($sformatf("tag %0d session %0d: status %0d for an order that never reached the wire", o.tag,
+                          o.session, finals[i].status.code));
+        else if (code != finals[i].status.code)
+          error($sformatf("tag %0d session %0d: status %0d, model %0d", o.tag, o.session, finals[i].status.code, code));
+        for (int k = 0; k < session_orders[o.session].size(); k++)
+            if (session_orders[o.session][k] == o) begin
+              session_orders[o.session].delete(k);
+              break;
+            end
+        finals.delete(i);
+        i--;
+      end
+      for (int i = 0; i < unmatched.size(); i++)
+        if (match_expected(unmatched[i])) begin
+          unmatched.delete(i);
+          i--;
+        end else if (now > unmatched[i].at_edge + 256) begin
+          error($sformatf("unexpected status tag %0d session %0d code %0d at edge %0d", unmatched[i].tag,
+                          unmatched[i].session, unmatched[i].code, unmatched[i].at_edge));
+          unmatched.delete(i);
+          i--;
+        end
+      foreach (expected[i])
+        if (now > expected[i].beat_edge + 512) begin
+          error($sformatf("no status code %0d for tag %0d", expected[i].code, expected[i].tag));
+          expected.delete(i);
+          break;
+        end
+    endfunction
+
+    function void cover_order(mst_order o, bit [3:0] code);
+      order_cover_t c;
+      mst_template t;
+      mst_session_cfg k;
+      int payload_edge, decide;
+      t = tmpl[o.session][o.tmpl];
+      k = cfg[o.session];
+      c.code = code;
+      c.speculative = o.speculative;
+      c.started = o.start_edge >= 0;
+      c.lane4 = o.lane4;
+      c.vlan = k.vlan_en;
+      c.ts = k.ts_on;
+      c.balance = t.balance_en;
+      c.fix = t.fix_en;
+      c.abort_phase = -1;
+      if (o.abort_edge >= 0) begin
+        payload_edge = o.start_edge + byte_leave_offset(payload_position(k), o.lane4);
+        decide = o.start_edge + commit_deadline(k, t.length(), o.lane4);
+        if (!c.started || o.abort_edge < o.start_edge) c.abort_phase = 0;
+        else if (o.abort_edge == o.start_edge) c.abort_phase = 1;
+        else if (o.abort_edge < payload_edge) c.abort_phase = 2;
+        else if (o.abort_edge < decide) c.abort_phase = 3;
+        else if (o.abort_edge == decide) c.abort_phase = 4;
+      end
+      order_samples.push_back(c);
+      foreach (t.field[i]) begin
+        field_cover_t f;
+        if (!t.field[i].valid || !o.present[i]) continue;
+        f.kind = t.field[i].kind;
+        f.width = t.field[i].width;
+        f.slip = c.started ? int'(o.field_edge[i] - o.start_edge) - field_deadline(k, t, i, o.lane4) : -1000;
+        field_samples.push_back(f);
+      end
+    endfunction
+
+    // END OF TEST
+
+    function void final_check(mst_peer peer, bit check_streams);
+      foreach (open_order[t])
+        if (open_order[t] != null) error($sformatf("tag %0d: order armed at edge %0d has no final status", t, open_order[t].arm_edge));
+      foreach (finals[i]) error($sformatf("tag %0d: status not judged", finals[i].order.tag));
+      foreach (expected[i]) error($sformatf("tag %0d: status code %0d never came", expected[i].tag, expected[i].code));
+      if (!check_streams) return;
+      foreach (committed[s]) begin
+        bytes_t got;
+        if (committed[s].size() == 0) continue;
+        got = peer.received_stream(s);
+        if (got.size() != committed[s].size())
+          error($sformatf("session %0d: peer holds %0d bytes, %0d were committed", s, got.size(), committed[s].size()));
+        else
+          foreach (got[i])
+            if (got[i] != committed[s][i]) begin
+              error($sformatf("session %0d: peer stream differs at byte %0d", s, i));
+              break;
+            end
+      end
+    endfunction
+
+    function void report();
+      $display("scoreboard: %0d good and %0d bad frames, %0d order, %0d host, %0d retransmitted, %0d control",
+               frames_good, frames_bad, order_frames, host_frames, retransmits, control_frames);
+      $display("scoreboard: %0d status beats, %0d errors (%0d checksum, %0d length, %0d decimal)", statuses, errors,
+               checksum_errors, length_errors, decimal_errors);
+    endfunction
+  endclass
+
+endpackage

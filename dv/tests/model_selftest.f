@@ -1,0 +1,4 @@
++incdir+../../rtl/include
+../model/mst_types_pkg.sv
+../model/mst_model_pkg.sv
+model_selftest.sv

@@ -1,0 +1,314 @@
+`timescale 1ns / 1ps
+
+module mst_model_selftest;
+
+  import mst_types_pkg::*;
+  import mst_model_pkg::*;
+
+  `include "mst_defs.vh"
+
+  int    errors;
+  int    checks;
+  string cases_dir;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  function automatic bytes_t text_bytes(string s);
+    bytes_t b;
+    for (int i = 0; i < s.len(); i++) b.push_back(s[i]);
+    return b;
+  endfunction
+
+  function automatic bytes_t part(input bytes_t b, input int start, input int len);
+    bytes_t p;
+    for (int i = 0; i < len; i++) p.push_back(b[start+i]);
+    return p;
+  endfunction
+
+  // ARITHMETIC
+
+  task automatic arithmetic_vectors();
+    bytes_t b;
+    rtt_state_t r;
+
+    // RFC 1071 section 3 example
+    b = '{8'h00, 8'h01, 8'hf2, 8'h03, 8'hf4, 8'hf5, 8'hf6, 8'hf7};
+    check(ones_sum(b, 0, 8) == 16'hddf2, $sformatf("RFC 1071 example sums to %04h", ones_sum(b, 0, 8)));
+    check(ones_sum(b, 1, 3) == 16'h04f2, "odd start sum");
+    check(aligned_sum(b, 1, 3) == 16'hf204, "odd start sum after rotation");
+    check(ones_add(16'hffff, 16'h0001) == 16'h0001, "end-around carry");
+    check(ones_add(16'hffff, 16'h0000) == 16'hffff, "negative zero kept");
+    check(ones_add(16'h0000, 16'h0000) == 16'h0000, "positive zero kept");
+    b = '{8'hff, 8'hff, 8'hff, 8'hff};
+    check(ones_sum(b, 0, 4) == 16'hffff, "sum of 0xFFFF words stays 0xFFFF");
+
+    b = text_bytes("123456789");
+    check(crc32(b, 9) == 32'hcbf43926, $sformatf("CRC-32 check value %08h", crc32(b, 9)));
+
+    check(seq_lt(32'hffff_ff00, 32'h0000_0010), "SEQ below across the wrap");
+    check(!seq_lt(32'h0000_0010, 32'hffff_ff00), "SEQ above across the wrap");
+    check(seq_le(32'h8000_0000, 32'h8000_0000) && !seq_lt(32'h8000_0000, 32'h8000_0000), "SEQ equal");
+    check(seq_gt(32'h0000_0000, 32'hffff_ffff), "SEQ successor of 2^32-1");
+    check(usable_window(32'd1000, 32'd4000, 32'hffff_fff0, 32'hffff_ff00) == 32'd760, "usable window across the wrap");
+    check(usable_window(32'd100, 32'd4000, 32'd300, 32'd100) == 32'd0, "usable window saturates at zero");
+
+    // RFC 6298 with S = 8 SRTT and V = 4 RTTVAR, vectors worked by hand from the specification
+    r = '0;
+    r = rtt_update(r, 32'd100, 32'd1, 32'd100000);
+    check(r.srtt == 800 && r.rttvar == 200 && r.rto == 300, $sformatf("first RTT sample %0d %0d %0d", r.srtt, r.rttvar, r.rto));
+    r = rtt_update(r, 32'd60, 32'd1, 32'd100000);
+    check(r.srtt == 760 && r.rttvar == 190 && r.rto == 285, $sformatf("second RTT sample %0d %0d %0d", r.srtt, r.rttvar, r.rto));
+    r = rtt_update(r, 32'd7, 32'd1, 32'd100000);
+    check(r.srtt == 672 && r.rttvar == 231 && r.rto == 315, $sformatf("third RTT sample %0d %0d %0d", r.srtt, r.rttvar, r.rto));
+    r = rtt_update(r, 32'd3, 32'd1, 32'd100000);
+    check(r.srtt == 591 && r.rttvar == 255 && r.rto == 328, $sformatf("fourth RTT sample %0d %0d %0d", r.srtt, r.rttvar, r.rto));
+    r = rtt_update(r, 32'd0, 32'd400, 32'd100000);
+    check(r.rto == 400, "RTO raised to RTO_MIN");
+    r = rtt_update(r, 32'hffff_ffff, 32'd1, 32'd1000);
+    check(r.rto == 1000, "sample saturated and RTO clamped to RTO_MAX");
+    check(rto_timeout(32'd300, 1, 32'd1000) == 32'd600 && rto_timeout(32'd600, 2, 32'd1000) == 32'd1000 &&
+          rto_timeout(32'd1, 40, 32'hffff_ffff) == 32'd32768, "RTO backoff, ceiling and saturation at 15");
+  endtask
+
+  // SCAPY FRAMES, ASCII AND FIX VECTORS
+
+  task automatic file_vectors();
+    int fd, frames, texts, fixes;
+    string tag;
+    fd = $fopen({cases_dir, "/model_frames.txt"}, "r");
+    if (fd == 0) begin
+      check(1'b0, "cannot read model_frames.txt");
+      return;
+    end
+    void'($fgets(tag, fd));
+    frames = 0;
+    texts = 0;
+    fixes = 0;
+    while ($fscanf(fd, "%s", tag) == 1 && tag != "E") begin
+      if (tag == "F") begin
+        mst_session_cfg cfg;
+        tcp_fields_t h;
+        int vlan, ts, syn, plen, flen;
+        bit [15:0] tci;
+        bytes_t payload, frame, built, on_wire;
+        bit [7:0] b;
+        parsed_t p;
+        cfg = new();
+        cfg.wscale = 4'd7;
+        void'($fscanf(fd, "%d %h %d %d %h %h %h %h %h %h %h %d %d", vlan, tci, ts, syn, h.seq, h.ack, h.flags,
+                      h.window, h.tsval, h.tsecr, h.ip_id, plen, flen));
+        cfg.vlan_en = vlan;
+        cfg.vlan_tci = tci;
+        cfg.ts_on = ts;
+        for (int i = 0; i < plen; i++) begin
+          void'($fscanf(fd, "%h", b));
+          payload.push_back(b);
+        end
+        for (int i = 0; i < flen; i++) begin
+          void'($fscanf(fd, "%h", b));
+          frame.push_back(b);
+        end
+        built = build_frame(cfg, h, payload);
+        on_wire = wire_frame(built);
+        check(on_wire == frame, $sformatf("frame %0d differs from scapy", frames));
+        p = parse_frame(built);
+        check(p.ok && p.ip_sum_ok && p.tcp_sum_ok && p.h.seq == h.seq && p.payload_len == plen,
+              $sformatf("frame %0d does not parse back", frames));
+        if (frames == 0) check({built[50], built[51]} == 16'h0000, "frame with a 0xFFFF sum carries 0x0000");
+        frames++;
+      end else if (tag == "A") begin
+        bit [63:0] value;
+        int width, scale, plus, fits;
+        bytes_t expected, text;
+        bit [7:0] b;
+        bit ok;
+        void'($fscanf(fd, "%h %d %d %d %d", value, width, scale, plus, fits));
+        if (fits)
+          for (int i = 0; i < width; i++) begin
+            void'($fscanf(fd, "%h", b));
+            expected.push_back(b);
+          end
+        else void'($fscanf(fd, "%h", b));
+        ok = format_ascii(longint'(value), width, scale, plus, text);
+        check(ok == fits && (!fits || text == expected),
+              $sformatf("ASCII %0d width %0d scale %0d", longint'(value), width, scale));
+        texts++;
+      end else if (tag == "X") begin
+        int n;
+        bytes_t raw, filled;
+        bit [7:0] b;
+        mst_template t;
+        void'($fscanf(fd, "%d", n));
+        for (int i = 0; i < n; i++) begin
+          void'($fscanf(fd, "%h", b));
+          raw.push_back(b);
+        end
+        for (int i = 0; i < n; i++) begin
+          void'($fscanf(fd, "%h", b));
+          filled.push_back(b);
+        end
+        t = new();
+        t.payload = raw;
+        t.fix_en = 1'b1;
+        check(t.committed_payload() == filled, "FIX BodyLength and CheckSum differ from the reference");
+        fixes++;
+      end
+    end
+    $fclose(fd);
+    check(frames > 40 && texts > 200 && fixes == 2, $sformatf("read %0d frames, %0d texts, %0d FIX messages", frames, texts, fixes));
+  endtask
+
+  // BALANCE SLOT AND FIX TRAILER
+
+  function automatic bit same_sum(bit [15:0] a, bit [15:0] b);
+    return a == b || (a == 16'h0000 && b == 16'hffff) || (a == 16'hffff && b == 16'h0000);
+  endfunction
+
+  task automatic template_properties();
+    for (int n = 0; n < 500; n++) begin
+      mst_template t;
+      bytes_t base, sent;
+      bit [63:0] values[FIELDS];
+      bit present[FIELDS];
+      int cursor, length;
+      length = $urandom_range(40, 256);
+      t = new();
+      for (int i = 0; i < length; i++) t.payload.push_back(8'($urandom));
+      cursor = $urandom_range(0, 5);
+      for (int f = 0; f < FIELDS; f++) begin
+        bit ascii;
+        ascii = $urandom_range(1);
+        t.field[f].valid = 1'b1;
+        t.field[f].offset = cursor;
+        t.field[f].kind = ascii ? MST_FK_ASCII : 2'($urandom_range(1));
+        t.field[f].width = ascii ? $urandom_range(4, 12) : (1 << $urandom_range(3));
+        t.field[f].scale = ascii ? $urandom_range(0, 2) : 0;
+        t.field[f].limit = ascii ? 64'd99 : 64'hffff_ffff_ffff_ffff;
+        values[f] = ascii ? 64'($urandom_range(0, 99)) : {$urandom, $urandom};
+        present[f] = 1'b1;
+        cursor += t.field[f].width + $urandom_range(0, 3);
+        if (cursor + 18 > length) begin
+          t.field[f].valid = 1'b0;
+          break;
+        end
+      end
+      t.balance_en = 1'b1;
+      t.balance_offset = $urandom_range(cursor + 16 > length - 2 ? length - 2 : cursor + 16, length - 2);
+      base = t.committed_payload();
+      sent = t.render(values, present);
+      check(same_sum(ones_sum(sent, 0, sent.size()), ones_sum(base, 0, base.size())),
+            $sformatf("balance slot at %0d does not keep the payload sum", t.balance_offset));
+    end
+
+    // FIX trailer after late fields
+    begin
+      mst_template t;
+      bytes_t sent;
+      bit [63:0] values[FIELDS];
+      bit present[FIELDS];
+      int trailer, sum;
+      string text;
+      text = {"8=FIX.4.4", "\001", "9=000", "\001", "35=D", "\001", "38=00000000", "\001", "44=0000000.00", "\001",
+              "10=000", "\001"};
+      t = new();
+      t.payload = text_bytes(text);
+      t.fix_en = 1'b1;
+      t.field[0] = '{1'b1, 24, MST_FK_ASCII, 8, 0, 1'b0, 64'd99999999};
+      t.field[1] = '{1'b1, 36, MST_FK_ASCII, 10, 2, 1'b0, 64'd9999999};
+      values[0] = 64'd1500;
+      values[1] = 64'(-12345);
+      present[0] = 1'b1;
+      present[1] = 1'b1;
+      present[2] = 1'b0;
+      present[3] = 1'b0;
+      sent = t.render(values, present);
+      trailer = fix_trailer(sent);
+      sum = 0;
+      for (int i = 0; i < trailer; i++) sum += sent[i];
+      sum = sum % 256;
+      check(sent[trailer+3] == 8'h30 + sum / 100 && sent[trailer+4] == 8'h30 + (sum % 100) / 10 &&
+            sent[trailer+5] == 8'h30 + sum % 10, $sformatf("FIX CheckSum after late fields, sum %0d", sum));
+      check(part(sent, 24, 8) == text_bytes("00001500") && part(sent, 36, 10) == text_bytes("-000123.45"),
+            "FIX late fields placed");
+      check(part(sent, 12, 3) == text_bytes("031"), "FIX BodyLength");
+    end
+  endtask
+
+  // ORDER OUTCOMES AND DEADLINES
+
+  task automatic outcome_rules();
+    mst_session_cfg cfg;
+    mst_template t;
+    mst_order o;
+    longint decided;
+    int deadline;
+    cfg = new();
+    t = new();
+    for (int i = 0; i < 64; i++) t.payload.push_back(8'h41);
+    t.field[0] = '{1'b1, 40, MST_FK_BIN_BE, 4, 0, 1'b0, 64'hffff_ffff};
+
+    // wire positions: checksum at byte 50, payload at 54, field at 94
+    check(byte_leave_offset(50, 1'b0) == 7 && byte_leave_offset(50, 1'b1) == 7, "checksum word");
+    check(field_deadline(cfg, t, 0, 1'b0) == 3, "binary field bounded by the checksum word");
+    t.balance_en = 1'b1;
+    t.balance_offset = 60;
+    check(field_deadline(cfg, t, 0, 1'b0) == 10 && field_deadline(cfg, t, 0, 1'b1) == 11, "binary field on its own word");
+    check(commit_deadline(cfg, 64, 1'b0) == 14 && commit_deadline(cfg, 64, 1'b1) == 15, "decision edge");
+    deadline = field_deadline(cfg, t, 0, 1'b0);
+
+    // field on its deadline, then one edge late
+    o = new();
+    o.arm_edge = 100;
+    o.start_edge = 103;
+    o.present[0] = 1'b1;
+    o.field_edge[0] = 103 + deadline;
+    o.commit_edge = 103 + deadline;
+    check(order_outcome(cfg, t, o, decided) == MST_ST_SENT && decided == 117, "field on its deadline edge");
+    o.field_edge[0] = 104 + deadline;
+    o.commit_edge = 104 + deadline;
+    check(order_outcome(cfg, t, o, decided) == MST_ST_LATE_MISS, "field one edge late");
+
+    // commit and abort on one beat
+    o.field_edge[0] = 101;
+    o.commit_edge = 105;
+    o.abort_edge = 105;
+    check(order_outcome(cfg, t, o, decided) == MST_ST_ABORTED, "abort wins over commit on one beat");
+
+    // abort on the decision edge, then one edge after it
+    o.commit_edge = -1;
+    o.abort_edge = 117;
+    check(order_outcome(cfg, t, o, decided) == MST_ST_ABORTED, "abort on the decision edge");
+    o.commit_edge = 110;
+    o.abort_edge = 118;
+    check(order_outcome(cfg, t, o, decided) == MST_ST_SENT, "abort after the decision");
+
+    // range failure with commit on the same beat
+    o.abort_edge = -1;
+    o.commit_edge = 101;
+    o.range_bad[0] = 1'b1;
+    check(order_outcome(cfg, t, o, decided) == MST_ST_RANGE && decided == 102, "range failure wins over commit");
+
+    // commit with a field missing, before any start
+    o = new();
+    o.commit_edge = 101;
+    check(order_outcome(cfg, t, o, decided) == MST_ST_LATE_MISS, "commit with a field missing");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    arithmetic_vectors();
+    file_vectors();
+    template_properties();
+    outcome_rules();
+    if (errors != 0) $fatal(1, "model selftest FAILED: %0d of %0d checks", errors, checks);
+    $display("model selftest PASSED: %0d checks", checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,103 @@
+# Top-level tests, model and BFM self-tests, the seeded campaign
+
+DV_OUT     := build/dv
+DV_TB      := dv/tb/tb_top.f
+DV_SEED    ?= 1
+DV_PCAP    := dv/scripts/pcap_check.sh
+
+# $(call dv_top_test,TARGET,TEST,MIN_RETX,MAX_RETX,EXTRA): target test-top-TARGET runs +TEST=TEST
+define dv_top_test
+.PHONY: test-top-$(1)
+test-top-$(1):
+	@rm -rf $(DV_OUT)/$(1) && mkdir -p $(DV_OUT)/$(1)
+	$$(call sim_run,tb_top,$(DV_TB),$(DV_SEED),+TEST=$(2) +OUTDIR=$(DV_OUT)/$(1) $(5))
+	$(DV_PCAP) $(DV_OUT)/$(1) $(3) $(4)
+TOP_TESTS += test-top-$(1)
+endef
+
+# The same from a random start state of the engine
+define dv_top_test_random
+.PHONY: test-top-$(1)
+test-top-$(1):
+	@rm -rf $(DV_OUT)/$(1) && mkdir -p $(DV_OUT)/$(1)
+	$$(call sim_run_random,tb_top,$(DV_TB),$(DV_SEED),mst_toe,+TEST=$(2) +OUTDIR=$(DV_OUT)/$(1) $(5))
+	$(DV_PCAP) $(DV_OUT)/$(1) $(3) $(4)
+TOP_TESTS += test-top-$(1)
+endef
+
+# DIRECTED
+$(eval $(call dv_top_test,open-close,open_close,0,0,))
+$(eval $(call dv_top_test,open-close-scapy,open_close_scapy,0,0,))
+$(eval $(call dv_top_test,order-conservative,order_conservative,0,0,))
+$(eval $(call dv_top_test,order-spec-commit,order_spec_commit,0,0,))
+$(eval $(call dv_top_test,order-spec-abort,order_spec_abort,0,0,))
+$(eval $(call dv_top_test,abort-commit-same-beat,abort_commit_same_beat,0,0,))
+$(eval $(call dv_top_test,field-deadline,field_deadline,0,0,))
+$(eval $(call dv_top_test,csum-ffff,csum_ffff,0,0,))
+$(eval $(call dv_top_test,seq-wrap-retx,seq_wrap_retx,1,3,))
+$(eval $(call dv_top_test,retx-reloaded-template,retx_reloaded_template,1,3,))
+$(eval $(call dv_top_test,rto-resend,rto_resend,1,3,))
+$(eval $(call dv_top_test,dupack3,dupack3,1,1,))
+$(eval $(call dv_top_test,rtt-estimator,rtt_estimator,0,0,))
+$(eval $(call dv_top_test,zero-window,zero_window,0,0,))
+$(eval $(call dv_top_test,persist-probe,persist_probe,0,any,))
+$(eval $(call dv_top_test,blocked-arms-stream,blocked_arms_stream,0,0,))
+$(eval $(call dv_top_test,status-fifo,status_fifo,0,0,))
+$(eval $(call dv_top_test,fin-after-orders,fin_after_orders,0,0,))
+$(eval $(call dv_top_test,reset-core,reset_core,0,0,))
+$(eval $(call dv_top_test,reset-bus,reset_bus,0,0,))
+$(eval $(call dv_top_test,latency-targets,latency_targets,0,0,))
+$(eval $(call dv_top_test,sustained-rate,sustained_rate,0,0,))
+$(eval $(call dv_top_test_random,reset-core-random,reset_core,0,0,))
+
+# SHIPPED BUILDS WITHOUT SPECULATION OR INSTRUMENTATION
+$(eval $(call dv_top_test,order-conservative-nospec,order_conservative,0,0,+define+MST_SPEC_EN=0))
+$(eval $(call dv_top_test,order-conservative-noinstr,order_conservative,0,0,+define+MST_INSTR_EN=0))
+
+# SEEDED CAMPAIGN (a 2,000-frame slice runs in CI)
+$(eval $(call dv_top_test,campaign-short,campaign,0,0,+FRAMES=2000))
+
+.PHONY: campaign
+campaign:
+	@rm -rf $(DV_OUT)/campaign && mkdir -p $(DV_OUT)/campaign
+	$(call sim_run,tb_top,$(DV_TB),$(DV_SEED),+TEST=campaign +FRAMES=100000 +OUTDIR=$(DV_OUT)/campaign)
+	$(DV_PCAP) $(DV_OUT)/campaign 0 0
+
+# SELF-TESTS OF THE MODEL AND THE BFMS
+.PHONY: test-model-selftest test-bfm-selftest test-cases-current
+test-model-selftest:
+	@mkdir -p $(DV_OUT)/model_selftest
+	$(call sim_run,mst_model_selftest,dv/tests/model_selftest.f,$(DV_SEED),+CASES=dv/tests/cases)
+
+test-bfm-selftest:
+	@rm -rf $(DV_OUT)/bfm_selftest && mkdir -p $(DV_OUT)/bfm_selftest
+	$(call sim_run,mst_bfm_selftest,dv/tests/bfm_selftest.f,$(DV_SEED),+OUTDIR=$(DV_OUT)/bfm_selftest)
+	$(DV_PCAP) $(DV_OUT)/bfm_selftest 2 2
+
+# The committed scapy cases must match what the generator writes today
+test-cases-current:
+	@rm -rf $(DV_OUT)/cases && mkdir -p $(DV_OUT)/cases
+	python3 dv/tests/cases/gen_cases.py $(DV_OUT)/cases
+	diff -r -q --exclude='*.py' --exclude=__pycache__ dv/tests/cases $(DV_OUT)/cases
+
+TOP_TESTS += test-model-selftest test-bfm-selftest test-cases-current
+
+# The self-tests again under Verilator, which the coverage runs use
+VERILATOR      ?= verilator
+DV_VL_FLAGS    := --binary --timing -Wno-fatal -Wno-lint -Wno-style
+
+.PHONY: test-model-selftest-verilator test-bfm-selftest-verilator
+test-model-selftest-verilator:
+	@rm -rf $(DV_OUT)/vl_model && mkdir -p $(DV_OUT)/vl_model
+	$(VERILATOR) $(DV_VL_FLAGS) --top-module mst_model_selftest -F dv/tests/model_selftest.f \
+		-Mdir $(DV_OUT)/vl_model/obj >$(DV_OUT)/vl_model/build.log
+	$(DV_OUT)/vl_model/obj/Vmst_model_selftest +CASES=dv/tests/cases
+
+test-bfm-selftest-verilator:
+	@rm -rf $(DV_OUT)/vl_bfm && mkdir -p $(DV_OUT)/vl_bfm/run
+	$(VERILATOR) $(DV_VL_FLAGS) --top-module mst_bfm_selftest -F dv/tests/bfm_selftest.f \
+		-Mdir $(DV_OUT)/vl_bfm/obj >$(DV_OUT)/vl_bfm/build.log
+	$(DV_OUT)/vl_bfm/obj/Vmst_bfm_selftest +OUTDIR=$(DV_OUT)/vl_bfm/run
+	$(DV_PCAP) $(DV_OUT)/vl_bfm/run 2 2
+
+TOP_TESTS += test-model-selftest-verilator test-bfm-selftest-verilator

@@ -1,0 +1,223 @@
+// CONSERVATIVE AND SPECULATIVE ORDERS
+
+task automatic order_round(int sessions, int per_session, int t);
+  mst_strat_beat last;
+  int tag;
+  tag = 0;
+  for (int k = 0; k < per_session; k++)
+    for (int s = 0; s < sessions; s++) begin
+      wait_tag_free(2'(tag));
+      send_order(2'(tag), s, t, last);
+      tag = (tag + 1) % 4;
+    end
+  drain();
+endtask
+
+task automatic test_order_conservative();
+  setup_sessions(4, 1'b0);
+  order_round(4, 6, TMPL_BIN);
+  order_round(4, 6, TMPL_BIN_BAL);
+  order_round(4, 2, TMPL_FIX);
+  if (sb.lane_count[0] == 0 || sb.lane_count[1] == 0)
+    tb_error($sformatf("orders started on lane 0 %0d times and on lane 4 %0d times, both needed", sb.lane_count[0], sb.lane_count[1]));
+endtask
+
+task automatic test_order_spec_commit();
+  setup_sessions(4, 1'b1);
+  order_round(4, 6, TMPL_BIN_BAL);
+  order_round(4, 4, TMPL_ASC_BAL);
+  order_round(4, 4, TMPL_BIN);
+  if (sb.lane_count[0] == 0 || sb.lane_count[1] == 0)
+    tb_error($sformatf("orders started on lane 0 %0d times and on lane 4 %0d times, both needed", sb.lane_count[0], sb.lane_count[1]));
+endtask
+
+// Arm-to-start latency of the idle link, measured on one probe order
+task automatic probe_start(int s, int t, output longint latency, output bit lane4);
+  mst_strat_beat last, first;
+  mst_wire_frame w;
+  wait_tag_free(2'd0);
+  drain(100);
+  pcs.tx_starts.delete();
+  first = arm(2'd0, s, t);
+  foreach (sb.tmpl[s][t].field[i])
+    if (sb.tmpl[s][t].field[i].valid) last = field(2'd0, s, i, random_value(sb.tmpl[s][t], i), 0, 1'b0);
+  last = ctrl(2'd0, s, 1'b1, 1'b0);
+  wait_start(w);
+  wait_beat(last);
+  latency = (w == null) ? 3 : w.start_edge - first.accepted_edge;
+  lane4 = (w == null) ? 1'b0 : w.lane4;
+  wait_tag_free(2'd0);
+  drain(100);
+endtask
+
+// Abort placed at an edge counted from the predicted start word. Fields go on the edges after
+// the ARM as long as they come before the abort.
+task automatic aborted_order(int s, int t, int abort_offset, longint latency);
+  mst_strat_beat a, b;
+  longint arm_edge, abort_edge, at;
+  wait_tag_free(2'd1);
+  drain(100);
+  arm_edge = edge_count + 3;
+  abort_edge = arm_edge + latency + abort_offset;
+  a = arm(2'd1, s, t, arm_edge);
+  at = arm_edge + 1;
+  foreach (sb.tmpl[s][t].field[i])
+    if (sb.tmpl[s][t].field[i].valid && at < abort_edge) b = field(2'd1, s, i, random_value(sb.tmpl[s][t], i), at++);
+  b = ctrl(2'd1, s, 1'b0, 1'b1, abort_edge);
+  wait_beat(b);
+  if (b.accepted_edge != abort_edge) tb_error($sformatf("abort accepted on edge %0d, aimed at %0d", b.accepted_edge, abort_edge));
+  wait_tag_free(2'd1);
+endtask
+
+// With nothing in flight SND.UNA equals SND.NXT, which has no register of its own
+task automatic check_snd_nxt(int s);
+  bit [31:0] value;
+  drain(300);
+  session_snd_una(s, value);
+  if (value != sb.snd_nxt[s]) tb_error($sformatf("session %0d: SND.UNA register %08h, model SND.NXT %08h", s, value, sb.snd_nxt[s]));
+endtask
+
+task automatic test_order_spec_abort();
+  longint latency;
+  bit lane4;
+  mst_strat_beat last;
+  int points[5];
+  setup_sessions(1, 1'b1, 32'h2000_0000, 1'b0);
+  probe_start(0, TMPL_BIN_BAL, latency, lane4);
+
+  // before the start, on the start edge, in the header, in the payload, on the decision edge
+  points = '{-2, 0, 3, 9, commit_deadline(sb.cfg[0], sb.tmpl[0][TMPL_BIN_BAL].length(), lane4)};
+  foreach (points[i]) begin
+    aborted_order(0, TMPL_BIN_BAL, points[i], latency);
+    check_snd_nxt(0);
+    send_order(2'd2, 0, TMPL_BIN_BAL, last);
+    wait_tag_free(2'd2);
+    check_snd_nxt(0);
+  end
+  if (sb.frames_bad < 4) tb_error($sformatf("%0d frames ended with an error, 4 expected", sb.frames_bad));
+endtask
+
+task automatic test_abort_commit_same_beat();
+  longint latency;
+  bit lane4;
+  mst_strat_beat a, b;
+  setup_sessions(2, 1'b1, 32'h3000_0000, 1'b0);
+  probe_start(0, TMPL_BIN_BAL, latency, lane4);
+
+  // speculative frame on the wire
+  a = arm(2'd1, 0, TMPL_BIN_BAL);
+  foreach (sb.tmpl[0][TMPL_BIN_BAL].field[i]) b = field(2'd1, 0, i, random_value(sb.tmpl[0][TMPL_BIN_BAL], i));
+  b = ctrl(2'd1, 0, 1'b1, 1'b1, 0);
+  wait_tag_free(2'd1);
+  check_snd_nxt(0);
+
+  // conservative order before its start
+  sb.spec_mode[1] = 1'b0;
+  axil.write_ok(session_reg(1, REG_S_MODE), 32'd0);
+  a = arm(2'd2, 1, TMPL_BIN);
+  foreach (sb.tmpl[1][TMPL_BIN].field[i]) b = field(2'd2, 1, i, random_value(sb.tmpl[1][TMPL_BIN], i));
+  b = ctrl(2'd2, 1, 1'b1, 1'b1);
+  wait_tag_free(2'd2);
+  check_snd_nxt(1);
+
+  // out-of-range field with commit on the same beat, binary then ASCII
+  a = arm(2'd3, 1, TMPL_MIN);
+  b = field(2'd3, 1, 0, sb.tmpl[1][TMPL_MIN].field[0].limit + 1, 0, 1'b1);
+  wait_tag_free(2'd3);
+  a = arm(2'd0, 0, TMPL_ASC_BAL);
+  b = field(2'd0, 0, 0, -(sb.tmpl[0][TMPL_ASC_BAL].field[0].limit + 1), 0, 1'b1);
+  wait_tag_free(2'd0);
+  check_snd_nxt(0);
+  check_snd_nxt(1);
+  if (sb.outcome_count[MST_ST_ABORTED] != 2 || sb.outcome_count[MST_ST_RANGE] != 2)
+    tb_error($sformatf("%0d aborted and %0d range statuses, 2 and 2 expected", sb.outcome_count[MST_ST_ABORTED],
+           sb.outcome_count[MST_ST_RANGE]));
+endtask
+
+// LATE FIELD DEADLINES
+
+// One order whose field 'index' is accepted 'slip' edges after its deadline (0 is on it).
+// The other fields go on the edges right after the ARM, so the target's deadline must be later.
+task automatic deadline_order(int s, int t, int index, int slip, longint latency, bit lane4);
+  mst_template tp;
+  mst_strat_beat a, b, target;
+  longint arm_edge, start_edge, deadline;
+  mst_wire_frame w;
+  int k;
+  tp = sb.tmpl[s][t];
+  wait_tag_free(2'd1);
+  drain(100);
+  pcs.tx_starts.delete();
+  arm_edge = edge_count + 3;
+  start_edge = arm_edge + latency;
+  deadline = start_edge + field_deadline(sb.cfg[s], tp, index, lane4);
+  a = arm(2'd1, s, t, arm_edge);
+  k = 0;
+  foreach (tp.field[i])
+    if (tp.field[i].valid && i != index) b = field(2'd1, s, i, random_value(tp, i), arm_edge + 1 + k++);
+  if (deadline + slip <= arm_edge + k) tb_error($sformatf("deadline edge %0d leaves no room for the other fields", deadline));
+  target = field(2'd1, s, index, random_value(tp, index), deadline + slip, 1'b1);
+  wait_beat(target);
+  wait_start(w);
+  if (w != null && (w.start_edge != start_edge || w.lane4 != lane4))
+    tb_error($sformatf("deadline case missed its aim: start %0d lane4 %0b, predicted %0d %0b", w.start_edge, w.lane4, start_edge, lane4));
+  if (target.accepted_edge != deadline + slip)
+    tb_error($sformatf("field accepted on edge %0d, aimed at %0d", target.accepted_edge, deadline + slip));
+  wait_tag_free(2'd1);
+endtask
+
+task automatic test_field_deadline();
+  longint latency;
+  bit lane4;
+  int cases[4][2] = '{'{TMPL_BIN, 2}, '{TMPL_BIN_BAL, 3}, '{TMPL_ASC_BAL, 0}, '{TMPL_FIX_ONE, 1}};
+
+  // session 1 carries the VLAN tag, which moves every position by four bytes
+  setup_sessions(2, 1'b1, 32'h4000_0000);
+  foreach (cases[c])
+    for (int s = 0; s < 2; s++) begin
+      probe_start(s, cases[c][0], latency, lane4);
+      deadline_order(s, cases[c][0], cases[c][1], 0, latency, lane4);
+      deadline_order(s, cases[c][0], cases[c][1], 1, latency, lane4);
+    end
+  if (sb.outcome_count[MST_ST_LATE_MISS] != 8) tb_error($sformatf("%0d late-field misses, 8 expected", sb.outcome_count[MST_ST_LATE_MISS]));
+endtask
+
+// CHECKSUM OF 0xFFFF
+
+task automatic test_csum_ffff();
+  mst_strat_beat a, b;
+  mst_template tp;
+  mst_order o;
+  tcp_fields_t h;
+  bytes_t f;
+  parsed_t p;
+  bit [15:0] rest;
+  int sent_before;
+  setup_sessions(1, 1'b0, 32'h5000_0000, 1'b0);
+  tp = sb.tmpl[0][TMPL_MIN];
+
+  // first order shows the header that the next one will carry
+  send_order(2'd0, 0, TMPL_MIN, b);
+  wait_tag_free(2'd0);
+  drain(100);
+
+  // field value that brings the whole TCP sum to 0xFFFF
+  o = new();
+  o.present[0] = 1'b1;
+  o.value[0] = 64'd0;
+  o.seq = sb.snd_nxt[0];
+  h = sb.last_header[0];
+  f = order_frame(sb.cfg[0], tp, o, h);
+  p = parse_frame(f);
+  rest = ~tcp_checksum(f, p.ip_start, p.tcp_start, f.size() - p.tcp_start);
+  sent_before = sb.order_frames;
+  a = arm(2'd1, 0, TMPL_MIN);
+  b = field(2'd1, 0, 0, {48'd0, ~rest}, 0, 1'b1);
+  o.value[0] = {48'd0, ~rest};
+  f = order_frame(sb.cfg[0], tp, o, h);
+  if ({f[tcp_checksum_position(sb.cfg[0])], f[tcp_checksum_position(sb.cfg[0])+1]} != 16'h0000)
+    tb_error($sformatf("model frame does not carry a checksum of 0x0000"));
+  wait_tag_free(2'd1);
+  drain(100);
+  if (sb.order_frames != sent_before + 1) tb_error($sformatf("order with a 0xFFFF sum did not leave"));
+endtask

@@ -1,0 +1,225 @@
+// RETRANSMISSION
+
+function automatic int total_retransmissions();
+  int n = 0;
+  foreach (peer.conn[s]) n += peer.conn[s].retransmissions;
+  return n;
+endfunction
+
+task automatic wait_retransmissions(int count, int timeout);
+  repeat (timeout) begin
+    if (total_retransmissions() >= count) return;
+    @(negedge clk);
+  end
+  tb_error($sformatf("%0d retransmissions after %0d edges, %0d expected", total_retransmissions(), timeout, count));
+endtask
+
+task automatic conservative_orders(int s, int t, int count);
+  mst_strat_beat last;
+  for (int k = 0; k < count; k++) begin
+    wait_tag_free(2'(k % 4));
+    send_order(2'(k % 4), s, t, last);
+  end
+endtask
+
+// The fourth order spans SEQ 2^32 and is lost once, so its RTO copy crosses the wrap.
+task automatic test_seq_wrap_retx();
+  bit [31:0] iss;
+  iss = 32'hffff_ff00;
+  setup_sessions(0, 1'b0);
+  session_setup(0, 1'b0, 1'b1, 1'b0);
+  for (int t = 0; t <= TMPL_MIN; t++) template_must_load(0, t, standard_template(t));
+  session_open(0, iss);
+  peer.drop_in_seq.push_back(iss + 1 + 3 * 64);
+  conservative_orders(0, TMPL_BIN, 6);
+  wait_retransmissions(1, 200000);
+  drain(500);
+  if (sb.snd_nxt[0] != iss + 1 + 6 * 64) tb_error($sformatf("SND.NXT %08h, %08h expected after the wrap", sb.snd_nxt[0], iss + 1 + 6 * 64));
+endtask
+
+task automatic test_rto_resend();
+  longint sent_edge;
+  setup_sessions(1, 1'b0, 32'h6000_0000, 1'b0);
+  peer.drop_in_count = 1;
+  sent_edge = edge_count;
+  conservative_orders(0, TMPL_BIN, 1);
+  wait_retransmissions(1, 200000);
+  $display("measured: dropped order resent %0d edges after its arm", edge_count - sent_edge);
+endtask
+
+// The retransmitted copy must come from the buffer, not the reloaded template.
+task automatic test_retx_reloaded_template();
+  mst_template fresh;
+  setup_sessions(1, 1'b0, 32'h6100_0000, 1'b0);
+  peer.drop_in_count = 1;
+  conservative_orders(0, TMPL_BIN, 1);
+  wait_tag_free(2'd0);
+  fresh = standard_template(TMPL_BIN);
+  foreach (fresh.payload[i]) fresh.payload[i] = 8'h7a - 8'(i % 26);
+  template_must_load(0, TMPL_BIN, fresh);
+  wait_retransmissions(1, 200000);
+  conservative_orders(0, TMPL_BIN, 1);
+  drain(500);
+endtask
+
+// The second of six orders is lost, the next three bring three duplicate ACKs.
+task automatic test_dupack3();
+  longint first_edge;
+  setup_sessions(1, 1'b0, 32'h6200_0000, 1'b0);
+  host_timers(391, 1000, 60000, 60000, 60000);
+  peer.drop_in_seq.push_back(32'h6200_0001 + 64);
+  first_edge = edge_count;
+  conservative_orders(0, TMPL_BIN, 6);
+  wait_retransmissions(1, 20000);
+  $display("measured: fast retransmit %0d edges after the first arm", edge_count - first_edge);
+endtask
+
+// WINDOW
+
+task automatic test_zero_window();
+  mst_strat_beat last;
+  int sent;
+  setup_sessions(1, 1'b0, 32'h7000_0000, 1'b0);
+  peer.set_window(0, 16'd0, edge_count);
+  wait_edges(200);
+  sb.window_blocked[0] = 1'b1;
+  sent = sb.order_frames;
+  send_order(2'd0, 0, TMPL_BIN, last);
+  wait_edges(3000);
+  if (sb.order_frames != sent) tb_error($sformatf("order left into a zero window"));
+  sb.window_blocked[0] = 1'b0;
+  peer.set_window(0, 16'hffff, edge_count);
+  wait_tag_free(2'd0);
+  if (sb.order_frames != sent + 1) tb_error($sformatf("order did not leave after the window opened"));
+endtask
+
+task automatic test_persist_probe();
+  mst_strat_beat last;
+  int sent;
+  setup_sessions(1, 1'b0, 32'h7100_0000, 1'b0);
+  peer.set_window(0, 16'd0, edge_count);
+  wait_edges(200);
+  sb.window_blocked[0] = 1'b1;
+  sent = sb.order_frames;
+  send_order(2'd0, 0, TMPL_BIN, last);
+  wait_edges(1000);
+  peer.drop_window_updates = 1'b1;
+  peer.set_window(0, 16'hffff, edge_count);
+  peer.drop_window_updates = 1'b0;
+  sb.window_blocked[0] = 1'b0;
+  wait_tag_free(2'd0, 200000);
+  if (peer.conn[0].probes == 0) tb_error($sformatf("no window probe reached the peer"));
+  if (sb.order_frames != sent + 1) tb_error($sformatf("order did not leave after the probe"));
+endtask
+
+// Session 1 is blocked by its window while session 0 carries a steady order stream.
+task automatic test_blocked_arms_stream();
+  mst_strat_beat last, blocked;
+  int rejected_before;
+  setup_sessions(2, 1'b1, 32'h7200_0000, 1'b0);
+  sb.spec_mode[1] = 1'b0;
+  axil.write_ok(session_reg(1, REG_S_MODE), 32'd0);
+  peer.set_window(1, 16'd0, edge_count);
+  wait_edges(200);
+  sb.window_blocked[1] = 1'b1;
+  send_order(2'd3, 1, TMPL_BIN, blocked);
+  wait_beat(blocked);
+  rejected_before = sb.outcome_count[MST_ST_REJ_WAITING];
+  for (int k = 0; k < 60; k++) begin
+    wait_tag_free(2'(k % 2));
+    send_order(2'(k % 2), 0, TMPL_MIN, last);
+    if (k % 3 == 0) begin
+      wait_tag_free(2'd2);
+      last = arm(2'd2, 1, TMPL_BIN);
+    end
+  end
+  drain();
+  if (sb.outcome_count[MST_ST_REJ_WAITING] - rejected_before != 20)
+    tb_error($sformatf("%0d arms refused with the waiting code, 20 expected", sb.outcome_count[MST_ST_REJ_WAITING] - rejected_before));
+  sb.window_blocked[1] = 1'b0;
+  peer.set_window(1, 16'hffff, edge_count);
+  wait_tag_free(2'd3);
+endtask
+
+// STATUS FIFO AND CLOSE
+
+// Four open orders end by a host abort of their session while rejected arms keep coming.
+task automatic test_status_fifo();
+  mst_strat_beat b;
+  longint abort_edge;
+  setup_sessions(1, 1'b0, 32'h7300_0000, 1'b0);
+  for (int tag = 0; tag < 4; tag++) b = arm(2'(tag), 0, TMPL_BIN);
+  wait_beat(b);
+  abort_edge = edge_count;
+  fork
+    session_command(0, MST_CMD_ABORT, 32'd0, 1'b0);
+    for (int k = 0; k < 24; k++) b = arm(2'(k % 4), 9, TMPL_BIN, abort_edge + 20 + k);
+  join
+  sb.session_reset(0, edge_count);
+  wait_status_count(28, 4000);
+  if (sb.outcome_count[MST_ST_SESS_RESET] != 4) tb_error($sformatf("%0d session-reset statuses, 4 expected", sb.outcome_count[MST_ST_SESS_RESET]));
+endtask
+
+task automatic test_fin_after_orders();
+  mst_strat_beat last;
+  setup_sessions(1, 1'b0, 32'h7400_0000, 1'b0);
+  peer.set_window(0, 16'd0, edge_count);
+  wait_edges(200);
+  sb.window_blocked[0] = 1'b1;
+  send_order(2'd0, 0, TMPL_BIN, last);
+  wait_beat(last);
+  session_command(0, MST_CMD_CLOSE, 32'd0, 1'b0);
+  sb.sendable[0] = 1'b0;
+  wait_edges(500);
+  if (peer.conn[0].fins != 0) tb_error($sformatf("FIN sent before a committed order"));
+  sb.window_blocked[0] = 1'b0;
+  peer.set_window(0, 16'hffff, edge_count);
+  wait_tag_free(2'd0);
+  drain(1000);
+  if (peer.conn[0].fins != 1) tb_error($sformatf("peer saw %0d FINs after the order, 1 expected", peer.conn[0].fins));
+  if (peer.conn[0].stream_len != 64) tb_error($sformatf("peer holds %0d bytes before the FIN, 64 expected", peer.conn[0].stream_len));
+endtask
+
+// RTT ESTIMATOR
+
+// The registers must equal the model for some run of samples that the measured round trips
+// allow, since the engine's own tick phase is not visible.
+task automatic test_rtt_estimator();
+  localparam int TICK = 391;
+  localparam int ORDERS = 4;
+  int delays[ORDERS] = '{2000, 6000, 1200, 9000};
+  rtt_state_t candidates[$], next[$];
+  bit [31:0] srtt, rto;
+  mst_strat_beat last;
+  setup_sessions(1, 1'b0, 32'h6300_0000, 1'b0);
+  host_timers(TICK, 1000, 100000, 1, 1000000);
+  candidates.push_back('0);
+  for (int k = 0; k < ORDERS; k++) begin
+    int low, high;
+    peer.delay_edges = delays[k];
+    wait_tag_free(2'(k % 4));
+    send_order(2'(k % 4), 0, TMPL_BIN, last);
+    wait_tag_free(2'(k % 4));
+    drain(delays[k] + 400);
+    axil.read_ok(session_reg(0, REG_S_SRTT), srtt);
+    axil.read_ok(session_reg(0, REG_S_RTO), rto);
+
+    // every sample within two ticks of the delay the peer added
+    low = delays[k] / TICK - 2;
+    high = delays[k] / TICK + 3;
+    next.delete();
+    foreach (candidates[c])
+      for (int r = (low < 0) ? 0 : low; r <= high; r++) begin
+        rtt_state_t st;
+        st = rtt_update(candidates[c], 32'(r), 32'd1, 32'd1000000);
+        if ({1'b0, st.srtt} == srtt && st.rto == rto) next.push_back(st);
+      end
+    $display("measured: after sample %0d SRTT x8 %0d, RTO %0d ticks, %0d model paths agree", k, srtt, rto, next.size());
+    if (next.size() == 0) begin
+      tb_error($sformatf("SRTT %0d and RTO %0d match no model estimate for sample %0d", srtt, rto, k));
+      break;
+    end
+    candidates = next;
+  end
+  peer.delay_edges = 20;
+endtask
