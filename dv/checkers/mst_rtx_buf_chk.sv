@@ -1,0 +1,125 @@
+// Handshake, stream and block ownership checks of the retransmit store.
+module mst_rtx_buf_chk #(
+    parameter integer SESSIONS = 64,
+    parameter integer BLOCKS = 2048,
+    parameter integer BLOCK_W = $clog2(BLOCKS)
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic         dma_seg_valid,
+    input logic         dma_seg_ready,
+    input logic [  5:0] dma_seg_session,
+    input logic [ 10:0] dma_seg_len,
+    input logic         dma_dat_valid,
+    input logic         dma_dat_ready,
+    input logic [127:0] dma_dat_data,
+    input logic         dma_dat_last,
+    input logic         bld_seg_req,
+    input logic         rtb_seg_ack,
+    input logic         bld_pay_start,
+    input logic [ 10:0] bld_pay_len,
+    input logic         rtb_pay_valid,
+    input logic         rtb_pay_last,
+    input logic         rtb_rsv_ok,
+
+    // internal state of the design
+    input logic               pin_valid_reg,
+    input logic [BLOCK_W-1:0] pin_block_reg,
+    input logic               chain_valid,
+    input logic               chain_ready,
+    input logic [BLOCK_W-1:0] chain_first,
+    input logic               alloc_valid,
+    input logic [BLOCK_W-1:0] alloc_block,
+    input logic               copy_take,
+    input logic               dma_take,
+    input logic               copy_wr_req,
+    input logic               copy_wr_grant,
+    input logic [BLOCK_W+1:0] copy_wr_row,
+    input logic               dma_wr_req,
+    input logic               dma_wr_grant,
+    input logic [BLOCK_W+1:0] dma_wr_row,
+    input logic               free_push,
+    input logic [BLOCK_W-1:0] free_push_block
+);
+
+  // DMA HANDSHAKES
+  dma_seg_held :
+  assert property (@(posedge clk) disable iff (rst)
+    dma_seg_valid && !dma_seg_ready |=> dma_seg_valid && $stable(dma_seg_session) && $stable(dma_seg_len));
+  dma_dat_held :
+  assert property (@(posedge clk) disable iff (rst)
+    dma_dat_valid && !dma_dat_ready |=> dma_dat_valid && $stable(dma_dat_data) && $stable(dma_dat_last));
+  quiet_in_reset :
+  assert property (@(posedge clk)
+    rst |-> !dma_seg_ready && !dma_dat_ready && !rtb_seg_ack && !rtb_pay_valid && !rtb_rsv_ok);
+
+  // SEGMENT LOOKUP: one answer within eight cycles, one request at a time
+  lookup_answered :
+  assert property (@(posedge clk) disable iff (rst) bld_seg_req |-> ##[1:8] rtb_seg_ack);
+  lookup_single :
+  assert property (@(posedge clk) disable iff (rst) bld_seg_req |=> !bld_seg_req until_with rtb_seg_ack);
+
+  // PAYLOAD STREAM: words from edge k+4 on, no gap, last on the final word
+  logic [8:0] words_left;
+  logic [2:0] lead;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      words_left <= '0;
+      lead <= '0;
+    end else if (bld_pay_start) begin
+      words_left <= 9'((bld_pay_len + 11'd7) >> 3);
+      lead <= 3'd3;
+    end else if (lead != 0) begin
+      lead <= lead - 3'd1;
+    end else if (rtb_pay_valid) begin
+      words_left <= words_left - 9'd1;
+    end
+  end
+  stream_no_overlap :
+  assert property (@(posedge clk) disable iff (rst) bld_pay_start |-> words_left == 0 || (lead == 0 && words_left == 1));
+  stream_on_time :
+  assert property (@(posedge clk) disable iff (rst)
+    !bld_pay_start |-> rtb_pay_valid == (lead == 0 && words_left != 0));
+  stream_last :
+  assert property (@(posedge clk) disable iff (rst) rtb_pay_valid |-> rtb_pay_last == (words_left == 1));
+
+  // BLOCK OWNERSHIP
+  // Every block is free or owned; a take needs a free block, a return an owned one.
+  logic [BLOCKS-1:0] owned;
+  wire take = alloc_valid && (copy_take || dma_take);
+  wire give = chain_valid && chain_ready;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owned <= '0;
+    end else begin
+      if (take) owned[alloc_block] <= 1'b1;
+      if (free_push) owned[free_push_block] <= 1'b0;
+    end
+  end
+
+  take_free_block :
+  assert property (@(posedge clk) disable iff (rst) take |-> !owned[alloc_block]);
+  return_owned_block :
+  assert property (@(posedge clk) disable iff (rst) free_push |-> owned[free_push_block]);
+  pinned_not_returned :
+  assert property (@(posedge clk) disable iff (rst) give && pin_valid_reg |-> chain_first != pin_block_reg);
+  write_owned_block :
+  assert property (@(posedge clk) disable iff (rst)
+    (copy_wr_grant |-> owned[copy_wr_row[BLOCK_W+1:2]])
+    and (dma_wr_grant |-> owned[dma_wr_row[BLOCK_W+1:2]]));
+  one_write_a_bank :
+  assert property (@(posedge clk) disable iff (rst)
+    copy_wr_grant && dma_wr_grant |-> copy_wr_row[0] != dma_wr_row[0]);
+
+endmodule
+
+bind mst_rtx_buf mst_rtx_buf_chk #(
+    .SESSIONS(SESSIONS),
+    .BLOCKS  (BLOCKS),
+    .BLOCK_W (BLOCK_W)
+) u_chk (
+    .*,
+    .free_push      (u_free.push),
+    .free_push_block(u_free.push_block)
+);

@@ -1,0 +1,671 @@
+`timescale 1ns / 1ps
+
+module tb_mst_rtx_buf;
+
+  localparam int SESSIONS = 64;
+  localparam int BLOCKS = 2048;
+  localparam int RESERVE = 1024;
+  localparam int WATCHDOG = 400000;
+
+  localparam logic [2:0] TXE_ORDER = 3'd0;
+  localparam logic [2:0] TXE_HOST = 3'd1;
+  localparam logic [2:0] TXE_RETX = 3'd2;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.28 clk = ~clk;
+
+  // DUT PORTS
+  logic [11:0] cfg_order_reserve = 12'(RESERVE);
+  logic ord_rsv_req = 1'b0;
+  logic [1:0] ord_rsv_count = 2'd0;
+  logic rtb_rsv_ok;
+  logic ord_rsv_release = 1'b0;
+  logic [3:0] ord_rsv_release_count = 4'd0;
+  logic pt_valid = 1'b0;
+  logic [63:0] pt_data = '0;
+  logic [7:0] pt_keep = '0;
+  logic pt_first = 1'b0;
+  logic pt_last = 1'b0;
+  logic pt_abort = 1'b0;
+  logic pt_copy = 1'b0;
+  logic [6:0] pt_payload_pos = '0;
+  logic [8:0] pt_payload_len = '0;
+  logic [1:0] pt_tag = '0;
+  logic [5:0] pt_session = '0;
+  logic [15:0] pt_payload_sum = '0;
+  logic bld_txe_valid = 1'b0;
+  logic [5:0] bld_txe_session = '0;
+  logic [2:0] bld_txe_kind = '0;
+  logic [7:0] bld_txe_flags = '0;
+  logic [31:0] bld_txe_seq = '0;
+  logic bld_txe_good = 1'b0;
+  logic eng_una_valid = 1'b0;
+  logic [5:0] eng_una_session = '0;
+  logic [31:0] eng_una = '0;
+  logic dma_seg_valid = 1'b0;
+  logic dma_seg_ready;
+  logic [5:0] dma_seg_session = '0;
+  logic [10:0] dma_seg_len = '0;
+  logic [7:0] dma_seg_flags = '0;
+  logic dma_dat_valid = 1'b0;
+  logic dma_dat_ready;
+  logic [127:0] dma_dat_data = '0;
+  logic dma_dat_last = 1'b0;
+  logic [SESSIONS-1:0] rtb_host_pending;
+  logic [5:0] sch_host_session = '0;
+  logic [10:0] rtb_host_head_len;
+  logic bld_seg_req = 1'b0;
+  logic [5:0] bld_seg_session = '0;
+  logic bld_seg_kind = 1'b0;
+  logic rtb_seg_ack;
+  logic rtb_seg_found;
+  logic [31:0] rtb_seg_seq;
+  logic [10:0] rtb_seg_len;
+  logic [15:0] rtb_seg_psum;
+  logic [7:0] rtb_seg_flags;
+  logic [10:0] rtb_seg_handle;
+  logic bld_pay_start = 1'b0;
+  logic [10:0] bld_pay_handle = '0;
+  logic [10:0] bld_pay_len = '0;
+  logic rtb_pay_valid;
+  logic [63:0] rtb_pay_data;
+  logic rtb_pay_last;
+
+  mst_rtx_buf dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .cfg_order_reserve    (cfg_order_reserve),
+      .ord_rsv_req          (ord_rsv_req),
+      .ord_rsv_count        (ord_rsv_count),
+      .rtb_rsv_ok           (rtb_rsv_ok),
+      .ord_rsv_release      (ord_rsv_release),
+      .ord_rsv_release_count(ord_rsv_release_count),
+      .pt_valid             (pt_valid),
+      .pt_data              (pt_data),
+      .pt_keep              (pt_keep),
+      .pt_first             (pt_first),
+      .pt_last              (pt_last),
+      .pt_abort             (pt_abort),
+      .pt_copy              (pt_copy),
+      .pt_payload_pos       (pt_payload_pos),
+      .pt_payload_len       (pt_payload_len),
+      .pt_tag               (pt_tag),
+      .pt_session           (pt_session),
+      .pt_payload_sum       (pt_payload_sum),
+      .bld_txe_valid        (bld_txe_valid),
+      .bld_txe_session      (bld_txe_session),
+      .bld_txe_kind         (bld_txe_kind),
+      .bld_txe_flags        (bld_txe_flags),
+      .bld_txe_seq          (bld_txe_seq),
+      .bld_txe_good         (bld_txe_good),
+      .eng_una_valid        (eng_una_valid),
+      .eng_una_session      (eng_una_session),
+      .eng_una              (eng_una),
+      .dma_seg_valid        (dma_seg_valid),
+      .dma_seg_ready        (dma_seg_ready),
+      .dma_seg_session      (dma_seg_session),
+      .dma_seg_len          (dma_seg_len),
+      .dma_seg_flags        (dma_seg_flags),
+      .dma_dat_valid        (dma_dat_valid),
+      .dma_dat_ready        (dma_dat_ready),
+      .dma_dat_data         (dma_dat_data),
+      .dma_dat_last         (dma_dat_last),
+      .rtb_host_pending     (rtb_host_pending),
+      .sch_host_session     (sch_host_session),
+      .rtb_host_head_len    (rtb_host_head_len),
+      .bld_seg_req          (bld_seg_req),
+      .bld_seg_session      (bld_seg_session),
+      .bld_seg_kind         (bld_seg_kind),
+      .rtb_seg_ack          (rtb_seg_ack),
+      .rtb_seg_found        (rtb_seg_found),
+      .rtb_seg_seq          (rtb_seg_seq),
+      .rtb_seg_len          (rtb_seg_len),
+      .rtb_seg_psum         (rtb_seg_psum),
+      .rtb_seg_flags        (rtb_seg_flags),
+      .rtb_seg_handle       (rtb_seg_handle),
+      .bld_pay_start        (bld_pay_start),
+      .bld_pay_handle       (bld_pay_handle),
+      .bld_pay_len          (bld_pay_len),
+      .rtb_pay_valid        (rtb_pay_valid),
+      .rtb_pay_data         (rtb_pay_data),
+      .rtb_pay_last         (rtb_pay_last)
+  );
+
+  // REFERENCE MODEL
+  // A segment is its bytes, flags and sum. Each session keeps a queue of pending host
+  // segments and a queue of sent segments with their sequence numbers.
+  typedef struct {
+    byte unsigned data[$];
+    logic [7:0]  flags;
+    logic [15:0] psum;
+    logic [31:0] seq;
+  } segment_t;
+
+  segment_t pending[SESSIONS][$];
+  segment_t sent[SESSIONS][$];
+  logic [31:0] snd_nxt[SESSIONS];
+  logic [31:0] snd_una[SESSIONS];
+  int dma_blocks_done = 0;  // blocks of segments whose DMA transfer ended
+  int checks = 0;
+  int cycle = 0;
+  int stat_host = 0;
+  int stat_order = 0;
+  int stat_abort = 0;
+  int stat_retx = 0;
+  int stat_wrap = 0;
+  int stat_pin = 0;
+  int stat_dma_wait = 0;
+  string current = "";  // the frame being sent, for messages
+
+  function automatic int blocks_of(int len);
+    return (len + 127) / 128;
+  endfunction
+
+  // RFC 1071 sum of bytes in network order, folded, not inverted
+  function automatic logic [15:0] sum_of(const ref byte unsigned data[$]);
+    int unsigned acc = 0;
+    for (int i = 0; i < data.size(); i += 2) begin
+      acc += {data[i], (i + 1 < data.size()) ? data[i+1] : 8'd0};
+    end
+    while (acc >> 16) acc = (acc & 16'hffff) + (acc >> 16);
+    return 16'(acc);
+  endfunction
+
+  function automatic int model_blocks();
+    int n = 0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      for (int i = 0; i < pending[s].size(); i++) n += blocks_of(pending[s][i].data.size());
+      for (int i = 0; i < sent[s].size(); i++) n += blocks_of(sent[s][i].data.size());
+    end
+    return n;
+  endfunction
+
+  task automatic model_reset();
+    for (int s = 0; s < SESSIONS; s++) begin
+      pending[s].delete();
+      sent[s].delete();
+      snd_nxt[s] = (s % 8 == 3) ? 32'hffff_f000 + 32'($urandom_range(0, 2000)) : $urandom();
+      snd_una[s] = snd_nxt[s];
+    end
+  endtask
+
+  // Drops acknowledged segments from the model.
+  task automatic model_ack(int s, logic [31:0] una);
+    snd_una[s] = una;
+    while (sent[s].size() > 0 && (una - sent[s][0].seq) >= sent[s][0].data.size()
+           && (una - sent[s][0].seq) < 32'h8000_0000)
+      void'(sent[s].pop_front());
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", WATCHDOG);
+  end
+
+  // RESET BEHAVIOUR
+  always @(posedge clk) begin
+    if (rst && (dma_seg_ready || dma_dat_ready || rtb_seg_ack || rtb_pay_valid))
+      $error("an output is active in reset");
+  end
+
+  // DMA DRIVER
+  // Segments are queued here and sent with random gaps between beats.
+  typedef struct {
+    int session;
+    segment_t seg;
+  } dma_job_t;
+  dma_job_t dma_jobs[$];
+  bit dma_stop = 0;
+  int dma_header_wait = 0;  // cycles the current header has waited for ready
+
+  task automatic queue_host(int s, int len);
+    dma_job_t job;
+    job.session = s;
+    job.seg.data.delete();
+    for (int i = 0; i < len; i++) job.seg.data.push_back(8'($urandom()));
+    job.seg.flags = 8'h18;
+    job.seg.psum = sum_of(job.seg.data);
+    job.seg.seq = '0;
+    dma_jobs.push_back(job);
+  endtask
+
+  task automatic dma_thread();
+    forever begin
+      @(negedge clk);
+      if (dma_stop || dma_jobs.size() == 0 || rst) continue;
+      begin
+        dma_job_t job = dma_jobs[0];
+        int len = job.seg.data.size();
+        dma_seg_valid <= 1'b1;
+        dma_seg_session <= 6'(job.session);
+        dma_seg_len <= 11'(len);
+        dma_seg_flags <= job.seg.flags;
+        dma_header_wait = 0;
+        do begin
+          @(posedge clk);
+          if (!dma_seg_ready) dma_header_wait++;
+        end while (!dma_seg_ready && !rst);
+        dma_header_wait = 0;
+        @(negedge clk);
+        dma_seg_valid <= 1'b0;
+        if (rst) continue;
+        for (int beat = 0; beat * 16 < len; beat++) begin
+          logic [127:0] word = '0;
+          for (int i = 0; i < 16; i++)
+            if (beat * 16 + i < len) word[i*8+:8] = job.seg.data[beat*16+i];
+            else word[i*8+:8] = 8'($urandom());
+          while ($urandom_range(0, 5) == 0) @(negedge clk);
+          dma_dat_valid <= 1'b1;
+          dma_dat_data <= word;
+          dma_dat_last <= (beat + 1) * 16 >= len;
+          do @(posedge clk); while (!dma_dat_ready && !rst);
+          @(negedge clk);
+          dma_dat_valid <= 1'b0;
+          dma_dat_last <= 1'b0;
+          if (rst) break;
+        end
+        if (!rst) begin
+          void'(dma_jobs.pop_front());
+          pending[job.session].push_back(job.seg);
+          dma_blocks_done += blocks_of(len);
+        end
+      end
+    end
+  endtask
+
+  // SEGMENT LOOKUP AND PAYLOAD STREAM
+  task automatic lookup(int s, bit kind, output bit found, output logic [31:0] seq,
+                        output int len, output logic [15:0] psum, output logic [7:0] flags,
+                        output logic [10:0] handle);
+    int wait_cycles = 0;
+    @(negedge clk);
+    bld_seg_req <= 1'b1;
+    bld_seg_session <= 6'(s);
+    bld_seg_kind <= kind;
+    @(negedge clk);
+    bld_seg_req <= 1'b0;
+    while (!rtb_seg_ack) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 8) $error("segment lookup took more than 8 cycles");
+    end
+    found = rtb_seg_found;
+    seq = rtb_seg_seq;
+    len = rtb_seg_len;
+    psum = rtb_seg_psum;
+    flags = rtb_seg_flags;
+    handle = rtb_seg_handle;
+  endtask
+
+  // Streams a segment and compares every byte; una_at_word sends an ACK mid-stream.
+  task automatic stream_and_check(logic [10:0] handle, const ref byte unsigned data[$],
+                                  input int ack_session = -1, input logic [31:0] ack_value = '0,
+                                  input int ack_word = 4);
+    int words = (data.size() + 7) / 8;
+    @(negedge clk);
+    bld_pay_start <= 1'b1;
+    bld_pay_handle <= handle;
+    bld_pay_len <= 11'(data.size());
+    @(negedge clk);
+    bld_pay_start <= 1'b0;
+    for (int t = 1; t < 4; t++) begin
+      if (rtb_pay_valid) $error("payload word before its cycle");
+      @(negedge clk);
+    end
+    for (int w = 0; w < words; w++) begin
+      if (!rtb_pay_valid) $error("payload word %0d missing", w);
+      if (rtb_pay_last !== (w == words - 1)) $error("payload last flag wrong at word %0d", w);
+      for (int i = 0; i < 8; i++)
+        if (w * 8 + i < data.size() && rtb_pay_data[i*8+:8] !== data[w*8+i])
+          $error("%s: payload byte %0d is %h, expected %h", current, w * 8 + i,
+                 rtb_pay_data[i*8+:8], data[w*8+i]);
+      checks++;
+      if (ack_session >= 0 && w == ack_word) begin
+        eng_una_valid <= 1'b1;
+        eng_una_session <= 6'(ack_session);
+        eng_una <= ack_value;
+        model_ack(ack_session, ack_value);
+      end else begin
+        eng_una_valid <= 1'b0;
+      end
+      @(negedge clk);
+    end
+    eng_una_valid <= 1'b0;
+    if (rtb_pay_valid) $error("payload word after the last");
+  endtask
+
+  task automatic txe(int s, logic [2:0] kind, logic [31:0] seq, bit good);
+    bld_txe_valid <= 1'b1;
+    bld_txe_session <= 6'(s);
+    bld_txe_kind <= kind;
+    bld_txe_flags <= 8'h18;
+    bld_txe_seq <= seq;
+    bld_txe_good <= good;
+    @(negedge clk);
+    bld_txe_valid <= 1'b0;
+  endtask
+
+  task automatic ack(int s, logic [31:0] una);
+    eng_una_valid <= 1'b1;
+    eng_una_session <= 6'(s);
+    eng_una <= una;
+    model_ack(s, una);
+    @(negedge clk);
+    eng_una_valid <= 1'b0;
+  endtask
+
+  // HOST SEGMENT: lookup, stream, good end
+  task automatic send_host(int s);
+    bit found;
+    logic [31:0] seq;
+    int len;
+    logic [15:0] psum;
+    logic [7:0] flags;
+    logic [10:0] handle;
+    segment_t seg;
+    int wait_cycles = 0;
+    sch_host_session <= 6'(s);
+    @(negedge clk);
+    if (pending[s].size() == 0) begin
+      if (rtb_host_pending[s]) $error("session %0d pending without a model segment", s);
+      return;
+    end
+    // the list head reloads for a few cycles after each send
+    while (!rtb_host_pending[s]) begin
+      @(negedge clk);
+      if (++wait_cycles > 50) begin
+        $error("session %0d has a model segment but no pending flag", s);
+        return;
+      end
+    end
+    seg = pending[s][0];
+    if (rtb_host_head_len !== seg.data.size())
+      $error("session %0d head length %0d, expected %0d", s, rtb_host_head_len, seg.data.size());
+    lookup(s, 1'b0, found, seq, len, psum, flags, handle);
+    if (!found || len != seg.data.size() || psum !== seg.psum || flags !== seg.flags)
+      $error("session %0d host lookup %0b len %0d sum %h, expected len %0d sum %h", s, found, len,
+             psum, seg.data.size(), seg.psum);
+    checks++;
+    current = $sformatf("host segment of session %0d, %0d bytes", s, seg.data.size());
+    stream_and_check(handle, seg.data);
+    seg.seq = snd_nxt[s];
+    txe(s, TXE_HOST, seg.seq, 1'b1);
+    void'(pending[s].pop_front());
+    sent[s].push_back(seg);
+    snd_nxt[s] += seg.data.size();
+    stat_host++;
+  endtask
+
+  // RETRANSMISSION of the first unacknowledged segment
+  task automatic retransmit(int s, int ack_session = -1, logic [31:0] ack_value = '0);
+    bit found;
+    logic [31:0] seq;
+    int len;
+    logic [15:0] psum;
+    logic [7:0] flags;
+    logic [10:0] handle;
+    segment_t seg;
+    lookup(s, 1'b1, found, seq, len, psum, flags, handle);
+    if (sent[s].size() == 0) begin
+      if (found) $error("session %0d retransmission found a segment, model has none", s);
+      return;
+    end
+    seg = sent[s][0];
+    if (!found || seq !== seg.seq || len != seg.data.size() || psum !== seg.psum)
+      $error("session %0d retransmission %0b seq %h len %0d sum %h, expected seq %h len %0d sum %h",
+             s, found, seq, len, psum, seg.seq, seg.data.size(), seg.psum);
+    checks++;
+    if (seg.seq + 32'(seg.data.size()) < seg.seq) stat_wrap++;
+    current = $sformatf("retransmission of session %0d, %0d bytes", s, seg.data.size());
+    stream_and_check(handle, seg.data, ack_session, ack_value);
+    txe(s, TXE_RETX, seg.seq, 1'b1);
+    stat_retx++;
+  endtask
+
+  // ORDER: credit, frame on the patch point, decision
+  task automatic send_order(int s, int len, bit abort);
+    int pos = $urandom_range(54, 70);
+    int words = (pos + len + 7) / 8;
+    int count = blocks_of(len);
+    int abort_word = $urandom_range(0, words - 1);
+    segment_t seg;
+    byte unsigned frame_bytes[];
+    seg.data.delete();
+    for (int i = 0; i < len; i++) seg.data.push_back(8'($urandom()));
+    seg.flags = 8'h18;
+    seg.psum = sum_of(seg.data);
+    frame_bytes = new[words * 8];
+    foreach (frame_bytes[i]) frame_bytes[i] = 8'($urandom());
+    for (int i = 0; i < len; i++) frame_bytes[pos+i] = seg.data[i];
+
+    ord_rsv_req <= 1'b1;
+    ord_rsv_count <= 2'(count);
+    @(posedge clk);
+    while (!rtb_rsv_ok) @(posedge clk);
+    @(negedge clk);
+    ord_rsv_req <= 1'b0;
+    repeat ($urandom_range(2, 6)) @(negedge clk);
+
+    for (int w = 0; w < words; w++) begin
+      pt_valid <= 1'b1;
+      pt_first <= w == 0;
+      pt_last <= w == words - 1;
+      pt_copy <= 1'b1;
+      pt_payload_pos <= 7'(pos);
+      pt_payload_len <= 9'(len);
+      pt_session <= 6'(s);
+      pt_payload_sum <= seg.psum;
+      pt_abort <= abort && w == abort_word;
+      for (int i = 0; i < 8; i++) pt_data[i*8+:8] <= frame_bytes[w*8+i];
+      @(negedge clk);
+      if (abort && w == abort_word) break;
+    end
+    pt_valid <= 1'b0;
+    pt_first <= 1'b0;
+    pt_last <= 1'b0;
+    pt_abort <= 1'b0;
+    seg.seq = snd_nxt[s];
+    txe(s, TXE_ORDER, seg.seq, !abort);
+    if (abort) begin
+      repeat (2) @(negedge clk);
+      ord_rsv_release <= 1'b1;
+      ord_rsv_release_count <= 4'(count);
+      @(negedge clk);
+      ord_rsv_release <= 1'b0;
+      stat_abort++;
+    end else begin
+      sent[s].push_back(seg);
+      snd_nxt[s] += len;
+      stat_order++;
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Waits until a DMA header has waited for ready for a while.
+  task automatic wait_dma_held();
+    int cycles = 0;
+    while (dma_header_wait < 200) begin
+      @(negedge clk);
+      if (++cycles > 100000) $fatal(1, "the DMA never waits for blocks");
+    end
+  endtask
+
+  // Waits until the DMA queue is empty and the design has caught up.
+  task automatic settle(int cycles = 60);
+    while (dma_jobs.size() != 0) @(negedge clk);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic check_blocks(string when);
+    int expected = BLOCKS - model_blocks();
+    if (dut.u_free.free_reg != expected)
+      $error("%s: %0d free blocks, model expects %0d", when, dut.u_free.free_reg, expected);
+    checks++;
+  endtask
+
+  task automatic ack_all(int s);
+    if (snd_una[s] != snd_nxt[s]) ack(s, snd_nxt[s]);
+  endtask
+
+  // SCENARIOS
+  task automatic mixed_traffic(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int s = $urandom_range(0, 15);
+      case ($urandom_range(0, 9))
+        0, 1: queue_host(s, $urandom_range(1, 1460));
+        2, 3: send_host(s);
+        4: send_order(s, $urandom_range(1, 256), 1'b0);
+        5: send_order(s, $urandom_range(1, 256), 1'b1);
+        6: retransmit(s);
+        7: if (sent[s].size() > 0)
+             ack(s, sent[s][0].seq + 32'($urandom_range(0, sent[s][0].data.size())));
+        8: begin
+          ack_all(s);
+          repeat (30) @(negedge clk);
+        end
+        default: repeat ($urandom_range(1, 20)) @(negedge clk);
+      endcase
+      // the retransmission lookup must not race a release in flight
+      repeat (30) @(negedge clk);
+    end
+  endtask
+
+  // The store is full and the DMA waits for blocks when an ACK for a segment arrives in
+  // the middle of its retransmission. The reserve is cleared so that a released block
+  // goes straight back to the DMA.
+  task automatic pin_case();
+    int pinned = 11;
+    int free_blocks;
+    logic [31:0] end_seq;
+
+    queue_host(pinned, 1460);
+    queue_host(pinned, 700);
+    while (pending[pinned].size() < 2) @(negedge clk);
+    repeat (10) @(negedge clk);
+    send_host(pinned);
+    send_host(pinned);
+
+    cfg_order_reserve <= 12'd0;
+    settle();
+    free_blocks = BLOCKS - model_blocks();
+    for (int i = 0; i < free_blocks / 12; i++) queue_host(48 + i % 8, 1460);
+    for (int i = 0; i < free_blocks % 12 + 30; i++) queue_host(56 + i % 8, 128);
+    wait_dma_held();
+    if (dma_jobs.size() != 30 || dma_seg_ready) $error("the DMA is not waiting for blocks");
+    check_blocks("store full");
+    stat_dma_wait += dma_jobs.size();
+
+    end_seq = sent[pinned][0].seq + 32'(sent[pinned][0].data.size());
+    retransmit(pinned, pinned, end_seq);
+    stat_pin++;
+    repeat (40) @(negedge clk);
+    retransmit(pinned);
+
+    for (int s = 0; s < SESSIONS; s++) begin
+      while (pending[s].size() > 0 && rtb_host_pending[s]) send_host(s);
+      ack_all(s);
+    end
+    cfg_order_reserve <= 12'(RESERVE);
+    drain();
+  endtask
+
+  // Host segments fill the store up to the reserve, then orders on other sessions still
+  // get their credit.
+  task automatic reserve_case();
+    int orders_before;
+    for (int i = 0; i < 95; i++) queue_host(40 + i % 8, 1460);
+    wait_dma_held();
+    if (dma_jobs.size() == 0 || dma_seg_ready) $error("the DMA is not waiting at the reserve");
+    if (BLOCKS - model_blocks() < RESERVE || BLOCKS - model_blocks() >= RESERVE + 12)
+      $error("%0d blocks free with the DMA held, expected the reserve plus less than a segment",
+             BLOCKS - model_blocks());
+    check_blocks("DMA held at the reserve");
+    stat_dma_wait += dma_jobs.size();
+
+    orders_before = stat_order;
+    for (int i = 0; i < 6; i++) send_order(i, 256, 1'b0);
+    if (stat_order != orders_before + 6) $error("orders refused while the reserve was free");
+    for (int i = 0; i < 6; i++) retransmit(i);
+  endtask
+
+  // A retransmission whose sequence range crosses 2^32.
+  task automatic wrap_case();
+    int s = 19;
+    int crossing;
+    for (int i = 0; i < 3; i++) queue_host(s, 1460);
+    while (pending[s].size() < 3) @(negedge clk);
+    repeat (20) @(negedge clk);
+    for (int i = 0; i < 3; i++) send_host(s);
+    // acknowledge up to the segment that crosses 2^32
+    crossing = -1;
+    for (int i = 0; i < 3; i++)
+      if (crossing < 0 && sent[s][i].seq + 32'd1460 < sent[s][i].seq) crossing = i;
+    if (crossing < 0) $error("wrap case did not cross 2^32");
+    else if (crossing > 0) ack(s, sent[s][crossing].seq);
+    repeat (60) @(negedge clk);
+    retransmit(s);
+    ack(s, sent[s][0].seq + 32'd1000);
+    repeat (60) @(negedge clk);
+    retransmit(s);
+    check_blocks("after the wrap case");
+  endtask
+
+  task automatic drain();
+    int rounds = 0;
+    dma_stop = 0;
+    do begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        while (pending[s].size() > 0 && rtb_host_pending[s]) send_host(s);
+        ack_all(s);
+      end
+      repeat (100) @(negedge clk);
+      rounds++;
+      if (rounds > 200) $fatal(1, "store does not drain: %0d jobs, %0d blocks", dma_jobs.size(),
+                               model_blocks());
+    end while (dma_jobs.size() != 0 || model_blocks() != 0);
+    settle(100);
+    check_blocks("drained");
+  endtask
+
+  initial begin
+    model_reset();
+    fork
+      dma_thread();
+    join_none
+    repeat (5) @(negedge clk);
+    // a segment offered on the first cycle after reset
+    queue_host(2, 300);
+    rst = 1'b0;
+
+    mixed_traffic(400);
+    settle();
+    check_blocks("after mixed traffic");
+
+    wrap_case();
+    pin_case();
+    reserve_case();
+    drain();
+
+    // reset in mid-traffic, then the same checks again
+    queue_host(5, 1000);
+    queue_host(6, 200);
+    repeat (20) @(negedge clk);
+    rst = 1'b1;
+    repeat (3) @(negedge clk);
+    dma_jobs.delete();
+    model_reset();
+    dma_blocks_done = 0;
+    queue_host(7, 500);
+    rst = 1'b0;
+    mixed_traffic(80);
+    drain();
+
+    if (stat_host < 50 || stat_order < 20 || stat_abort < 5 || stat_retx < 20 || stat_pin < 1)
+      $error("too little traffic");
+    $display("PASS tb_mst_rtx_buf: %0d checks, %0d host, %0d orders, %0d aborted, %0d retransmissions (%0d across the wrap), %0d pinned, %0d DMA segments held at the reserve",
+             checks, stat_host, stat_order, stat_abort, stat_retx, stat_wrap, stat_pin, stat_dma_wait);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,933 @@
+// Shared retransmit store: blocks, per-session segment lists and payload streams.
+module mst_rtx_buf #(
+    parameter integer SESSIONS = 64,
+    parameter integer BLOCKS = 2048,
+    parameter integer SESSION_W = $clog2(SESSIONS),
+    parameter integer BLOCK_W = $clog2(BLOCKS)
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire [11:0] cfg_order_reserve,
+
+    // ORDER CREDITS
+    input  wire       ord_rsv_req,
+    input  wire [1:0] ord_rsv_count,
+    output wire       rtb_rsv_ok,
+    input  wire       ord_rsv_release,
+    input  wire [3:0] ord_rsv_release_count,
+
+    // PATCH-POINT TAP
+    input wire        pt_valid,
+    input wire [63:0] pt_data,
+    /* verilator lint_off UNUSEDSIGNAL */  // bytes are taken by payload position
+    input wire [ 7:0] pt_keep,
+    input wire [ 1:0] pt_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire        pt_first,
+    input wire        pt_last,
+    input wire        pt_abort,
+    input wire        pt_copy,
+    input wire [ 6:0] pt_payload_pos,
+    input wire [ 8:0] pt_payload_len,
+    input wire [ 5:0] pt_session,
+    input wire [15:0] pt_payload_sum,
+
+    // TRANSMIT EVENTS
+    input wire        bld_txe_valid,
+    input wire [ 5:0] bld_txe_session,
+    input wire [ 2:0] bld_txe_kind,
+    input wire [ 7:0] bld_txe_flags,
+    input wire [31:0] bld_txe_seq,
+    input wire        bld_txe_good,
+
+    // ENGINE
+    input wire        eng_una_valid,
+    input wire [ 5:0] eng_una_session,
+    input wire [31:0] eng_una,
+
+    // DMA
+    input  wire         dma_seg_valid,
+    output wire         dma_seg_ready,
+    input  wire [  5:0] dma_seg_session,
+    input  wire [ 10:0] dma_seg_len,
+    input  wire [  7:0] dma_seg_flags,
+    input  wire         dma_dat_valid,
+    output wire         dma_dat_ready,
+    input  wire [127:0] dma_dat_data,
+    input  wire         dma_dat_last,
+
+    // SCHEDULER
+    output wire [SESSIONS-1:0] rtb_host_pending,
+    input  wire [         5:0] sch_host_session,
+    output wire [        10:0] rtb_host_head_len,
+
+    // SEGMENT LOOKUP
+    input  wire        bld_seg_req,
+    input  wire [ 5:0] bld_seg_session,
+    input  wire        bld_seg_kind,
+    output wire        rtb_seg_ack,
+    output reg         rtb_seg_found,
+    output reg  [31:0] rtb_seg_seq,
+    output reg  [10:0] rtb_seg_len,
+    output reg  [15:0] rtb_seg_psum,
+    output reg  [ 7:0] rtb_seg_flags,
+    output reg  [10:0] rtb_seg_handle,
+
+    // PAYLOAD STREAM
+    input  wire        bld_pay_start,
+    input  wire [10:0] bld_pay_handle,
+    input  wire [10:0] bld_pay_len,
+    output wire        rtb_pay_valid,
+    output reg  [63:0] rtb_pay_data,
+    output reg         rtb_pay_last
+);
+
+  `include "mst_defs.vh"
+
+  localparam integer COUNT_W = BLOCK_W + 1;
+  localparam integer ROW_ADDR_W = BLOCK_W + 2;
+  localparam integer BANK_DEPTH = BLOCKS * 2;  // four rows a block, two banks
+  localparam integer INFO_W = 11 + 8 + 16 + 4;  // length, flags, sum, blocks
+  localparam [SESSION_W-1:0] SESSION_ZERO = {SESSION_W{1'b0}};
+  localparam [31:0] HALF_SPACE = 32'h8000_0000;
+
+  // Head sequence ends are compared modulo 2^32.
+  function seq_passed;
+    input [31:0] una;
+    input [31:0] seq;
+    input [10:0] len;
+    reg [31:0] distance;
+    begin
+      distance   = una - seq;
+      seq_passed = distance >= {21'd0, len} && distance < HALF_SPACE;
+    end
+  endfunction
+
+  // ====================================================================
+  // FREE LIST AND CREDITS
+  // ====================================================================
+  // Every ready, valid and credit output is low while rst is high.
+  wire rsv_ok_int;
+  wire dma_seg_ready_int;
+  wire dma_dat_ready_int;
+  reg  seg_ack_reg;
+  reg  pay_valid_reg;
+
+  assign rtb_rsv_ok    = rsv_ok_int && !rst;
+  assign dma_seg_ready = dma_seg_ready_int && !rst;
+  assign dma_dat_ready = dma_dat_ready_int && !rst;
+  assign rtb_seg_ack   = seg_ack_reg && !rst;
+  assign rtb_pay_valid = pay_valid_reg && !rst;
+
+  wire               alloc_valid;
+  wire [BLOCK_W-1:0] alloc_block;
+  wire               copy_take;
+  wire               copy_want;
+  wire               dma_take;
+  wire [        3:0] dma_book_count;
+  wire               dma_book_ok;
+  wire               dma_book;
+  wire               chain_valid;
+  wire               chain_ready;
+  wire [BLOCK_W-1:0] chain_first;
+  wire [        3:0] chain_count;
+  wire               walk_rd_en;
+  wire [BLOCK_W-1:0] walk_rd_addr;
+  wire [BLOCK_W-1:0] walk_rd_data;
+  wire               credit_consume;
+  wire               copy_drop;
+  wire [        1:0] copy_count;
+
+  mst_rtx_free #(
+      .BLOCKS (BLOCKS),
+      .BLOCK_W(BLOCK_W),
+      .COUNT_W(COUNT_W)
+  ) u_free (
+      .clk                  (clk),
+      .rst                  (rst),
+      .cfg_order_reserve    (cfg_order_reserve[COUNT_W-1:0]),
+      .ord_rsv_req          (ord_rsv_req),
+      .ord_rsv_count        (ord_rsv_count),
+      .rtb_rsv_ok           (rsv_ok_int),
+      .ord_rsv_release      (ord_rsv_release),
+      .ord_rsv_release_count(ord_rsv_release_count),
+      .credit_consume       (credit_consume),
+      .copy_drop            (copy_drop),
+      .copy_count           (copy_count),
+      .alloc_valid          (alloc_valid),
+      .alloc_block          (alloc_block),
+      .copy_take            (copy_take),
+      .dma_take             (dma_take),
+      .dma_book_count       (dma_book_count),
+      .dma_book_ok          (dma_book_ok),
+      .dma_book             (dma_book),
+      .chain_valid          (chain_valid),
+      .chain_ready          (chain_ready),
+      .chain_first          (chain_first),
+      .chain_count          (chain_count),
+      .next_rd_en           (walk_rd_en),
+      .next_rd_addr         (walk_rd_addr),
+      .next_rd_data         (walk_rd_data)
+  );
+
+  // ====================================================================
+  // ORDER COPY AND DMA INGEST
+  // ====================================================================
+  wire                  copy_link_en;
+  wire [   BLOCK_W-1:0] copy_link_addr;
+  wire [   BLOCK_W-1:0] copy_link_data;
+  wire                  copy_wr_req;
+  wire [ROW_ADDR_W-1:0] copy_wr_row;
+  wire [         255:0] copy_wr_data;
+  wire                  copy_wr_grant;
+  wire                  copy_done;
+  wire                  copy_done_take;
+  wire                  copy_done_aborted;
+  wire [           5:0] copy_done_session;
+  wire [           8:0] copy_done_len;
+  wire [          15:0] copy_done_psum;
+  wire [   BLOCK_W-1:0] copy_done_first;
+  wire [           1:0] copy_done_count;
+
+  mst_rtx_copy #(
+      .BLOCK_W(BLOCK_W)
+  ) u_copy (
+      .clk           (clk),
+      .rst           (rst),
+      .pt_valid      (pt_valid),
+      .pt_data       (pt_data),
+      .pt_first      (pt_first),
+      .pt_last       (pt_last),
+      .pt_abort      (pt_abort),
+      .pt_copy       (pt_copy),
+      .pt_payload_pos(pt_payload_pos),
+      .pt_payload_len(pt_payload_len),
+      .pt_session    (pt_session),
+      .pt_payload_sum(pt_payload_sum),
+      .copy_want     (copy_want),
+      .alloc_valid   (alloc_valid),
+      .alloc_block   (alloc_block),
+      .copy_take     (copy_take),
+      .link_wr_en    (copy_link_en),
+      .link_wr_addr  (copy_link_addr),
+      .link_wr_data  (copy_link_data),
+      .row_wr_req    (copy_wr_req),
+      .row_wr_row    (copy_wr_row),
+      .row_wr_data   (copy_wr_data),
+      .row_wr_grant  (copy_wr_grant),
+      .done_valid    (copy_done),
+      .done_take     (copy_done_take),
+      .done_aborted  (copy_done_aborted),
+      .done_session  (copy_done_session),
+      .done_len      (copy_done_len),
+      .done_psum     (copy_done_psum),
+      .done_first    (copy_done_first),
+      .done_count    (copy_done_count)
+  );
+
+  wire                  dma_link_en;
+  wire [   BLOCK_W-1:0] dma_link_addr;
+  wire [   BLOCK_W-1:0] dma_link_data;
+  wire                  dma_wr_req;
+  wire [ROW_ADDR_W-1:0] dma_wr_row;
+  wire [         255:0] dma_wr_data;
+  wire                  dma_wr_grant;
+  wire                  dma_done;
+  wire                  dma_done_take;
+  wire [           5:0] dma_done_session;
+  wire [          10:0] dma_done_len;
+  wire [           7:0] dma_done_flags;
+  wire [          15:0] dma_done_psum;
+  wire [   BLOCK_W-1:0] dma_done_first;
+  wire [           3:0] dma_done_count;
+
+  mst_rtx_dma_in #(
+      .BLOCK_W(BLOCK_W)
+  ) u_dma_in (
+      .clk            (clk),
+      .rst            (rst),
+      .dma_seg_valid  (dma_seg_valid),
+      .dma_seg_ready  (dma_seg_ready_int),
+      .dma_seg_session(dma_seg_session),
+      .dma_seg_len    (dma_seg_len),
+      .dma_seg_flags  (dma_seg_flags),
+      .dma_dat_valid  (dma_dat_valid),
+      .dma_dat_ready  (dma_dat_ready_int),
+      .dma_dat_data   (dma_dat_data),
+      .dma_dat_last   (dma_dat_last),
+      .book_count     (dma_book_count),
+      .book_ok        (dma_book_ok),
+      .book           (dma_book),
+      .alloc_valid    (alloc_valid),
+      .alloc_block    (alloc_block),
+      .copy_want      (copy_want),
+      .dma_take       (dma_take),
+      .link_wr_en     (dma_link_en),
+      .link_wr_addr   (dma_link_addr),
+      .link_wr_data   (dma_link_data),
+      .row_wr_req     (dma_wr_req),
+      .row_wr_row     (dma_wr_row),
+      .row_wr_data    (dma_wr_data),
+      .row_wr_grant   (dma_wr_grant),
+      .done_valid     (dma_done),
+      .done_take      (dma_done_take),
+      .done_session   (dma_done_session),
+      .done_len       (dma_done_len),
+      .done_flags     (dma_done_flags),
+      .done_psum      (dma_done_psum),
+      .done_first     (dma_done_first),
+      .done_count     (dma_done_count)
+  );
+
+  // ====================================================================
+  // BLOCK NEXT POINTERS
+  // ====================================================================
+  // One copy for the payload stream and one for the chain walker. Copy and DMA take
+  // blocks from one port, so at most one of them writes a pointer in a cycle.
+  wire               next_wr_en = copy_link_en || dma_link_en;
+  wire [BLOCK_W-1:0] next_wr_addr = copy_link_en ? copy_link_addr : dma_link_addr;
+  wire [BLOCK_W-1:0] next_wr_data = copy_link_en ? copy_link_data : dma_link_data;
+  wire               stream_next_rd;
+  wire [BLOCK_W-1:0] stream_next_addr;
+  wire [BLOCK_W-1:0] stream_next_data;
+
+  mst_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(BLOCKS)
+  ) u_next_walk (
+      .clk    (clk),
+      .wr_en  (next_wr_en),
+      .wr_addr(next_wr_addr),
+      .wr_data(next_wr_data),
+      .rd_en  (walk_rd_en),
+      .rd_addr(walk_rd_addr),
+      .rd_data(walk_rd_data)
+  );
+
+  mst_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(BLOCKS)
+  ) u_next_stream (
+      .clk    (clk),
+      .wr_en  (next_wr_en),
+      .wr_addr(next_wr_addr),
+      .wr_data(next_wr_data),
+      .rd_en  (stream_next_rd),
+      .rd_addr(stream_next_addr),
+      .rd_data(stream_next_data)
+  );
+
+  // ====================================================================
+  // SEGMENT TABLES (indexed by first block)
+  // ====================================================================
+  // Sequence and info tables have a copy for the list sequencer and one for lookups.
+  reg                seq_wr_en;
+  reg  [BLOCK_W-1:0] seq_wr_addr;
+  reg  [       31:0] seq_wr_data;
+  reg                info_wr_en;
+  reg  [BLOCK_W-1:0] info_wr_addr;
+  reg  [ INFO_W-1:0] info_wr_data;
+  reg                link_wr_en;
+  reg  [BLOCK_W-1:0] link_wr_addr;
+  reg  [BLOCK_W-1:0] link_wr_data;
+  reg                list_rd_en;
+  reg  [BLOCK_W-1:0] list_rd_addr;
+  wire [       31:0] list_seq;
+  /* verilator lint_off UNUSEDSIGNAL */  // list updates need only the length and block count
+  wire [ INFO_W-1:0] list_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BLOCK_W-1:0] list_link;
+  reg                look_rd_en;
+  reg  [BLOCK_W-1:0] look_rd_addr;
+  wire [       31:0] look_seq;
+  /* verilator lint_off UNUSEDSIGNAL */  // a lookup returns no block count
+  wire [ INFO_W-1:0] look_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mst_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(BLOCKS)
+  ) u_seq_list (
+      .clk    (clk),
+      .wr_en  (seq_wr_en),
+      .wr_addr(seq_wr_addr),
+      .wr_data(seq_wr_data),
+      .rd_en  (list_rd_en),
+      .rd_addr(list_rd_addr),
+      .rd_data(list_seq)
+  );
+
+  mst_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(BLOCKS)
+  ) u_seq_look (
+      .clk    (clk),
+      .wr_en  (seq_wr_en),
+      .wr_addr(seq_wr_addr),
+      .wr_data(seq_wr_data),
+      .rd_en  (look_rd_en),
+      .rd_addr(look_rd_addr),
+      .rd_data(look_seq)
+  );
+
+  mst_ram_1r1w #(
+      .WIDTH(INFO_W),
+      .DEPTH(BLOCKS)
+  ) u_info_list (
+      .clk    (clk),
+      .wr_en  (info_wr_en),
+      .wr_addr(info_wr_addr),
+      .wr_data(info_wr_data),
+      .rd_en  (list_rd_en),
+      .rd_addr(list_rd_addr),
+      .rd_data(list_info)
+  );
+
+  mst_ram_1r1w #(
+      .WIDTH(INFO_W),
+      .DEPTH(BLOCKS)
+  ) u_info_look (
+      .clk    (clk),
+      .wr_en  (info_wr_en),
+      .wr_addr(info_wr_addr),
+      .wr_data(info_wr_data),
+      .rd_en  (look_rd_en),
+      .rd_addr(look_rd_addr),
+      .rd_data(look_info)
+  );
+
+  mst_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(BLOCKS)
+  ) u_link (
+      .clk    (clk),
+      .wr_en  (link_wr_en),
+      .wr_addr(link_wr_addr),
+      .wr_data(link_wr_data),
+      .rd_en  (list_rd_en),
+      .rd_addr(list_rd_addr),
+      .rd_data(list_link)
+  );
+
+  // ====================================================================
+  // PER-SESSION LIST HEADS
+  // ====================================================================
+  reg [SESSIONS-1:0] sent_valid_reg;
+  reg [ BLOCK_W-1:0] sent_head_reg                                       [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] sent_tail_reg                                       [0:SESSIONS-1];
+  reg [        31:0] sent_head_seq_reg                                   [0:SESSIONS-1];
+  reg [        10:0] sent_head_len_reg                                   [0:SESSIONS-1];
+  reg [         3:0] sent_head_count_reg                                 [0:SESSIONS-1];
+  reg [        31:0] una_reg                                             [0:SESSIONS-1];
+  reg [SESSIONS-1:0] release_due_reg;  // head segment acknowledged
+  reg [SESSIONS-1:0] una_known_reg;  // an update has arrived since reset
+  reg [SESSIONS-1:0] pend_valid_reg;
+  reg [SESSIONS-1:0] pend_loading_reg;
+  reg [ BLOCK_W-1:0] pend_head_reg                                       [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] pend_tail_reg                                       [0:SESSIONS-1];
+  reg [        10:0] pend_head_len_reg                                   [0:SESSIONS-1];
+
+  assign rtb_host_pending  = rst ? {SESSIONS{1'b0}} : pend_valid_reg & ~pend_loading_reg;
+  assign rtb_host_head_len = pend_head_len_reg[sch_host_session[SESSION_W-1:0]];
+
+  // ====================================================================
+  // TRANSMIT EVENTS WAITING FOR THE SEQUENCER
+  // ====================================================================
+  reg                 order_evt_reg;
+  reg                 order_good_reg;
+  reg [         31:0] order_seq_reg;
+  reg [          7:0] order_flags_reg;
+  reg                 host_evt_reg;
+  reg [SESSION_W-1:0] host_session_reg;
+  reg [         31:0] host_seq_reg;
+
+  // ====================================================================
+  // PIN
+  // ====================================================================
+  reg                 pin_valid_reg;
+  reg [  BLOCK_W-1:0] pin_block_reg;
+  reg [SESSION_W-1:0] pin_session_reg;
+
+  // ====================================================================
+  // LIST SEQUENCER
+  // ====================================================================
+  localparam [2:0] OP_IDLE = 3'd0;
+  localparam [2:0] OP_HOST_LINK = 3'd1;  // pending list pop, link read in flight
+  localparam [2:0] OP_HOST_INFO = 3'd2;  // new pending head, info read in flight
+  localparam [2:0] OP_SENT_LINK = 3'd3;  // sent list pop, link read in flight
+  localparam [2:0] OP_SENT_INFO = 3'd4;  // new sent head, seq and info read in flight
+
+  reg     [          2:0] op_reg;
+  reg     [SESSION_W-1:0] op_session_reg;
+  reg     [ SESSIONS-1:0] popping_reg;
+
+  // lookup stage that reads list heads (declared here for the pop exclusion)
+  reg                     look_valid_reg;
+  reg                     look_pick;
+  reg     [SESSION_W-1:0] look_session_reg;
+  reg                     look_kind_reg;
+
+  // next session to release: lowest with an acknowledged head that is not pinned
+  reg     [ SESSIONS-1:0] release_ready;
+  reg                     release_any;
+  reg     [SESSION_W-1:0] release_session;
+  integer                 r;
+  always @(*) begin
+    release_ready = release_due_reg;
+    if (pin_valid_reg && sent_head_reg[pin_session_reg] == pin_block_reg) begin
+      release_ready[pin_session_reg] = 1'b0;
+    end
+    if (look_valid_reg && look_kind_reg) begin
+      release_ready[look_session_reg] = 1'b0;
+    end
+    release_any = release_ready != {SESSIONS{1'b0}};
+    release_session = SESSION_ZERO;
+    for (r = SESSIONS - 1; r >= 0; r = r - 1) begin
+      if (release_ready[r]) begin
+        release_session = r[SESSION_W-1:0];
+      end
+    end
+  end
+
+  wire [SESSION_W-1:0] copy_session = copy_done_session[SESSION_W-1:0];
+  wire [SESSION_W-1:0] dma_session = dma_done_session[SESSION_W-1:0];
+  wire op_idle = op_reg == OP_IDLE;
+  wire do_host = op_idle && host_evt_reg;
+  wire do_order = op_idle && !do_host && order_evt_reg && copy_done
+      && (order_good_reg && !copy_done_aborted || chain_ready);
+  wire do_dma = op_idle && !do_host && !do_order && dma_done;
+  wire do_release = op_idle && !do_host && !do_order && !do_dma && release_any && chain_ready;
+
+  assign copy_done_take = do_order;
+  assign dma_done_take  = do_dma;
+  wire order_append = do_order && order_good_reg && !copy_done_aborted;
+  assign credit_consume = order_append;
+  assign copy_drop      = do_order && !order_append;
+  assign copy_count     = copy_done_count;
+
+  // chains back to the free list: aborted copies and released heads
+  wire [SESSION_W-1:0] rel_s = release_session;
+  assign chain_valid = (copy_drop && copy_done_count != 2'd0) || do_release;
+  assign chain_first = copy_drop ? copy_done_first : sent_head_reg[rel_s];
+  assign chain_count = copy_drop ? {2'd0, copy_done_count} : sent_head_count_reg[rel_s];
+
+  wire [INFO_W-1:0] order_info = {
+    {2'd0, copy_done_len}, order_flags_reg, copy_done_psum, {2'd0, copy_done_count}
+  };
+  wire [INFO_W-1:0] dma_info = {dma_done_len, dma_done_flags, dma_done_psum, dma_done_count};
+  wire [SESSION_W-1:0] host_s = host_session_reg;
+  wire [BLOCK_W-1:0] host_block = pend_head_reg[host_s];
+  wire [10:0] info_len_of_list = list_info[INFO_W-1-:11];
+  wire [3:0] info_count_of_list = list_info[3:0];
+
+  // una as seen on this edge, for a head that changes on it
+  function [31:0] una_now;
+    input [SESSION_W-1:0] session;
+    begin
+      una_now = (eng_una_valid && eng_una_session[SESSION_W-1:0] == session) ? eng_una
+          : una_reg[session];
+    end
+  endfunction
+
+  // A session whose SND.UNA is not known yet releases nothing.
+  function una_seen;
+    input [SESSION_W-1:0] session;
+    begin
+      una_seen = una_known_reg[session]
+          || (eng_una_valid && eng_una_session[SESSION_W-1:0] == session);
+    end
+  endfunction
+
+  // Table writes
+  always @(*) begin
+    seq_wr_en    = 1'b0;
+    seq_wr_addr  = copy_done_first;
+    seq_wr_data  = order_seq_reg;
+    info_wr_en   = 1'b0;
+    info_wr_addr = copy_done_first;
+    info_wr_data = order_info;
+    link_wr_en   = 1'b0;
+    link_wr_addr = {BLOCK_W{1'b0}};
+    link_wr_data = {BLOCK_W{1'b0}};
+    list_rd_en   = 1'b0;
+    list_rd_addr = {BLOCK_W{1'b0}};
+    if (do_host) begin
+      seq_wr_en    = 1'b1;
+      seq_wr_addr  = host_block;
+      seq_wr_data  = host_seq_reg;
+      link_wr_en   = sent_valid_reg[host_s];
+      link_wr_addr = sent_tail_reg[host_s];
+      link_wr_data = host_block;
+      list_rd_en   = pend_head_reg[host_s] != pend_tail_reg[host_s];
+      list_rd_addr = host_block;
+    end else if (order_append) begin
+      seq_wr_en    = 1'b1;
+      info_wr_en   = 1'b1;
+      link_wr_en   = sent_valid_reg[copy_session];
+      link_wr_addr = sent_tail_reg[copy_session];
+      link_wr_data = copy_done_first;
+    end else if (do_dma) begin
+      info_wr_en   = 1'b1;
+      info_wr_addr = dma_done_first;
+      info_wr_data = dma_info;
+      link_wr_en   = pend_valid_reg[dma_session];
+      link_wr_addr = pend_tail_reg[dma_session];
+      link_wr_data = dma_done_first;
+    end else if (do_release) begin
+      list_rd_en   = sent_head_reg[rel_s] != sent_tail_reg[rel_s];
+      list_rd_addr = sent_head_reg[rel_s];
+    end
+    if (op_reg == OP_HOST_LINK || op_reg == OP_SENT_LINK) begin
+      list_rd_en   = 1'b1;
+      list_rd_addr = list_link;
+    end
+  end
+
+  // List state
+  integer s;
+  always @(posedge clk) begin
+    if (rst) begin
+      op_reg           <= OP_IDLE;
+      op_session_reg   <= SESSION_ZERO;
+      sent_valid_reg   <= {SESSIONS{1'b0}};
+      pend_valid_reg   <= {SESSIONS{1'b0}};
+      pend_loading_reg <= {SESSIONS{1'b0}};
+      popping_reg      <= {SESSIONS{1'b0}};
+      release_due_reg  <= {SESSIONS{1'b0}};
+      una_known_reg    <= {SESSIONS{1'b0}};
+      for (s = 0; s < SESSIONS; s = s + 1) begin
+        una_reg[s] <= 32'd0;
+      end
+    end else begin
+      // acknowledgements
+      if (eng_una_valid) begin
+        una_reg[eng_una_session[SESSION_W-1:0]] <= eng_una;
+        una_known_reg[eng_una_session[SESSION_W-1:0]] <= 1'b1;
+        release_due_reg[eng_una_session[SESSION_W-1:0]] <=
+            sent_valid_reg[eng_una_session[SESSION_W-1:0]]
+            && seq_passed(
+            eng_una,
+            sent_head_seq_reg[eng_una_session[SESSION_W-1:0]],
+            sent_head_len_reg[eng_una_session[SESSION_W-1:0]]
+        );
+      end
+
+      case (op_reg)
+        OP_HOST_LINK: begin
+          pend_head_reg[op_session_reg] <= list_link;
+          op_reg <= OP_HOST_INFO;
+        end
+        OP_HOST_INFO: begin
+          pend_head_len_reg[op_session_reg] <= info_len_of_list;
+          pend_loading_reg[op_session_reg] <= 1'b0;
+          op_reg <= OP_IDLE;
+        end
+        OP_SENT_LINK: begin
+          sent_head_reg[op_session_reg] <= list_link;
+          op_reg <= OP_SENT_INFO;
+        end
+        OP_SENT_INFO: begin
+          sent_head_seq_reg[op_session_reg] <= list_seq;
+          sent_head_len_reg[op_session_reg] <= info_len_of_list;
+          sent_head_count_reg[op_session_reg] <= info_count_of_list;
+          release_due_reg[op_session_reg] <= una_seen(
+              op_session_reg
+          ) && seq_passed(
+              una_now(op_session_reg), list_seq, info_len_of_list
+          );
+          popping_reg[op_session_reg] <= 1'b0;
+          op_reg <= OP_IDLE;
+        end
+        default: begin
+          if (do_host) begin
+            // pending head moves to the sent list with its sequence number
+            if (sent_valid_reg[host_s]) begin
+              sent_tail_reg[host_s] <= host_block;
+            end else begin
+              sent_valid_reg[host_s] <= 1'b1;
+              sent_head_reg[host_s] <= host_block;
+              sent_tail_reg[host_s] <= host_block;
+              sent_head_seq_reg[host_s] <= host_seq_reg;
+              sent_head_len_reg[host_s] <= pend_head_len_reg[host_s];
+              sent_head_count_reg[host_s] <= pend_head_len_reg[host_s][10:7]
+                  + {3'd0, pend_head_len_reg[host_s][6:0] != 7'd0};
+              release_due_reg[host_s] <= una_seen(
+                  host_s
+              ) && seq_passed(
+                  una_now(host_s), host_seq_reg, pend_head_len_reg[host_s]
+              );
+            end
+            if (pend_head_reg[host_s] == pend_tail_reg[host_s]) begin
+              pend_valid_reg[host_s] <= 1'b0;
+            end else begin
+              pend_loading_reg[host_s] <= 1'b1;
+              op_session_reg <= host_s;
+              op_reg <= OP_HOST_LINK;
+            end
+          end else if (order_append) begin
+            if (sent_valid_reg[copy_session]) begin
+              sent_tail_reg[copy_session] <= copy_done_first;
+            end else begin
+              sent_valid_reg[copy_session] <= 1'b1;
+              sent_head_reg[copy_session] <= copy_done_first;
+              sent_tail_reg[copy_session] <= copy_done_first;
+              sent_head_seq_reg[copy_session] <= order_seq_reg;
+              sent_head_len_reg[copy_session] <= {2'd0, copy_done_len};
+              sent_head_count_reg[copy_session] <= {2'd0, copy_done_count};
+              release_due_reg[copy_session] <= una_seen(
+                  copy_session
+              ) && seq_passed(
+                  una_now(copy_session), order_seq_reg, {2'd0, copy_done_len}
+              );
+            end
+          end else if (do_dma) begin
+            pend_tail_reg[dma_session] <= dma_done_first;
+            if (!pend_valid_reg[dma_session]) begin
+              pend_valid_reg[dma_session]    <= 1'b1;
+              pend_head_reg[dma_session]     <= dma_done_first;
+              pend_head_len_reg[dma_session] <= dma_done_len;
+            end
+          end else if (do_release) begin
+            release_due_reg[rel_s] <= 1'b0;
+            if (sent_head_reg[rel_s] == sent_tail_reg[rel_s]) begin
+              sent_valid_reg[rel_s] <= 1'b0;
+            end else begin
+              popping_reg[rel_s] <= 1'b1;
+              op_session_reg <= rel_s;
+              op_reg <= OP_SENT_LINK;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Transmit events
+  always @(posedge clk) begin
+    if (rst) begin
+      order_evt_reg    <= 1'b0;
+      order_good_reg   <= 1'b0;
+      order_seq_reg    <= 32'd0;
+      order_flags_reg  <= 8'd0;
+      host_evt_reg     <= 1'b0;
+      host_session_reg <= SESSION_ZERO;
+      host_seq_reg     <= 32'd0;
+    end else begin
+      if (do_order) begin
+        order_evt_reg <= 1'b0;
+      end
+      if (do_host) begin
+        host_evt_reg <= 1'b0;
+      end
+      if (bld_txe_valid && bld_txe_kind == MST_TXE_ORDER) begin
+        order_evt_reg   <= 1'b1;
+        order_good_reg  <= bld_txe_good;
+        order_seq_reg   <= bld_txe_seq;
+        order_flags_reg <= bld_txe_flags;
+      end
+      if (bld_txe_valid && bld_txe_kind == MST_TXE_HOST && bld_txe_good
+          && pend_valid_reg[bld_txe_session[SESSION_W-1:0]]) begin
+        host_evt_reg     <= 1'b1;
+        host_session_reg <= bld_txe_session[SESSION_W-1:0];
+        host_seq_reg     <= bld_txe_seq;
+      end
+    end
+  end
+
+  // ====================================================================
+  // SEGMENT LOOKUP
+  // ====================================================================
+  // A request waits while its list head is changing, at most three cycles.
+  reg look_read_reg;
+  reg look_data_reg;
+  reg look_found_reg;
+  reg [BLOCK_W-1:0] look_block_reg;
+
+  wire [SESSION_W-1:0] look_s = look_session_reg;
+  wire look_busy = look_kind_reg ? popping_reg[look_s]
+      : pend_loading_reg[look_s] || (do_host && host_s == look_s);
+
+  always @(*) begin
+    look_pick = look_valid_reg && !look_busy;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      look_valid_reg   <= 1'b0;
+      look_read_reg    <= 1'b0;
+      look_data_reg    <= 1'b0;
+      look_found_reg   <= 1'b0;
+      look_block_reg   <= {BLOCK_W{1'b0}};
+      look_session_reg <= SESSION_ZERO;
+      look_kind_reg    <= 1'b0;
+      pin_valid_reg    <= 1'b0;
+      pin_block_reg    <= {BLOCK_W{1'b0}};
+      pin_session_reg  <= SESSION_ZERO;
+      seg_ack_reg      <= 1'b0;
+      rtb_seg_found    <= 1'b0;
+      rtb_seg_seq      <= 32'd0;
+      rtb_seg_len      <= 11'd0;
+      rtb_seg_psum     <= 16'd0;
+      rtb_seg_flags    <= 8'd0;
+      rtb_seg_handle   <= 11'd0;
+    end else begin
+      if (bld_seg_req) begin
+        look_valid_reg   <= 1'b1;
+        look_session_reg <= bld_seg_session[SESSION_W-1:0];
+        look_kind_reg    <= bld_seg_kind;
+      end else if (look_pick) begin
+        look_valid_reg <= 1'b0;
+      end
+
+      // pick the head; the table read is a cycle later so that writes of this cycle land
+      look_read_reg <= look_pick;
+      if (look_pick) begin
+        look_found_reg <= look_kind_reg ? sent_valid_reg[look_s] : pend_valid_reg[look_s];
+        look_block_reg <= look_kind_reg ? sent_head_reg[look_s] : pend_head_reg[look_s];
+        if (look_kind_reg && sent_valid_reg[look_s]) begin
+          pin_valid_reg   <= 1'b1;
+          pin_block_reg   <= sent_head_reg[look_s];
+          pin_session_reg <= look_s;
+        end
+      end
+      look_data_reg <= look_read_reg;
+
+      // the frame of a pinned segment ends
+      if (bld_txe_valid && bld_txe_kind == MST_TXE_RETX
+          && bld_txe_session[SESSION_W-1:0] == pin_session_reg && !look_pick) begin
+        pin_valid_reg <= 1'b0;
+      end
+
+      seg_ack_reg <= look_data_reg;
+      if (look_data_reg) begin
+        rtb_seg_found  <= look_found_reg;
+        rtb_seg_seq    <= look_kind_reg ? look_seq : 32'd0;
+        rtb_seg_len    <= look_info[INFO_W-1-:11];
+        rtb_seg_flags  <= look_info[INFO_W-12-:8];
+        rtb_seg_psum   <= look_info[INFO_W-20-:16];
+        rtb_seg_handle <= {{(11 - BLOCK_W) {1'b0}}, look_block_reg};
+      end
+    end
+  end
+
+  always @(*) begin
+    look_rd_en   = look_read_reg;
+    look_rd_addr = look_block_reg;
+  end
+
+  // ====================================================================
+  // PAYLOAD STREAM
+  // ====================================================================
+  // Start on edge k; row reads on k+1, k+5, ...; word i leaves on edge k+4+i.
+  reg stream_active_reg;
+  reg [8:0] stream_tick_reg;  // cycles since the start edge
+  reg [8:0] stream_words_reg;  // words in the stream
+  reg [6:0] stream_rows_left_reg;
+  reg [BLOCK_W-1:0] stream_block_reg;
+  reg [BLOCK_W-1:0] stream_next_reg;
+  reg [1:0] stream_row_reg;
+  reg [255:0] stream_buf_reg;
+  reg stream_rd_bank_reg;
+  reg stream_next_wait_reg;
+
+  wire                stream_read = stream_active_reg && stream_tick_reg[1:0] == 2'd0
+      && stream_rows_left_reg != 7'd0;
+  wire [ROW_ADDR_W-1:0] stream_row_addr = {stream_block_reg, stream_row_reg};
+  wire [8:0] out_index = stream_tick_reg - 9'd2;
+  wire stream_out = stream_active_reg && stream_tick_reg >= 9'd2 && out_index < stream_words_reg;
+
+  assign stream_next_rd   = stream_read && stream_row_reg == 2'd0;
+  assign stream_next_addr = stream_block_reg;
+
+  // ====================================================================
+  // DATA BANKS
+  // ====================================================================
+  // Rows alternate banks. Each bank takes one access a cycle: stream read first,
+  // then order copy, then DMA, so only the DMA waits.
+  wire [255:0] bank_rdata[0:1];
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      wire read_hit = stream_read && stream_row_addr[0] == b[0];
+      wire copy_hit = copy_wr_req && copy_wr_row[0] == b[0];
+      wire dma_hit = dma_wr_req && dma_wr_row[0] == b[0];
+      wire en = read_hit || copy_hit || dma_hit;
+      wire we = !read_hit && (copy_hit || dma_hit);
+      wire [BLOCK_W:0]    addr = read_hit ? stream_row_addr[ROW_ADDR_W-1:1]
+          : copy_hit ? copy_wr_row[ROW_ADDR_W-1:1] : dma_wr_row[ROW_ADDR_W-1:1];
+      wire [255:0] wdata = copy_hit ? copy_wr_data : dma_wr_data;
+
+      mst_ram_sp #(
+          .WIDTH(256),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(bank_rdata[b])
+      );
+    end
+  endgenerate
+
+  wire copy_bank_busy = stream_read && stream_row_addr[0] == copy_wr_row[0];
+  assign copy_wr_grant = copy_wr_req && !copy_bank_busy;
+  assign dma_wr_grant = dma_wr_req && !(stream_read && stream_row_addr[0] == dma_wr_row[0])
+      && !(copy_wr_req && copy_wr_row[0] == dma_wr_row[0]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stream_active_reg    <= 1'b0;
+      stream_tick_reg      <= 9'd0;
+      stream_words_reg     <= 9'd0;
+      stream_rows_left_reg <= 7'd0;
+      stream_block_reg     <= {BLOCK_W{1'b0}};
+      stream_next_reg      <= {BLOCK_W{1'b0}};
+      stream_row_reg       <= 2'd0;
+      stream_buf_reg       <= 256'd0;
+      stream_rd_bank_reg   <= 1'b0;
+      stream_next_wait_reg <= 1'b0;
+      pay_valid_reg        <= 1'b0;
+      rtb_pay_data         <= 64'd0;
+      rtb_pay_last         <= 1'b0;
+    end else begin
+      if (bld_pay_start) begin
+        stream_active_reg    <= 1'b1;
+        stream_tick_reg      <= 9'd0;
+        stream_words_reg     <= {1'b0, bld_pay_len[10:3]} + {8'd0, bld_pay_len[2:0] != 3'd0};
+        stream_rows_left_reg <= {1'b0, bld_pay_len[10:5]} + {6'd0, bld_pay_len[4:0] != 5'd0};
+        stream_block_reg     <= bld_pay_handle[BLOCK_W-1:0];
+        stream_row_reg       <= 2'd0;
+      end else if (stream_active_reg) begin
+        stream_tick_reg <= stream_tick_reg + 9'd1;
+        if (stream_out && out_index == stream_words_reg - 9'd1) begin
+          stream_active_reg <= 1'b0;
+        end
+      end
+
+      if (stream_read) begin
+        stream_rows_left_reg <= stream_rows_left_reg - 7'd1;
+        stream_row_reg       <= stream_row_reg + 2'd1;
+        if (stream_row_reg == 2'd3) begin
+          stream_block_reg <= stream_next_reg;
+        end
+      end
+      stream_next_wait_reg <= stream_next_rd;
+      if (stream_next_wait_reg) begin
+        stream_next_reg <= stream_next_data;
+      end
+      stream_rd_bank_reg <= stream_row_addr[0];
+      if (stream_active_reg && stream_tick_reg[1:0] == 2'd1) begin
+        stream_buf_reg <= bank_rdata[stream_rd_bank_reg];
+      end
+
+      pay_valid_reg <= stream_out && !bld_pay_start;
+      rtb_pay_last  <= stream_out && !bld_pay_start && out_index == stream_words_reg - 9'd1;
+      rtb_pay_data  <= stream_buf_reg[{out_index[1:0], 6'd0}+:64];
+    end
+  end
+
+endmodule

@@ -1,0 +1,231 @@
+// Copy of order payload from the patch-point tap into retransmit rows.
+module mst_rtx_copy #(
+    parameter integer BLOCK_W = 11
+) (
+    input wire clk,
+    input wire rst,
+
+    // PATCH-POINT TAP
+    input wire        pt_valid,
+    input wire [63:0] pt_data,
+    input wire        pt_first,
+    input wire        pt_last,
+    input wire        pt_abort,
+    input wire        pt_copy,
+    input wire [ 6:0] pt_payload_pos,
+    input wire [ 8:0] pt_payload_len,
+    input wire [ 5:0] pt_session,
+    input wire [15:0] pt_payload_sum,
+
+    // BLOCKS
+    output wire               copy_want,
+    input  wire               alloc_valid,
+    input  wire [BLOCK_W-1:0] alloc_block,
+    output wire               copy_take,
+    output wire               link_wr_en,
+    output wire [BLOCK_W-1:0] link_wr_addr,
+    output wire [BLOCK_W-1:0] link_wr_data,
+
+    // ROW WRITES
+    output wire               row_wr_req,
+    output wire [BLOCK_W+1:0] row_wr_row,
+    output wire [      255:0] row_wr_data,
+    input  wire               row_wr_grant,
+
+    // RESULT, held until taken
+    output reg                done_valid,
+    input  wire               done_take,
+    output reg                done_aborted,
+    output reg  [        5:0] done_session,
+    output reg  [        8:0] done_len,
+    output reg  [       15:0] done_psum,
+    output reg  [BLOCK_W-1:0] done_first,
+    output reg  [        1:0] done_count
+);
+
+  // STREAM STATE
+  reg active_reg;
+  reg [5:0] word_reg;  // wire word index inside the frame
+  reg [2:0] lane_reg;  // lane of payload byte 0
+  reg [3:0] start_word_reg;  // wire word of payload byte 0
+  reg [8:0] left_reg;  // payload bytes not yet emitted
+  reg [63:0] prev_reg;
+  reg flush_reg;  // the bytes left sit in prev_reg
+  reg [4:0] out_index_reg;  // payload word index
+  reg [5:0] session_reg;
+  reg [8:0] len_reg;
+  reg [15:0] psum_reg;
+
+  // ROWS
+  reg [255:0] row_reg;
+  reg row_full_reg;
+  reg [2:0] row_index_reg;  // row of the full row_reg
+  reg pend_valid_reg;
+  reg [255:0] pend_data_reg;
+  reg [2:0] pend_index_reg;
+  reg [BLOCK_W-1:0] block0_reg;
+  reg [BLOCK_W-1:0] block1_reg;
+  reg [1:0] taken_reg;
+  reg ending_reg;  // no more words will come
+
+  // ALIGNMENT
+  wire start = pt_valid && pt_first && pt_copy && !pt_abort;
+  wire [5:0] word = start ? 6'd0 : word_reg;
+  wire [2:0] lane = start ? pt_payload_pos[2:0] : lane_reg;
+  wire [3:0] start_word = start ? pt_payload_pos[6:3] : start_word_reg;
+  wire [8:0] left = start ? pt_payload_len : left_reg;
+  wire in_frame = start || (active_reg && pt_valid && !pt_abort);
+  wire at_start_word = in_frame && word == {2'd0, start_word};
+  wire past_start = in_frame && word > {2'd0, start_word};
+  wire emit_data = past_start && left != 9'd0;
+  wire emit_flush = flush_reg && left_reg != 9'd0;
+  wire emit = emit_data || emit_flush;
+  wire [127:0] window = emit_flush ? {64'd0, prev_reg} : {pt_data, prev_reg};
+  /* verilator lint_off UNUSEDSIGNAL */  // upper half holds bytes of the next payload word
+  wire [127:0] shifted = window >> {lane, 3'b000};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [8:0] emit_bytes = (left > 9'd8) ? 9'd8 : left;
+  wire last_emit = emit && (emit_flush ? left_reg : left) == emit_bytes;
+  wire frame_end = in_frame && pt_last;
+  wire abort_now = active_reg && pt_abort;
+
+  // BLOCK NEEDED FOR THE PENDING ROW
+  wire        pend_needs_block = pend_valid_reg && pend_index_reg[1:0] == 2'd0
+      && taken_reg == {1'b0, pend_index_reg[2]};
+  assign copy_want = pend_needs_block;
+  assign copy_take = pend_needs_block && alloc_valid;
+
+  wire [BLOCK_W-1:0] pend_block = pend_index_reg[2] ? block1_reg : block0_reg;
+  wire               pend_ready = pend_valid_reg && !pend_needs_block;
+
+  assign row_wr_req   = pend_ready;
+  assign row_wr_row   = {pend_block, pend_index_reg[1:0]};
+  assign row_wr_data  = pend_data_reg;
+  assign link_wr_en   = copy_take && pend_index_reg[2];
+  assign link_wr_addr = block0_reg;
+  assign link_wr_data = alloc_block;
+
+  wire pend_free = !pend_valid_reg || (pend_ready && row_wr_grant);
+  wire move_row = row_full_reg && pend_free;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      active_reg     <= 1'b0;
+      word_reg       <= 6'd0;
+      lane_reg       <= 3'd0;
+      start_word_reg <= 4'd0;
+      left_reg       <= 9'd0;
+      prev_reg       <= 64'd0;
+      flush_reg      <= 1'b0;
+      out_index_reg  <= 5'd0;
+      session_reg    <= 6'd0;
+      len_reg        <= 9'd0;
+      psum_reg       <= 16'd0;
+      row_reg        <= 256'd0;
+      row_full_reg   <= 1'b0;
+      row_index_reg  <= 3'd0;
+      pend_valid_reg <= 1'b0;
+      pend_data_reg  <= 256'd0;
+      pend_index_reg <= 3'd0;
+      block0_reg     <= {BLOCK_W{1'b0}};
+      block1_reg     <= {BLOCK_W{1'b0}};
+      taken_reg      <= 2'd0;
+      ending_reg     <= 1'b0;
+      done_valid     <= 1'b0;
+      done_aborted   <= 1'b0;
+      done_session   <= 6'd0;
+      done_len       <= 9'd0;
+      done_psum      <= 16'd0;
+      done_first     <= {BLOCK_W{1'b0}};
+      done_count     <= 2'd0;
+    end else begin
+      // frame tracking
+      if (start) begin
+        active_reg     <= !pt_last;
+        lane_reg       <= pt_payload_pos[2:0];
+        start_word_reg <= pt_payload_pos[6:3];
+        session_reg    <= pt_session;
+        len_reg        <= pt_payload_len;
+        taken_reg      <= 2'd0;
+        ending_reg     <= pt_last;
+        out_index_reg  <= 5'd0;
+      end else if (abort_now || frame_end) begin
+        active_reg <= 1'b0;
+        ending_reg <= 1'b1;
+      end
+      if (in_frame) begin
+        word_reg <= word + 6'd1;
+        if (at_start_word || past_start) begin
+          prev_reg <= pt_data;
+        end
+      end
+      if (frame_end) begin
+        psum_reg <= pt_payload_sum;
+      end
+      flush_reg <= frame_end && (at_start_word || past_start)
+          && left != (emit_data ? emit_bytes : 9'd0);
+
+      // payload words into the row
+      if (emit) begin
+        left_reg <= (emit_flush ? left_reg : left) - emit_bytes;
+        out_index_reg <= out_index_reg + 5'd1;
+        row_reg[{out_index_reg[1:0], 6'd0}+:64] <= shifted[63:0];
+        if (out_index_reg[1:0] == 2'd3 || last_emit) begin
+          row_full_reg  <= 1'b1;
+          row_index_reg <= out_index_reg[4:2];
+        end
+      end else if (start) begin
+        left_reg <= pt_payload_len;
+      end
+      if (move_row && !(emit && (out_index_reg[1:0] == 2'd3 || last_emit))) begin
+        row_full_reg <= 1'b0;
+      end
+
+      // pending row and its block
+      if (copy_take) begin
+        taken_reg <= taken_reg + 2'd1;
+        if (pend_index_reg[2]) begin
+          block1_reg <= alloc_block;
+        end else begin
+          block0_reg <= alloc_block;
+        end
+      end
+      if (move_row) begin
+        pend_valid_reg <= 1'b1;
+        pend_data_reg  <= row_reg;
+        pend_index_reg <= row_index_reg;
+      end else if (pend_ready && row_wr_grant) begin
+        pend_valid_reg <= 1'b0;
+      end
+
+      // result once every row is written, or at once after an abort
+      if (done_valid && done_take) begin
+        done_valid <= 1'b0;
+      end
+      if (abort_now) begin
+        done_valid     <= 1'b1;
+        done_aborted   <= 1'b1;
+        done_session   <= session_reg;
+        done_len       <= len_reg;
+        done_psum      <= psum_reg;
+        done_first     <= (copy_take && !pend_index_reg[2]) ? alloc_block : block0_reg;
+        done_count     <= taken_reg + {1'b0, copy_take};
+        row_full_reg   <= 1'b0;
+        pend_valid_reg <= 1'b0;
+        flush_reg      <= 1'b0;
+        ending_reg     <= 1'b0;
+      end else if (ending_reg && !flush_reg && !row_full_reg && !emit
+                   && (!pend_valid_reg || (pend_ready && row_wr_grant))) begin
+        done_valid   <= 1'b1;
+        done_aborted <= 1'b0;
+        done_session <= session_reg;
+        done_len     <= len_reg;
+        done_psum    <= psum_reg;
+        done_first   <= block0_reg;
+        done_count   <= taken_reg;
+        ending_reg   <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,250 @@
+// Free block list, order credits and background return of block chains.
+module mst_rtx_free #(
+    parameter integer BLOCKS  = 2048,
+    parameter integer BLOCK_W = $clog2(BLOCKS),
+    parameter integer COUNT_W = BLOCK_W + 1
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire [COUNT_W-1:0] cfg_order_reserve,
+
+    // ORDER CREDITS
+    input  wire       ord_rsv_req,
+    input  wire [1:0] ord_rsv_count,
+    output wire       rtb_rsv_ok,
+    input  wire       ord_rsv_release,
+    input  wire [3:0] ord_rsv_release_count,
+    input  wire       credit_consume,         // copy became a descriptor
+    input  wire       copy_drop,              // copy aborted, its blocks go back
+    input  wire [1:0] copy_count,
+
+    // ALLOCATION
+    output wire               alloc_valid,     // a block can be taken this cycle
+    output wire [BLOCK_W-1:0] alloc_block,
+    input  wire               copy_take,
+    input  wire               dma_take,
+    input  wire [        3:0] dma_book_count,  // blocks that a DMA segment needs
+    output wire               dma_book_ok,
+    input  wire               dma_book,        // with dma_book_ok: blocks booked for the segment
+
+    // CHAIN RETURN
+    input  wire               chain_valid,
+    output wire               chain_ready,
+    input  wire [BLOCK_W-1:0] chain_first,
+    input  wire [        3:0] chain_count,
+    output wire               next_rd_en,    // block next pointers, one cycle read
+    output wire [BLOCK_W-1:0] next_rd_addr,
+    input  wire [BLOCK_W-1:0] next_rd_data
+);
+
+  localparam [COUNT_W-1:0] ALL_BLOCKS = BLOCKS[COUNT_W-1:0];
+  localparam integer CHAIN_DEPTH = 4;
+  localparam [2:0] CHAIN_FULL = 3'd4;
+  localparam integer CHAIN_W = BLOCK_W + 4;
+
+  // FREE LIST STATE
+  // Blocks never used are handed out from a counter, so no sweep is needed after reset.
+  reg  [COUNT_W-1:0] fresh_reg;  // blocks 0 .. fresh_reg-1 have left the counter
+  reg  [BLOCK_W-1:0] fifo_rd_ptr_reg;
+  reg  [BLOCK_W-1:0] fifo_wr_ptr_reg;
+  reg  [COUNT_W-1:0] fifo_count_reg;
+  reg  [COUNT_W-1:0] credit_reg;  // credits granted and not yet consumed or returned
+  reg  [COUNT_W-1:0] booked_reg;  // blocks booked by the DMA and not yet taken
+
+  // PREFETCH REGISTER
+  reg                pre_valid_reg;
+  reg  [BLOCK_W-1:0] pre_block_reg;
+  reg                fill_pending_reg;  // a FIFO read is on its way into the prefetch register
+
+  wire               take = pre_valid_reg && (copy_take || dma_take);
+  wire               fresh_left = fresh_reg != ALL_BLOCKS;
+  wire               fifo_left = fifo_count_reg != {COUNT_W{1'b0}};
+  wire               refill = (!pre_valid_reg || take) && !fill_pending_reg;
+  wire               refill_fresh = refill && fresh_left;
+  wire               refill_fifo = refill && !fresh_left && fifo_left;
+
+  wire               push;
+  wire [BLOCK_W-1:0] push_block;
+  wire [BLOCK_W-1:0] fifo_rd_data;
+
+  mst_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(BLOCKS)
+  ) u_fifo_ram (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(fifo_wr_ptr_reg),
+      .wr_data(push_block),
+      .rd_en  (refill_fifo),
+      .rd_addr(fifo_rd_ptr_reg),
+      .rd_data(fifo_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fresh_reg        <= {COUNT_W{1'b0}};
+      fifo_rd_ptr_reg  <= {BLOCK_W{1'b0}};
+      fifo_wr_ptr_reg  <= {BLOCK_W{1'b0}};
+      fifo_count_reg   <= {COUNT_W{1'b0}};
+      pre_valid_reg    <= 1'b0;
+      pre_block_reg    <= {BLOCK_W{1'b0}};
+      fill_pending_reg <= 1'b0;
+    end else begin
+      if (push) begin
+        fifo_wr_ptr_reg <= fifo_wr_ptr_reg + 1'b1;
+      end
+      if (refill_fifo) begin
+        fifo_rd_ptr_reg <= fifo_rd_ptr_reg + 1'b1;
+      end
+      fifo_count_reg   <= fifo_count_reg + {{(COUNT_W - 1) {1'b0}}, push}
+          - {{(COUNT_W - 1) {1'b0}}, refill_fifo};
+      fill_pending_reg <= refill_fifo;
+
+      if (refill_fresh) begin
+        fresh_reg     <= fresh_reg + 1'b1;
+        pre_block_reg <= fresh_reg[BLOCK_W-1:0];
+        pre_valid_reg <= 1'b1;
+      end else if (fill_pending_reg) begin
+        pre_block_reg <= fifo_rd_data;
+        pre_valid_reg <= 1'b1;
+      end else if (take) begin
+        pre_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign alloc_valid = pre_valid_reg;
+  assign alloc_block = pre_block_reg;
+
+  // COUNTS
+  // Credits and DMA bookings are set against the free blocks. Blocks that a copy took
+  // under a credit still held are counted once.
+  reg  [COUNT_W-1:0] free_reg;
+  reg  [COUNT_W-1:0] spare_reg;  // free blocks that no credit or booking holds
+  reg  [COUNT_W-1:0] copy_held_reg;  // blocks taken by copies whose credit is still held
+
+  wire [COUNT_W-1:0] rsv_count = {{(COUNT_W - 2) {1'b0}}, ord_rsv_count};
+  wire [COUNT_W-1:0] book_count = {{(COUNT_W - 4) {1'b0}}, dma_book_count};
+  wire               rsv_grant = ord_rsv_req && rtb_rsv_ok;
+  wire               book_grant = dma_book && dma_book_ok;
+
+  assign rtb_rsv_ok  = spare_reg >= rsv_count;
+  // The DMA books only while more blocks than the reserve stay free after it.
+  assign dma_book_ok = !ord_rsv_req && spare_reg >= cfg_order_reserve + book_count;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      credit_reg    <= {COUNT_W{1'b0}};
+      booked_reg    <= {COUNT_W{1'b0}};
+      copy_held_reg <= {COUNT_W{1'b0}};
+      free_reg      <= ALL_BLOCKS;
+      spare_reg     <= ALL_BLOCKS;
+    end else begin : counts
+      reg [COUNT_W-1:0] credit_next;
+      reg [COUNT_W-1:0] booked_next;
+      reg [COUNT_W-1:0] held_next;
+      reg [COUNT_W-1:0] free_next;
+      free_next   = free_reg - {{(COUNT_W - 1) {1'b0}}, take} + {{(COUNT_W - 1) {1'b0}}, push};
+      credit_next = credit_reg;
+      booked_next = booked_reg;
+      held_next   = copy_held_reg;
+      if (rsv_grant) begin
+        credit_next = credit_next + rsv_count;
+      end
+      if (ord_rsv_release) begin
+        credit_next = credit_next - {{(COUNT_W - 4) {1'b0}}, ord_rsv_release_count};
+      end
+      if (credit_consume) begin
+        credit_next = credit_next - {{(COUNT_W - 2) {1'b0}}, copy_count};
+      end
+      if (credit_consume || copy_drop) begin
+        held_next = held_next - {{(COUNT_W - 2) {1'b0}}, copy_count};
+      end
+      if (take && copy_take) begin
+        held_next = held_next + 1'b1;
+      end
+      if (book_grant) begin
+        booked_next = booked_next + book_count;
+      end
+      if (take && !copy_take && dma_take) begin
+        booked_next = booked_next - 1'b1;
+      end
+      credit_reg    <= credit_next;
+      booked_reg    <= booked_next;
+      copy_held_reg <= held_next;
+      free_reg      <= free_next;
+      spare_reg     <= free_next + held_next - credit_next - booked_next;
+    end
+  end
+
+
+  // CHAIN RETURN
+  // Chains wait in a short queue; one block goes back every other cycle.
+  reg  [CHAIN_W-1:0] chain_mem_reg                                          [0:CHAIN_DEPTH-1];
+  reg  [        1:0] chain_rd_reg;
+  reg  [        1:0] chain_wr_reg;
+  reg  [        2:0] chain_fill_reg;
+  reg                walk_active_reg;
+  reg                walk_wait_reg;  // next pointer read in flight
+  reg  [BLOCK_W-1:0] walk_block_reg;
+  reg  [        3:0] walk_left_reg;  // blocks after walk_block_reg
+
+  wire               chain_push = chain_valid && chain_ready;
+  wire               chain_pop = !walk_active_reg && chain_fill_reg != 3'd0;
+  wire [CHAIN_W-1:0] chain_head = chain_mem_reg[chain_rd_reg];
+  wire [BLOCK_W-1:0] head_first = chain_head[BLOCK_W-1:0];
+  wire [        3:0] head_count = chain_head[BLOCK_W+:4];
+
+  assign chain_ready  = chain_fill_reg != CHAIN_FULL;
+
+  // one block per cycle at most: the walker pushes on the cycle its block is known
+  assign push         = walk_active_reg && !walk_wait_reg;
+  assign push_block   = walk_block_reg;
+  assign next_rd_en   = push && walk_left_reg != 4'd0;
+  assign next_rd_addr = walk_block_reg;
+
+  always @(posedge clk) begin
+    if (chain_push) begin
+      chain_mem_reg[chain_wr_reg] <= {chain_count, chain_first};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      chain_rd_reg    <= 2'd0;
+      chain_wr_reg    <= 2'd0;
+      chain_fill_reg  <= 3'd0;
+      walk_active_reg <= 1'b0;
+      walk_wait_reg   <= 1'b0;
+      walk_block_reg  <= {BLOCK_W{1'b0}};
+      walk_left_reg   <= 4'd0;
+    end else begin
+      if (chain_push) begin
+        chain_wr_reg <= chain_wr_reg + 2'd1;
+      end
+      if (chain_pop) begin
+        chain_rd_reg <= chain_rd_reg + 2'd1;
+      end
+      chain_fill_reg <= chain_fill_reg + {2'd0, chain_push} - {2'd0, chain_pop};
+
+      if (chain_pop) begin
+        walk_active_reg <= 1'b1;
+        walk_wait_reg   <= 1'b0;
+        walk_block_reg  <= head_first;
+        walk_left_reg   <= head_count - 4'd1;
+      end else if (walk_active_reg && walk_wait_reg) begin
+        walk_wait_reg  <= 1'b0;
+        walk_block_reg <= next_rd_data;
+      end else if (push) begin
+        if (walk_left_reg == 4'd0) begin
+          walk_active_reg <= 1'b0;
+        end else begin
+          walk_wait_reg <= 1'b1;
+          walk_left_reg <= walk_left_reg - 4'd1;
+        end
+      end
+    end
+  end
+
+endmodule
