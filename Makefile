@@ -16,6 +16,8 @@ MUTANT_TESTS :=
 .PHONY: all lint test elab coverage formal mutants model synth pnr clean
 
 RTL_F        := rtl/mst_toe.f
+MACRO_MODELS_F := rtl/common/macro_models.f
+MACRO_MODELS := $(wildcard rtl/common/macro_models/*.v)
 PARAMS_default :=
 PARAMS_nospec  := SPEC_EN=0
 PARAMS_noinstr := INSTR_EN=0
@@ -31,13 +33,13 @@ lint-header:
 	cc -fsyntax-only -Wall -Wextra -Werror -x c sw/mst_toe_regs.h
 
 lint-%:
-	verilator --lint-only -Wall -F $(RTL_F) --top-module $(TOP) $(addprefix -G,$(PARAMS_$*))
-	slang -q --top $(TOP) -F $(RTL_F) $(addprefix -G ,$(PARAMS_$*))
+	verilator --lint-only -Wall -F $(RTL_F) -F $(MACRO_MODELS_F) --top-module $(TOP) $(addprefix -G,$(PARAMS_$*))
+	slang -q --top $(TOP) -F $(RTL_F) -F $(MACRO_MODELS_F) $(addprefix -G ,$(PARAMS_$*))
 
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
-	$(call elab_check,$(TOP),$(RTL_F)) $(addprefix -G ,$(PARAMS_$*))
+	$(call elab_check,$(TOP),$(RTL_F),$(MACRO_MODELS)) $(addprefix -G ,$(PARAMS_$*))
 
 model: model-run
 

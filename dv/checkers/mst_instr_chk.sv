@@ -19,7 +19,7 @@ module mst_instr_chk (
     input logic        eof_valid_reg,
     input logic        eof_pop,
     input logic [ 2:0] record_count_reg,
-    input logic [63:0] cycle_reg,
+    input logic [63:0] cycle_count,
     input logic        open_valid_reg,
     input logic [ 2:0] open_ctx,
     input logic [ 7:0] ctx_valid_reg
@@ -100,11 +100,11 @@ module mst_instr_chk (
   record_time_order :
   assert property (@(posedge clk) disable iff (rst) ins_rec_valid && ins_rec_first_ts != 0 |->
                    ins_rec_arm_ts <= ins_rec_first_ts && ins_rec_first_ts <= ins_rec_last_ts &&
-                   ins_rec_last_ts <= cycle_reg)
+                   ins_rec_last_ts <= cycle_count)
   else $error("order record timestamps out of order");
 
   cycle_counts :
-  assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> cycle_reg == $past(cycle_reg) + 1);
+  assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> cycle_count == $past(cycle_count) + 1);
 
 endmodule
 

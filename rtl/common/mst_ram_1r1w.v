@@ -116,7 +116,20 @@ module mst_ram_1r1w #(
         end
       end
 
-      assign row_rd_data = tile_rd_data[rd_row_reg*PAD_W+:PAD_W];
+      // A select over the rows that exist, so a row count that is not a power of two
+      // never reads past the tiles.
+      reg [PAD_W-1:0] row_pick;
+      integer row;
+      always @(*) begin
+        row_pick = {PAD_W{1'b0}};
+        for (row = 0; row < ROWS; row = row + 1) begin
+          if (rd_row_reg == row[ROW_W-1:0]) begin
+            row_pick = tile_rd_data[row*PAD_W+:PAD_W];
+          end
+        end
+      end
+
+      assign row_rd_data = row_pick;
       assign rd_data = row_rd_data[WIDTH-1:0];
 
     end

@@ -1,7 +1,8 @@
-// Instrumentation: cycle counter, order timestamps, per-session counters and the trace buffer.
+// Instrumentation: order timestamps, per-session counters and the trace buffer.
 module mst_instr (
-    input wire clk,
-    input wire rst,
+    input wire        clk,
+    input wire        rst,
+    input wire [63:0] cycle_count, // free-running, from the register file
 
     // ORDER EVENTS
     input wire        ord_evt_valid,
@@ -76,24 +77,21 @@ module mst_instr (
   localparam [3:0] TYPE_LAST_WORD = 4'd7;
   localparam [3:0] TYPE_RETX = 4'd8;
 
-  // CYCLE COUNTER
-  reg [TIME_W-1:0] cycle_reg;
+  // PREVIOUS CYCLE
   reg [TIME_W-1:0] cycle_prev_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      cycle_reg      <= {TIME_W{1'b0}};
       cycle_prev_reg <= {TIME_W{1'b0}};
     end else begin
-      cycle_reg      <= cycle_reg + {{(TIME_W - 1) {1'b0}}, 1'b1};
-      cycle_prev_reg <= cycle_reg;
+      cycle_prev_reg <= cycle_count;
     end
   end
 
   // INPUT REGISTERS
   // Every input is registered once. An event pulse marks the edge before it, so its time is
   // cycle_prev_reg here. The patch-point word is loaded into the MAC on the edge after it is
-  // seen, so first-word times use cycle_reg.
+  // seen, so first-word times use cycle_count.
   reg                      ord_valid_reg;
   reg [               2:0] ord_kind_reg;
   reg [     MST_TAG_W-1:0] ord_tag_reg;
@@ -262,7 +260,7 @@ module mst_instr (
         frame_tail_reg <= frame_tail_reg + {{(FRAME_PTR_W - 1) {1'b0}}, 1'b1};
         if (first_order_reg) begin
           ctx_started_reg[first_ctx]  <= 1'b1;
-          ctx_first_ts_reg[first_ctx] <= cycle_reg;
+          ctx_first_ts_reg[first_ctx] <= cycle_count;
         end
       end
 
@@ -365,7 +363,7 @@ module mst_instr (
 
   // LATENCIES
   // Arm-to-word latencies saturate at 32 bits in the trace entry.
-  wire [TIME_W-1:0] first_latency = cycle_reg - ctx_arm_ts_reg[first_ctx];
+  wire [TIME_W-1:0] first_latency = cycle_count - ctx_arm_ts_reg[first_ctx];
   wire [TIME_W-1:0] last_latency = cycle_prev_reg - ctx_arm_ts_reg[head_ctx];
   wire [31:0] first_latency_sat = (|first_latency[TIME_W-1:32]) ? 32'hffff_ffff :
       first_latency[31:0];
@@ -426,7 +424,7 @@ module mst_instr (
   always @(posedge clk) begin
     if (first_order && !drop_first) begin
       hold_first_reg <= {
-        cycle_reg,
+        cycle_count,
         TYPE_FIRST_WORD,
         first_tag_reg,
         ctx_session_reg[first_ctx],
@@ -510,7 +508,7 @@ module mst_instr (
       .order_counter    (ord_kind_reg[1:0]),
       .retx_valid       (retx_valid_reg),
       .retx_session     (retx_session_reg),
-      .cycle            (cycle_reg),
+      .cycle            (cycle_count),
       .record_drops     (record_drops_reg),
       .context_drops    (ctx_overflow_reg),
       .reg_req          (reg_req),

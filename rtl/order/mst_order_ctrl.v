@@ -70,6 +70,7 @@ module mst_order_ctrl #(
     output wire [ 5:0] ord_evt_session,
     output wire [15:0] ord_evt_order_id,
     output wire [ 3:0] ord_evt_status,
+    output wire [ 2:0] ord_evt_template,
 
     // PATCHER
     output wire        ord_fld_wr,
@@ -94,7 +95,7 @@ module mst_order_ctrl #(
 
   localparam integer SLOTS = MST_SLOTS;
   localparam integer STATUS_W = MST_TAG_W + MST_ORDER_ID_W + MST_SESSION_W + MST_STATUS_W;
-  localparam integer EVT_W = 3 + STATUS_W;
+  localparam integer EVT_W = 3 + MST_TMPL_W + STATUS_W;
   localparam integer STATUS_DEPTH = 8;
   localparam integer STATUS_PUSH = SLOTS + 1;
   localparam integer EVT_DEPTH = 16;
@@ -496,7 +497,7 @@ module mst_order_ctrl #(
         default: final_kind = EVT_REJECT;
       endcase
       evt_push[i] = final_valid[i];
-      evt_data[i*EVT_W+:EVT_W] = {final_kind, status_data[i*STATUS_W+:STATUS_W]};
+      evt_data[i*EVT_W+:EVT_W] = {final_kind, tmpl_reg[i], status_data[i*STATUS_W+:STATUS_W]};
     end
 
     beat_code = beat_rej_tag ? MST_ST_REJ_TAG : MST_ST_PROTOCOL;
@@ -507,11 +508,17 @@ module mst_order_ctrl #(
 
     evt_push[SLOTS] = status_push[SLOTS] || beat_commit;
     evt_data[SLOTS*EVT_W+:EVT_W] = status_push[SLOTS] ?
-        {EVT_REJECT, status_data[SLOTS*STATUS_W+:STATUS_W]} :
-        {EVT_COMMIT, tag, order_id_reg[tag], session_reg[tag], MST_ST_SENT};
+        {EVT_REJECT, beat_rej_tag ? s_strat_template : tmpl_reg[tag],
+         status_data[SLOTS*STATUS_W+:STATUS_W]} :
+        {EVT_COMMIT, tmpl_reg[tag], tag, order_id_reg[tag], session_reg[tag], MST_ST_SENT};
     evt_push[SLOTS+1] = arm_event;
     evt_data[(SLOTS+1)*EVT_W+:EVT_W] = {
-      EVT_ARM, arming_tag, order_id_reg[arming_tag], session_reg[arming_tag], MST_ST_SENT
+      EVT_ARM,
+      tmpl_reg[arming_tag],
+      arming_tag,
+      order_id_reg[arming_tag],
+      session_reg[arming_tag],
+      MST_ST_SENT
     };
   end
 
@@ -544,14 +551,21 @@ module mst_order_ctrl #(
       .DEPTH(EVT_DEPTH),
       .PUSH (EVT_PUSH)
   ) u_events (
-      .clk       (clk),
-      .rst       (rst),
+      .clk(clk),
+      .rst(rst),
       .push_valid(evt_push),
-      .push_data (evt_data),
-      .m_valid   (ord_evt_valid),
-      .m_data    ({ord_evt_kind, ord_evt_tag, ord_evt_order_id, ord_evt_session, ord_evt_status}),
-      .count     (),
-      .overflow  ()
+      .push_data(evt_data),
+      .m_valid(ord_evt_valid),
+      .m_data({
+        ord_evt_kind,
+        ord_evt_template,
+        ord_evt_tag,
+        ord_evt_order_id,
+        ord_evt_session,
+        ord_evt_status
+      }),
+      .count(),
+      .overflow()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -45,6 +45,7 @@ module tb_mst_instr;
 
   logic        clk = 1'b0;
   logic        rst;
+  logic [63:0] cycle_count;
   logic        ord_evt_valid;
   logic [ 2:0] ord_evt_kind;
   logic [ 1:0] ord_evt_tag;
@@ -95,6 +96,9 @@ module tb_mst_instr;
   int errors = 0;
   longint cycle = 0;  // edges since the test began
   longint now = 0;  // the unit's cycle counter after the latest edge
+
+  // The register file owns the cycle counter at the top level.
+  always @(posedge clk) cycle_count <= rst ? 64'd0 : cycle_count + 64'd1;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

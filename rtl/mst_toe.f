@@ -1,0 +1,51 @@
++incdir+include
++incdir+checksum
+common/mst_ram_sp.v
+common/mst_ram_1r1w.v
+common/mst_onehot_enc.v
+common/mst_prio_enc.v
+common/mst_rr_arb.v
+common/mst_fifo.v
+checksum/mst_csum_add16.v
+checksum/mst_csum_csa.v
+checksum/mst_csum_acc64.v
+mac/mst_crc32_d64.v
+mac/mst_mac_tx.v
+mac/mst_mac_rx.v
+rx/mst_tuple_cam.v
+rx/mst_rx_tcp_opts.v
+rx/mst_rx_verdict.v
+rx/mst_rx_parser.v
+rx/mst_rx_fifo.v
+tcp/mst_rtt_est.v
+tcp/mst_timers.v
+tcp/mst_tcp_compare.v
+tcp/mst_tcp_update.v
+tcp/mst_tcp_engine.v
+session/mst_session_table.v
+template/mst_tmpl_rules.v
+template/mst_tmpl_store.v
+order/mst_order_mpq.v
+order/mst_order_ctrl.v
+patcher/mst_dec_fmt.v
+patcher/mst_patcher.v
+rtx/mst_sched_rr_pick.v
+rtx/mst_tx_sched.v
+rtx/mst_hdr_image.v
+rtx/mst_frame_prep.v
+rtx/mst_frame_builder.v
+rtx/mst_seq_acct.v
+rtx/mst_rtx_free.v
+rtx/mst_rtx_copy.v
+rtx/mst_rtx_dma_in.v
+rtx/mst_rtx_buf.v
+host/mst_axil_regs.v
+host/mst_axi_iso.v
+host/mst_dma_h2c.v
+host/mst_dma_c2h.v
+host/mst_dma.v
+instr/mst_instr_count_ram.v
+instr/mst_instr_counters.v
+instr/mst_instr_trace.v
+instr/mst_instr.v
+mst_toe.v

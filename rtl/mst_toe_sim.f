@@ -1,0 +1,2 @@
+-F mst_toe.f
+-F common/macro_models.f
