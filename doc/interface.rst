@@ -33,8 +33,9 @@ port                              dir    width  meaning
 ``clk``                           in     1      clock
 ``rst``                           in     1      synchronous reset of the whole block but the AXI
                                                 isolation stage
-``rst_bus``                       in     1      synchronous reset of the AXI isolation stage. It is
-                                                asserted with ``rst`` at power-on
+``rst_bus``                       in     1      synchronous reset of the DMA, the AXI isolation stage
+                                                and the AXI link. It is asserted with ``rst`` at
+                                                power-on and whenever the host interconnect is reset
 ``m_mii_tx_data``                 out    64     25GMII transmit data, lane 0 in bits 7:0
 ``m_mii_tx_ctrl``                 out    8      25GMII transmit control, one bit per lane
 ``s_mii_rx_data``                 in     64     25GMII receive data
@@ -60,7 +61,8 @@ port                              dir    width  meaning
 ``irq``                           out    1      level interrupt, ``IRQ_STATUS`` and ``IRQ_MASK``
 ================================  =====  =====  ===================================================
 
-While ``rst`` is high, ``s_strat_ready``, ``m_strat_status_valid``,
+From the first edge on which ``rst`` is sampled high until it falls,
+``s_strat_ready``, ``m_strat_status_valid``,
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
 ``s_axil_bvalid`` and ``s_axil_rvalid`` are low, and the transmit bus
 carries idle characters (``0x07`` in every lane with every control bit set).
@@ -73,8 +75,8 @@ Frames start on lane 0 or lane 4 with the start character ``0xFB``
 followed by six ``0x55`` preamble bytes and the ``0xD5`` start-of-frame
 delimiter, end with the 4-byte FCS and the terminate character ``0xFD``, and
 are separated by idles. The deficit idle count keeps the average
-inter-packet gap at 12 bytes, with a minimum of 9 bytes between a terminate
-and the next start. Frames shorter than 60 bytes are padded with zeros
+inter-packet gap at 12 bytes. The gap, counted from the terminate character
+(included) to the start character (excluded), is 9 to 15 bytes. Frames shorter than 60 bytes are padded with zeros
 before the FCS.
 
 An aborted frame is ended with one word of error characters (``0xFE`` in
@@ -120,7 +122,8 @@ code    name                    meaning
 ======  ======================  ===========================================================
 
 Every ARM beat, accepted or rejected, takes the next order id, a 16-bit
-count that starts at 0 after reset. A ``PROTOCOL`` status carries order id 0.
+count that starts at 0 after reset. A ``PROTOCOL`` status carries the last
+order id that used its tag, or 0 if the tag has not been used since reset.
 
 Order timing
 ~~~~~~~~~~~~

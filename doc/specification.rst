@@ -72,9 +72,16 @@ isolation stage, ``rst_bus``. Both are active high and both act on the edge.
   completed with every strobe low, and the beats and responses of open reads
   and writes are taken and discarded. The DMA starts no transfer until the
   stage has finished.
-* ``rst_bus`` resets the isolation stage and the AXI link outputs. It must be
-  asserted together with ``rst`` at power-on and whenever the host
-  interconnect is reset.
+* ``rst_bus`` resets the DMA, the isolation stage and the AXI link outputs,
+  and nothing else. It is asserted together with ``rst`` at power-on, and on
+  its own whenever the host interconnect is reset. While it is high every AXI
+  valid and ready output is low, and the DMA's ring registers return to their
+  reset values, so software programs the rings again afterwards. Event
+  records produced while it is high are dropped. Received payload is not
+  dropped: it waits in the RX FIFO until the receive ring is enabled again.
+* The cycle counter is 0 while ``rst`` is high. It counts the edges since
+  ``rst`` fell, so it reads n in the cycle after the n-th edge, and the
+  timestamp of an edge is the count that the edge loads.
 * Every port accepts a transfer on the first edge after the reset that covers
   it falls.
 
@@ -109,8 +116,14 @@ payload, with timestamps    66           70
 
 The IPv4 header carries version 4, header length 5, DSCP and ECN 0, the
 don't-fragment flag, TTL 64 and protocol 6. The identification field is a
-block-wide 16-bit count that advances by one for every IPv4 frame sent. The
-timestamp option is sent as NOP, NOP, kind 8, length 10, TSval and TSecr.
+block-wide 16-bit count that advances by one for every IPv4 frame started,
+aborted frames included. The timestamp option is sent as NOP, NOP, kind 8,
+length 10, TSval and TSecr. A SYN or SYN-ACK carries, in this order: MSS
+(kind 2, length 4), then NOP and window scale (kind 3, length 3) unless the
+session offers none (scale 15) or, on a SYN-ACK, the peer offered none, then
+NOP, NOP and the timestamp option when it is offered (SYN) or negotiated
+(SYN-ACK). Order frames carry the flags ACK and PSH. Host segments and
+retransmissions carry ACK and the flags of their descriptor.
 Frames shorter than 60 bytes are padded with zero bytes by the MAC. The
 padding is not part of the IPv4 total length.
 
@@ -209,7 +222,11 @@ as an out-of-range value never sends it. For a speculative order armed on
 edge a on an idle link, t = a + 3.
 
 Templates with a balance slot send the TCP checksum of the placeholder
-payload, and the slot's two bytes receive the sum of every change. The slot
+payload, and the slot's two bytes receive the sum of every change: the
+one's-complement sum of the slot's placeholder word, the placeholder words of
+every late field and trailer byte, and the complement of the sent words of
+each enabled field, each word rotated for its alignment. Like every sum here,
+it is 0x0000 only when every operand is 0x0000. The slot
 must start at least 16 payload bytes after the last byte of any late field.
 That leaves two words for the slot sum in both start lanes, with or without
 the VLAN tag and the timestamp option, which are known only when the session
@@ -231,7 +248,18 @@ index, a FIELD after the commit and a repeated commit. It carries the last
 order id that used the tag.
 
 An order is "waiting for its window" from the turn at which it was found short
-of window until it starts.
+of window until it starts. A FIELD after the commit of an order that has not
+started is ``PROTOCOL``, like any FIELD after a commit.
+
+On a FIX template without a balance slot, the ASCII deadline t + C - 8 falls
+on the edge after the ARM for a speculative order on an idle link, so such a
+template can take only one ASCII field in time when it starts speculatively.
+Its other ASCII fields must come on the ARM beat, or the session must run
+conservatively. Template commit does not refuse it.
+
+A strategy may reuse a tag once the order's status beat has appeared on the
+status port: the tag is free from the edge that queues the beat, which is no
+later than the edge on which the beat leaves.
 
 Templates and late fields
 -------------------------
@@ -244,7 +272,8 @@ template, and writes the BodyLength digits. The host never supplies a sum.
 
 * Binary fields are 1, 2, 4 or 8 bytes, big- or little-endian, and carry the
   low bytes of the two's-complement value.
-* ASCII fields have a fixed width of 1 to 20 characters. The value is an
+* ASCII fields have a fixed width of 1 to 20 characters and a scale of 0 to
+  15, with a width of at least the scale plus 2 when the scale is above 0. The value is an
   integer in units of 10^-scale. The digits are right-aligned and padded with
   zeros to the full width. With a scale s above 0, a point sits s characters
   from the right end and counts in the width. A negative value puts ``-`` in
