@@ -254,8 +254,8 @@ started is ``PROTOCOL``, like any FIELD after a commit.
 On a FIX template without a balance slot, the ASCII deadline t + C - 8 falls
 on the edge after the ARM for a speculative order on an idle link, so such a
 template can take only one ASCII field in time when it starts speculatively.
-Its other ASCII fields must come on the ARM beat, or the session must run
-conservatively. Template commit does not refuse it.
+A template with more ASCII fields suits a conservative session, whose fields
+arrive before the commit. Template commit does not refuse it.
 
 A strategy may reuse a tag once the order's status beat has appeared on the
 status port: the tag is free from the edge that queues the beat, which is no
