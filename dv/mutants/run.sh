@@ -21,9 +21,20 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 -I{} cp --parents {} "$copy"/
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
+  # The line is found by its text: at its recorded number, or else as the one line in
+  # the file that holds exactly that text, since edits above it move it.
+  line=$(python3 - "$copy/$file" "$line" "$old" <<'PY'
+import sys
+path, number, old = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = [text.strip() for text in open(path).read().split("\n")]
+if number <= len(lines) and lines[number - 1] == old:
+    print(number)
+else:
+    found = [i + 1 for i, text in enumerate(lines) if text == old]
+    print(found[0] if len(found) == 1 else 0)
+PY
+)
+  if [ "$line" = 0 ]; then
     echo "$id LINE-GONE $test"
     return
   fi
