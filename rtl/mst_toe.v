@@ -1331,12 +1331,16 @@ module mst_toe #(
       .rtb_pay_last(rtb_pay_last)
   );
 
+
+  // The DMA also restarts with the host link, so no transfer of a lost link is waited for.
+  wire dma_rst = rst | rst_bus;
+
   // DMA
   mst_dma #(
       .SESSIONS(SESSIONS)
   ) u_dma (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (dma_rst),
       .reg_req         (reg_req),
       .reg_we          (reg_we),
       .reg_addr        (reg_addr),

@@ -83,7 +83,7 @@ module mst_axi_iso #(
 
   wire              open_work = aw_valid_reg | ar_valid_reg | (w_beats_reg != 9'd0) |
                                 (b_open_reg != {COUNT_W{1'b0}}) | (r_open_reg != {COUNT_W{1'b0}});
-  wire admit = ~rst & ~orphan_reg;
+  wire admit = ~rst & ~rst_bus & ~orphan_reg;
 
   wire aw_take = admit & s_axi_awvalid & ~aw_valid_reg;
   wire ar_take = admit & s_axi_arvalid & ~ar_valid_reg;
