@@ -202,12 +202,18 @@ module mst_rx_tcp_opts (
     end
   endtask
 
+  // Values of options that a segment lacks read as zero, so no stale or unknown value
+  // reaches the summary.
   always @(posedge clk) begin
-    if (!busy_reg && s_valid) begin
+    if (rst || (!busy_reg && s_valid)) begin
       malformed_reg <= 1'b0;
       mss_valid_reg <= 1'b0;
       ws_valid_reg  <= 1'b0;
       ts_valid_reg  <= 1'b0;
+      mss_reg       <= 16'd0;
+      ws_reg        <= 4'd0;
+      tsval_reg     <= 32'd0;
+      tsecr_reg     <= 32'd0;
     end else if (busy_reg) begin
       if (bad_now) begin
         malformed_reg <= 1'b1;
