@@ -26,7 +26,7 @@ First review
      - The builder reports every frame it ends to the engine as a transmit
        event (session, kind, sequence range, ACK and window carried, TSval,
        good or aborted). The engine takes one event every 2 cycles.
-     - ``test-top-rto_order`` (not yet passing at the top level)
+     - ``test-top-rto-resend``, ``test-top-persist-probe``
    * - A conservative order is committed on a zero window. SND.NXT moves at
        commit, so the usable window never covers the order and the session
        deadlocks, and a later smaller order overtakes it.
@@ -34,13 +34,13 @@ First review
      - Every order reads SND.NXT at its start. SND.NXT moves only at the
        order's good decision, and an order starts only after its session's
        older orders have started and been decided.
-     - ``test-top-zero_window`` (not yet passing at the top level)
+     - ``test-top-zero-window``
    * - The C2H ring fills during a burst of small segments. The engine has
        already advanced RCV.NXT and ACKed, then the DMA drops the payload.
      - serious
      - Committed payload is never dropped and waits in the RX FIFO. A full
        FIFO makes the parser drop new segments before the engine sees them.
-     - ``test-rx_fifo`` (unit). Top-level test not yet written
+     - ``test-rx_fifo`` (unit). No top-level test yet
    * - A delayed ACK is pending and a speculative frame carrying it is
        aborted, yet the pending bit is cleared.
      - serious
@@ -64,47 +64,47 @@ First review
      - serious
      - The range check runs on the binary value in the stage after
        acceptance, so its abort meets the commit and wins.
-     - ``test-order_path`` (unit)
+     - ``test-order_path`` (unit), ``test-top-abort-commit-same-beat``
    * - One zero-window session collects every order slot and arms on other
        sessions stall.
      - serious
      - At most one order per session may wait for its window. A further ARM
        on that session is rejected.
-     - ``test-order_path`` (unit)
+     - ``test-order_path`` (unit), ``test-top-blocked-arms-stream``
    * - The FIX CheckSum trailer digits are TCP payload but had no term in
        the TCP checksum.
      - serious
      - The trailer gets its own RFC 1624 term in a registered stage, and FIX
        templates have a checksum deadline one cycle earlier.
-     - ``test-order_path`` (unit), campaign with FIX templates
+     - ``test-order_path`` (unit), ``test-top-field-deadline``, ``make campaign``
    * - With a lane-4 start, half of each word passed the patch point a cycle
        earlier, so a field on its deadline missed.
      - serious
      - The builder places words in wire lanes before the patch point, and the
        MAC keeps exactly two registers after it.
-     - ``test-order_path`` (unit), ``test-mac_tx`` (unit)
+     - ``test-order_path`` (unit), ``test-mac_tx`` (unit), ``test-top-field-deadline``
    * - With one open order at a time, a commit on its last legal edge delays
        the next ARM, giving 11 cycles per order instead of 10.5.
      - serious
      - Strategy-chosen tags allow four open orders. The next ARM never waits
        for the previous commit.
-     - ``test-top-sustained`` (not yet passing at the top level)
+     - ``test-top-sustained-rate``, ``test-tx_rate`` (unit)
    * - The arm decision cycle held a 64:1 mux, two subtracts, a min and a
        compare after a RAM read.
      - serious
      - The metadata RAM takes its address from the accepted beat, and a
        per-session usable-window register leaves one compare.
-     - ``make synth`` (not yet run)
+     - ``make synth``
    * - A rejection and a deadline abort, or a session reset with four orders
        queued, owe several status beats in one cycle.
      - minor
      - A status FIFO of at least 5 entries. ``s_strat_ready`` falls while
        fewer than 5 are free.
-     - ``test-order_path`` (unit)
+     - ``test-order_path`` (unit), ``test-top-status-fifo``
    * - A host close sends FIN while host segments are still queued.
      - minor
      - FIN goes after the pending host segments and every armed order.
-     - ``test-tx_sched`` (unit). Top-level test not yet written
+     - ``test-tx_sched`` (unit), ``test-top-fin-after-orders``
 
 Second review
 -------------
@@ -124,14 +124,14 @@ Second review
      - The slot must start at least 16 payload bytes after the last byte of
        any late field, which gives two words in every alignment. Template
        commit refuses anything closer.
-     - ``test-order_path`` (unit)
+     - ``test-order_path`` (unit), ``test-top-field-deadline``
    * - Data that arrives while the peer window is already closed starts no
        persist timer, so a lost window update hangs the session.
      - serious
      - The scheduler raises a blocked transmit event when an order or host
        segment waits on the peer window with nothing in flight. The engine
        starts the persist timer on it, for short windows as well as zero.
-     - ``test-top-persist`` (not yet passing at the top level)
+     - ``test-top-persist-probe``, ``test-tcp_engine`` (unit)
    * - Eight reserved blocks cover four open orders but not the orders of one
        round trip, so a sustained order stream is rejected after eight
        orders when host segments hold the rest of the buffer.
@@ -140,24 +140,25 @@ Second review
        round trip of 27.5 us at the full order rate. A longer round trip at
        that rate is outside the specification and rejects arms with a
        status of their own.
-     - ``test-rtx_buf`` (unit)
+     - ``test-rtx_buf`` (unit), ``test-top-blocked-arms-stream``
    * - A FIN overtakes a committed order that has not started because its
        window is short, and the order is then stranded.
      - serious
      - A FIN waits until every order armed before the close has its final
        status and the pending host segments are sent.
-     - ``test-tx_sched`` (unit). Top-level test not yet written
+     - ``test-tx_sched``, ``test-tcp_engine`` (unit), ``test-top-fin-after-orders``
    * - A frame aborted after its commit has already moved SND.NXT, so the
        RST that follows carries a sequence number the peer never saw.
      - serious
      - SND.NXT advances and the descriptor is pushed only at the good
        decision, the edge that places the last data word into the first MAC
        register with the commit taken. Every abort before it is honoured.
-     - ``test-seq_acct`` (unit), Murphi pipeline model
+     - ``test-seq_acct`` (unit), ``test-top-order-spec-abort``, Murphi pipeline model
    * - A reset during a DMA burst leaves stale AXI beats that the next
        transfer takes as its own.
      - serious
      - The AXI master sits behind an isolation stage on its own reset
        (``rst_bus``). After ``rst`` alone it finishes open write bursts with
-       strobes low and drains the beats of open reads before the DMA starts.
-     - Not built yet
+       strobes low and drains the beats of open reads before the DMA starts
+       again.
+     - ``test-dma`` (unit), ``test-top-reset-bus``
