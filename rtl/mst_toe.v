@@ -240,6 +240,7 @@ module mst_toe #(
   wire [          31:0] eng_iss;
   wire [          15:0] eng_mss;
   wire                  eng_snd_wscale_ok;
+  wire                  eng_fin_sent;
   wire                  eng_rst_reply;
   wire                  eng_rst_ack_form;
   wire [          31:0] eng_rst_seq;
@@ -834,6 +835,7 @@ module mst_toe #(
       .eng_iss             (eng_iss),
       .eng_mss             (eng_mss),
       .eng_snd_wscale_ok   (eng_snd_wscale_ok),
+      .eng_fin_sent        (eng_fin_sent),
       .eng_rst_reply       (eng_rst_reply),
       .eng_rst_ack_form    (eng_rst_ack_form),
       .eng_rst_seq         (eng_rst_seq),
@@ -1186,6 +1188,7 @@ module mst_toe #(
       .eng_iss              (eng_iss),
       .eng_mss              (eng_mss),
       .eng_snd_wscale_ok    (eng_snd_wscale_ok),
+      .eng_fin_sent         (eng_fin_sent),
       .eng_rst_reply        (eng_rst_reply),
       .eng_rst_ack_form     (eng_rst_ack_form),
       .eng_rst_seq          (eng_rst_seq),

@@ -63,11 +63,14 @@ module mst_frame_builder (
     input  wire [31:0] eng_ts_recent,
     input  wire        eng_ts_on,
     input  wire [31:0] eng_snd_una,
+    /* verilator lint_off UNUSEDSIGNAL */  // the FIN form follows eng_fin_sent, not the state
     input  wire [ 3:0] eng_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [31:0] eng_iss,
     /* verilator lint_off UNUSEDSIGNAL */  // effective peer MSS limits host segments, not headers
     input  wire [15:0] eng_mss,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        eng_fin_sent,
     input  wire        eng_snd_wscale_ok,
     input  wire        eng_rst_reply,
     input  wire        eng_rst_ack_form,
@@ -352,8 +355,6 @@ module mst_frame_builder (
   // HEADER FIELDS OF THE FRAME
   // Valid in the cycle after the start, when the table and engine reads return.
   wire layout_cycle = run_active_reg && word_index_reg == 2;
-  wire                      fin_sent = eng_state == MST_STATE_FIN_WAIT_1 ||
-      eng_state == MST_STATE_CLOSING || eng_state == MST_STATE_LAST_ACK;
   wire wscale_offered = stb_wscale != WSCALE_NONE;
   reg [31:0] field_seq;
   reg field_ack_on;
@@ -402,7 +403,7 @@ module mst_frame_builder (
             MST_CTRL_FIN[2:0]: begin
               // SND.NXT already counts a FIN that was sent, so its retransmission steps back.
               field_flags = FLAG_FIN | FLAG_ACK;
-              if (fin_sent) field_seq = run_snd_nxt_reg - 32'd1;
+              if (eng_fin_sent) field_seq = run_snd_nxt_reg - 32'd1;
             end
             MST_CTRL_RST[2:0]: begin
               // A reply to a segment takes the engine's stored SEQ or ACK. A host abort

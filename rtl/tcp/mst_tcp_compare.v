@@ -200,7 +200,7 @@ module mst_tcp_compare #(
       rto_shift_next[31:0];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] rto_late = tmr_now - r_rto_dl;
-  wire [31:0] delack_late = ts_clock - r_delack_dl;
+  wire [31:0] delack_late = tmr_now - r_delack_dl;
   wire [31:0] idle_late = ts_clock - r_idle_dl;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] rtt_elapsed = tmr_now - r_rtt_start;
@@ -277,7 +277,7 @@ module mst_tcp_compare #(
     rto_dl_zero <= tmr_now + rto_base;
     rto_dl_cur <= tmr_now + rto_cur;
     rto_dl_next <= tmr_now + rto_next;
-    delack_dl <= ts_clock + cfg_delack_ticks;
+    delack_dl <= tmr_now + cfg_delack_ticks;
     idle_dl_keep <= ts_clock + cfg_keepalive_idle;
     idle_dl_wait <= ts_clock + cfg_two_msl;
     credit_avail <= credit_avail_next;

@@ -12,7 +12,7 @@ module mst_tcp_engine #(
     input wire [31:0] cfg_rto_init,        // timer ticks
     input wire [31:0] cfg_rto_min,
     input wire [31:0] cfg_rto_max,
-    input wire [31:0] cfg_delack_ticks,    // timestamp ticks
+    input wire [31:0] cfg_delack_ticks,    // timer ticks
     input wire [31:0] cfg_keepalive_idle,  // timestamp ticks, 0 disables
     input wire [31:0] cfg_msl_ticks,       // timestamp ticks
     input wire [ 3:0] cfg_syn_retries,
@@ -91,6 +91,7 @@ module mst_tcp_engine #(
     output wire [SESSIONS*8-1:0] eng_ctrl_req,
     output reg  [  SESSIONS-1:0] eng_retx_req,
     output reg  [  SESSIONS-1:0] eng_sendable,
+    output reg  [  SESSIONS-1:0] eng_data_ok,
     output reg  [  SESSIONS-1:0] eng_closed,
     output reg                   eng_reset_stb,
     output reg  [           5:0] eng_reset_session,
@@ -110,6 +111,7 @@ module mst_tcp_engine #(
     output wire [ 3:0] eng_state,
     output wire [31:0] eng_iss,
     output wire [15:0] eng_mss,
+    output wire        eng_fin_sent,
     output wire        eng_snd_wscale_ok,
     output wire        eng_rst_reply,
     output wire        eng_rst_ack_form,
@@ -161,7 +163,7 @@ module mst_tcp_engine #(
   localparam integer TXQ_W = SESSION_W + 3 + 3 + 8 + 32 + 11 + 32 + 16 + 1;
   localparam integer QUEUE_DEPTH = 4;
 
-  localparam integer VIEW_W = 32 + 24 + 4 + 32 + 1 + 32 + 4 + 32 + 16 + 1 + 1 + 1 + 32;
+  localparam integer VIEW_W = 32 + 24 + 4 + 32 + 1 + 32 + 4 + 32 + 16 + 1 + 1 + 1 + 1 + 32;
   localparam integer STATUS_W = 4 + 32 + 32 + 32 + 32 + 1;
   localparam integer SCAN_W = 3 * 33;
 
@@ -807,6 +809,7 @@ module mst_tcp_engine #(
     n_state,
     next_rec[REC_ISS+:32],
     next_rec[REC_PEER_MSS+:16],
+    next_rec[REC_FIN_SENT],
     next_rec[REC_WS_OK],
     next_rec[REC_RST_REPLY],
     next_rec[REC_RST_ACK_FORM],
@@ -900,6 +903,7 @@ module mst_tcp_engine #(
   assign eng_state         = view[VIEW_W-126-:4];
   assign eng_iss           = view[VIEW_W-130-:32];
   assign eng_mss           = view[VIEW_W-162-:16];
+  assign eng_fin_sent      = view[35];
   assign eng_snd_wscale_ok = view[34];
   assign eng_rst_reply     = view[33];
   assign eng_rst_ack_form  = view[32];
@@ -949,6 +953,7 @@ module mst_tcp_engine #(
       fin_arm_reg  <= {SESSIONS{1'b0}};
       fin_req_reg  <= {SESSIONS{1'b0}};
       eng_sendable <= {SESSIONS{1'b0}};
+      eng_data_ok  <= {SESSIONS{1'b0}};
       eng_closed   <= {SESSIONS{1'b1}};
     end else begin
       // FIN waits two cycles clear of ord_busy and the pending host segments, so an
@@ -962,6 +967,12 @@ module mst_tcp_engine #(
         eng_sendable[c_session] <= (n_state == MST_STATE_ESTABLISHED) ||
             (n_state == MST_STATE_CLOSE_WAIT);
         eng_closed[c_session] <= (n_state == MST_STATE_CLOSED);
+
+        // Orders armed before a close still go out, because the FIN waits for them.
+        eng_data_ok[c_session] <= !next_rec[REC_FIN_SENT] &&
+            ((n_state == MST_STATE_ESTABLISHED) || (n_state == MST_STATE_CLOSE_WAIT) ||
+             (n_state == MST_STATE_FIN_WAIT_1) || (n_state == MST_STATE_CLOSING) ||
+             (n_state == MST_STATE_LAST_ACK));
       end
     end
   end

@@ -64,7 +64,7 @@ module mst_timers #(
   // Only the sign of each difference is used, for a modulo 2^32 compare.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] rto_late = tmr_now - eng_scan_rto_dl;
-  wire [31:0] delack_late = ts_clock - eng_scan_delack_dl;
+  wire [31:0] delack_late = tmr_now - eng_scan_delack_dl;
   wire [31:0] idle_late = ts_clock - eng_scan_idle_dl;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0] expired = {

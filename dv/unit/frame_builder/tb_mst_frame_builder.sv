@@ -87,6 +87,7 @@ module tb_mst_frame_builder;
   logic eng_ts_on;
   logic [31:0] eng_snd_una;
   logic [3:0] eng_state;
+  logic eng_fin_sent;
   logic [31:0] eng_iss;
   logic [15:0] eng_mss;
   logic eng_snd_wscale_ok;
@@ -162,6 +163,7 @@ module tb_mst_frame_builder;
   logic [31:0] st_snd_una[SESSIONS];
   logic [31:0] st_snd_nxt[SESSIONS];
   logic [3:0] st_state[SESSIONS];
+  logic st_fin_sent[SESSIONS];
   logic [31:0] st_iss[SESSIONS];
   logic st_wscale_ok[SESSIONS];
   logic st_rst_reply[SESSIONS];
@@ -207,6 +209,7 @@ module tb_mst_frame_builder;
     eng_ts_on         <= st_ts_on[bld_eng_session];
     eng_snd_una       <= st_snd_una[bld_eng_session];
     eng_state         <= st_state[bld_eng_session];
+    eng_fin_sent      <= st_fin_sent[bld_eng_session];
     eng_iss           <= st_iss[bld_eng_session];
     eng_mss           <= 16'd1460;
     eng_snd_wscale_ok <= st_wscale_ok[bld_eng_session];
@@ -249,6 +252,7 @@ module tb_mst_frame_builder;
     st_snd_una[s]      <= una;
     st_snd_nxt[s]      <= una + $urandom_range(0, 3000);
     st_state[s]        <= $urandom_range(0, 10);
+    st_fin_sent[s]     <= $urandom_range(0, 1);
     st_iss[s]          <= $urandom;
     st_wscale_ok[s]    <= $urandom_range(0, 1);
     st_rst_reply[s]    <= $urandom_range(0, 1);
@@ -259,6 +263,7 @@ module tb_mst_frame_builder;
   int wscale_omitted = 0;
   int rst_forms[3];  // abort, SEQ=SEG.ACK, SEQ 0 with ACK
   int fin_retransmits = 0;
+  int fin_first_closing = 0;  // first FIN after the close moved the state
 
   // REFERENCE FRAME GENERATOR
   class frame_t;
@@ -362,11 +367,13 @@ module tb_mst_frame_builder;
           if (st_wscale_ok[s] && !ws_on) wscale_omitted++;
         end
         MST_CTRL_FIN: begin
-          // a FIN that was sent already is counted in SND.NXT
+          // a FIN that was sent already is counted in SND.NXT, whatever the state
           flags = 8'h11;
-          if (st_state[s] inside {MST_STATE_FIN_WAIT_1, MST_STATE_CLOSING, MST_STATE_LAST_ACK}) begin
+          if (st_fin_sent[s]) begin
             seq = st_snd_nxt[s] - 1;
             fin_retransmits++;
+          end else if (st_state[s] inside {MST_STATE_FIN_WAIT_1, MST_STATE_LAST_ACK}) begin
+            fin_first_closing++;
           end
         end
         MST_CTRL_RST: begin
@@ -1262,6 +1269,7 @@ module tb_mst_frame_builder;
     check_eq("descriptor drops seen", drops_seen, drops_expected);
     if (wscale_omitted == 0) fail("no SYN or SYN-ACK without the window scale option");
     if (fin_retransmits == 0) fail("no retransmitted FIN");
+    if (fin_first_closing == 0) fail("no first FIN in FIN-WAIT-1 or LAST-ACK");
     for (int form = 0; form < 3; form++) if (rst_forms[form] < 2) fail("a reset form was not sent");
     if (late_aborts == 0) fail("no abort in the cycle after the last word");
     if (pt_latency == 0 && first_aborts == 0) fail("no abort on the first word");
@@ -1275,8 +1283,8 @@ module tb_mst_frame_builder;
              zero_sum_frames, events_checked, blocked_seen);
     $display("start to first word: orders %0d cycle(s), other frames %0d cycle(s)",
              order_latency_max, other_latency_max);
-    $display("aborts after the last word %0d, on the first word %0d, FIN retransmits %0d",
-             late_aborts, first_aborts, fin_retransmits);
+    $display("aborts after the last word %0d, on the first word %0d, FIN retransmits %0d, first FINs after a close %0d",
+             late_aborts, first_aborts, fin_retransmits, fin_first_closing);
     $display("SYN and SYN-ACK without window scale %0d", wscale_omitted);
     $display("resets: abort form %0d, SEQ=SEG.ACK %0d, SEQ 0 with ACK %0d", rst_forms[0],
              rst_forms[1], rst_forms[2]);

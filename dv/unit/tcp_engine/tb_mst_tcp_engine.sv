@@ -8,7 +8,7 @@ module tb_mst_tcp_engine;
   localparam int TS_PRESCALE = 4;  // timer ticks per timestamp tick
   localparam int RTO_INIT = 60;  // timer ticks
   localparam int RTO_MAX = 400;
-  localparam int DELACK = 8;  // timestamp ticks
+  localparam int DELACK = 8;  // timer ticks
   localparam int MSL = 10;
   localparam int SYN_RETRIES = 2;
   localparam int HW = 6;
@@ -78,7 +78,7 @@ module tb_mst_tcp_engine;
   logic [31:0] eng_una, eng_wnd, eng_snd_init;
 
   logic [S*8-1:0] eng_ctrl_req;
-  logic [S-1:0] eng_retx_req, eng_sendable, eng_closed;
+  logic [S-1:0] eng_retx_req, eng_sendable, eng_data_ok, eng_closed;
   logic eng_reset_stb;
   logic [5:0] eng_reset_session;
   logic [S-1:0] ord_busy = '0;
@@ -90,7 +90,7 @@ module tb_mst_tcp_engine;
   logic [5:0] bld_eng_session = 0;
   logic [31:0] eng_rcv_nxt, eng_ts_recent, eng_snd_una, eng_iss;
   logic [15:0] eng_rcv_wnd, eng_mss;
-  logic eng_ts_on, eng_snd_wscale_ok;
+  logic eng_ts_on, eng_snd_wscale_ok, eng_fin_sent;
   logic eng_rst_reply, eng_rst_ack_form;
   logic [31:0] eng_rst_seq;
   logic [3:0] eng_state;
@@ -176,6 +176,7 @@ module tb_mst_tcp_engine;
       .eng_ctrl_req        (eng_ctrl_req),
       .eng_retx_req        (eng_retx_req),
       .eng_sendable        (eng_sendable),
+      .eng_data_ok         (eng_data_ok),
       .eng_closed          (eng_closed),
       .eng_reset_stb       (eng_reset_stb),
       .eng_reset_session   (eng_reset_session),
@@ -193,6 +194,7 @@ module tb_mst_tcp_engine;
       .eng_state           (eng_state),
       .eng_iss             (eng_iss),
       .eng_mss             (eng_mss),
+      .eng_fin_sent        (eng_fin_sent),
       .eng_snd_wscale_ok   (eng_snd_wscale_ok),
       .eng_rst_reply       (eng_rst_reply),
       .eng_rst_ack_form    (eng_rst_ack_form),
@@ -840,6 +842,9 @@ module tb_mst_tcp_engine;
     expect_eq({where, " closed flag"}, eng_closed[s], m[s].state == MST_STATE_CLOSED);
     expect_eq({where, " sendable"}, eng_sendable[s],
               m[s].state inside {MST_STATE_ESTABLISHED, MST_STATE_CLOSE_WAIT});
+    expect_eq({where, " data ok"}, eng_data_ok[s],
+              !m[s].fin_sent && m[s].state inside {MST_STATE_ESTABLISHED, MST_STATE_CLOSE_WAIT,
+              MST_STATE_FIN_WAIT_1, MST_STATE_CLOSING, MST_STATE_LAST_ACK});
     expect_eq({where, " resets"}, resets_seen[s], m[s].resets);
     if (evt_seen[s]) expect_eq({where, " last state event"}, evt_state[s], m[s].state);
     expect_eq({where, " RST request"}, eng_ctrl_req[s*8+MST_CTRL_RST], m[s].req_rst);
@@ -858,6 +863,7 @@ module tb_mst_tcp_engine;
       expect_eq({where, " mss"}, eng_mss, m[s].mss);
       expect_eq({where, " ts_on"}, eng_ts_on, m[s].ts_on);
       expect_eq({where, " wscale ok"}, eng_snd_wscale_ok, m[s].ws_ok);
+      expect_eq({where, " FIN sent"}, eng_fin_sent, m[s].fin_sent);
       if (m[s].ts_on) expect_eq({where, " ts_recent"}, eng_ts_recent, m[s].ts_recent);
       expect_eq({where, " ACK request"}, eng_ctrl_req[s*8+MST_CTRL_ACK], m[s].req_ack);
       expect_eq({where, " SYN request"}, eng_ctrl_req[s*8+MST_CTRL_SYN], m[s].req_syn);
@@ -1401,11 +1407,11 @@ module tb_mst_tcp_engine;
   endtask
 
   task automatic test_delayed_ack(int s);
-    longint delay = DELACK * TICK * TS_PRESCALE;
+    longint delay = DELACK * TICK;
     drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, m[s].snd_wnd >> m[s].snd_ws, 30);
     peer_seq[s] += 30;
     check_session(s, "delayed ACK armed");
-    wait_request(s, MST_CTRL_ACK, delay - 2 * TICK * TS_PRESCALE, delay + 200, "delayed ACK");
+    wait_request(s, MST_CTRL_ACK, delay - 2 * TICK, delay + 200, "delayed ACK");
     m[s].req_ack = 1;
     m[s].delack  = 0;
     check_session(s, "delayed ACK due");

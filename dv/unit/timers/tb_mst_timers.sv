@@ -135,7 +135,7 @@ module tb_mst_timers;
       compare_session <= dut.compare_session_reg;
       compare_due <= {
         is_due(scan_idle_on, scan_idle_dl, ts_clock),
-        is_due(scan_delack_on, scan_delack_dl, ts_clock),
+        is_due(scan_delack_on, scan_delack_dl, tmr_now),
         is_due(scan_rto_on, scan_rto_dl, tmr_now)
       };
     end
@@ -146,7 +146,7 @@ module tb_mst_timers;
     if (!rst) begin
       for (int s = 0; s < S; s++) begin
         for (int k = 0; k < 3; k++) begin
-          automatic bit due = is_due(armed[s][k], deadline[s][k], (k == 0) ? tmr_now : ts_clock);
+          automatic bit due = is_due(armed[s][k], deadline[s][k], (k < 2) ? tmr_now : ts_clock);
           if (!due) due_since[s][k] = -1;
           else if (due_since[s][k] < 0) due_since[s][k] = cycle;
           else if (cycle - due_since[s][k] > 3 * S + 20) begin
@@ -163,7 +163,7 @@ module tb_mst_timers;
     for (int s = 0; s < S; s++) begin
       for (int k = 0; k < 3; k++) begin
         armed[s][k] = $urandom_range(0, 2) != 0;
-        deadline[s][k] = ((k == 0) ? tmr_now : ts_clock) + $urandom_range(0, spread) - spread / 4;
+        deadline[s][k] = ((k < 2) ? tmr_now : ts_clock) + $urandom_range(0, spread) - spread / 4;
         due_since[s][k] = -1;
       end
     end
