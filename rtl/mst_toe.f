@@ -38,6 +38,7 @@ rtx/mst_seq_acct.v
 rtx/mst_rtx_free.v
 rtx/mst_rtx_copy.v
 rtx/mst_rtx_dma_in.v
+rtx/mst_rtx_banks.v
 rtx/mst_rtx_buf.v
 host/mst_axil_regs.v
 host/mst_axi_iso.v

@@ -1,8 +1,7 @@
-// Handshake, stream and block ownership checks of the retransmit store.
 module mst_rtx_buf_chk #(
     parameter integer SESSIONS = 64,
-    parameter integer BLOCKS = 2048,
-    parameter integer BLOCK_W = $clog2(BLOCKS)
+    parameter integer BLOCKS   = 2048,
+    parameter integer BLOCK_W  = $clog2(BLOCKS)
 ) (
     input logic clk,
     input logic rst,
@@ -22,8 +21,12 @@ module mst_rtx_buf_chk #(
     input logic         rtb_pay_valid,
     input logic         rtb_pay_last,
     input logic         rtb_rsv_ok,
+    input logic         bld_txe_valid,
+    input logic [  2:0] bld_txe_kind,
 
     // internal state of the design
+    input logic               order_evt_reg,
+    input logic               do_order,
     input logic               pin_valid_reg,
     input logic [BLOCK_W-1:0] pin_block_reg,
     input logic               chain_valid,
@@ -40,16 +43,27 @@ module mst_rtx_buf_chk #(
     input logic               dma_wr_grant,
     input logic [BLOCK_W+1:0] dma_wr_row,
     input logic               free_push,
-    input logic [BLOCK_W-1:0] free_push_block
+    input logic [BLOCK_W-1:0] free_push_block,
+    input logic               copy_row_full,
+    input logic               copy_emit,
+    input logic               copy_pend_free
 );
 
   // DMA HANDSHAKES
   dma_seg_held :
   assert property (@(posedge clk) disable iff (rst)
-    dma_seg_valid && !dma_seg_ready |=> dma_seg_valid && $stable(dma_seg_session) && $stable(dma_seg_len));
+    dma_seg_valid && !dma_seg_ready |=> dma_seg_valid && $stable(
+      dma_seg_session
+  ) && $stable(
+      dma_seg_len
+  ));
   dma_dat_held :
   assert property (@(posedge clk) disable iff (rst)
-    dma_dat_valid && !dma_dat_ready |=> dma_dat_valid && $stable(dma_dat_data) && $stable(dma_dat_last));
+    dma_dat_valid && !dma_dat_ready |=> dma_dat_valid && $stable(
+      dma_dat_data
+  ) && $stable(
+      dma_dat_last
+  ));
   quiet_in_reset :
   assert property (@(posedge clk)
     rst |-> !dma_seg_ready && !dma_dat_ready && !rtb_seg_ack && !rtb_pay_valid && !rtb_rsv_ok);
@@ -108,6 +122,12 @@ module mst_rtx_buf_chk #(
   assert property (@(posedge clk) disable iff (rst)
     (copy_wr_grant |-> owned[copy_wr_row[BLOCK_W+1:2]])
     and (dma_wr_grant |-> owned[dma_wr_row[BLOCK_W+1:2]]));
+  // an order event waits for its copy and is taken before the next order frame ends
+  order_event_taken :
+  assert property (@(posedge clk) disable iff (rst)
+    bld_txe_valid && bld_txe_kind == 3'd0 |-> !order_evt_reg || do_order);
+  copy_row_kept :
+  assert property (@(posedge clk) disable iff (rst) copy_row_full && copy_emit |-> copy_pend_free);
   one_write_a_bank :
   assert property (@(posedge clk) disable iff (rst)
     copy_wr_grant && dma_wr_grant |-> copy_wr_row[0] != dma_wr_row[0]);
@@ -121,5 +141,8 @@ bind mst_rtx_buf mst_rtx_buf_chk #(
 ) u_chk (
     .*,
     .free_push      (u_free.push),
-    .free_push_block(u_free.push_block)
+    .free_push_block(u_free.push_block),
+    .copy_row_full  (u_copy.row_full_reg),
+    .copy_emit      (u_copy.emit),
+    .copy_pend_free (u_copy.pend_free)
 );

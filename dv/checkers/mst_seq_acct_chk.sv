@@ -1,4 +1,3 @@
-// Sequence accounting invariants, used by the simulator and by the formal proof.
 module mst_seq_acct_chk #(
     parameter integer SESSIONS  = 64,
     parameter integer SEQ_WIDTH = 32,
@@ -22,6 +21,7 @@ module mst_seq_acct_chk #(
     input logic                 bld_txe_good,
     input logic [SESSION_W-1:0] ord_uw_session,
     input logic [         16:0] sqa_uw_bytes,
+    input logic                 sqa_uw_idle,
     input logic [SESSION_W-1:0] sch_uw_session,
     input logic [         16:0] sqa_uw_bytes_sch,
     input logic                 sqa_uw_idle_sch,
@@ -45,19 +45,18 @@ module mst_seq_acct_chk #(
   logic [SESSIONS-1:0][SEQ_WIDTH-1:0] ref_una;
   logic [SESSIONS-1:0][SEQ_WIDTH-1:0] ref_wnd;
   logic [SESSIONS-1:0][SEQ_WIDTH-1:0] last_nxt;
-  logic [SESSIONS-1:0]                saw_advance;
-  logic [SESSIONS-1:0]                saw_new_data;
-  logic [SESSIONS-1:0]                saw_abort_only;
+  logic [SESSIONS-1:0] saw_advance;
+  logic [SESSIONS-1:0] saw_new_data;
+  logic [SESSIONS-1:0] saw_abort_only;
   logic [SESSIONS-1:0][SEQ_WIDTH-1:0] expect_nxt;
-  logic                               ready;
   logic [SESSIONS-1:0][SEQ_WIDTH-1:0] wnd_peak;  // largest window since the open
-  logic [SESSIONS-1:0][1:0]           bumps;  // SYN and FIN since the open
+  logic [SESSIONS-1:0][1:0] bumps;  // SYN and FIN since the open
 
   wire new_data = bld_txe_valid && bld_txe_good && (bld_txe_kind == TXE_ORDER || bld_txe_kind == TXE_HOST);
 
   function automatic logic [SEQ_WIDTH-1:0] exact_usable(input logic [SEQ_WIDTH-1:0] una,
-                                                     input logic [SEQ_WIDTH-1:0] nxt,
-                                                     input logic [SEQ_WIDTH-1:0] wnd);
+                                                        input logic [SEQ_WIDTH-1:0] nxt,
+                                                        input logic [SEQ_WIDTH-1:0] wnd);
     logic [SEQ_WIDTH-1:0] flight;
     flight = nxt - una;
     return (flight >= wnd) ? '0 : wnd - flight;
@@ -67,7 +66,7 @@ module mst_seq_acct_chk #(
                                             input logic [SEQ_WIDTH-1:0] nxt,
                                             input logic [SEQ_WIDTH-1:0] wnd);
     logic [SEQ_WIDTH-1:0] flight;
-    logic [SEQ_WIDTH:0] room;
+    logic [  SEQ_WIDTH:0] room;
     flight = nxt - una;
     if (flight >= wnd) return 17'd0;
     room = {1'b0, wnd} - {1'b0, flight};
@@ -78,7 +77,6 @@ module mst_seq_acct_chk #(
   // REFERENCE
   always_ff @(posedge clk) begin
     if (rst) begin
-      ready <= 1'b0;
       ref_nxt <= '0;
       ref_una <= '0;
       ref_wnd <= '0;
@@ -90,7 +88,6 @@ module mst_seq_acct_chk #(
       wnd_peak <= '0;
       bumps <= '0;
     end else begin
-      ready <= 1'b1;
       for (int s = 0; s < SESSIONS; s++) begin
         logic                 init_hit;
         logic                 txe_hit;
@@ -131,18 +128,23 @@ module mst_seq_acct_chk #(
 
   // READ PORTS
   snd_nxt_read :
-  assert property (@(posedge clk) disable iff (rst) !ready || sqa_snd_nxt == ref_nxt[bld_sqa_session]);
+  assert property (@(posedge clk) disable iff (rst) sqa_snd_nxt == ref_nxt[bld_sqa_session]);
   snd_nxt_read_engine :
-  assert property (@(posedge clk) disable iff (rst) !ready || sqa_eng_snd_nxt == ref_nxt[eng_sqa_session]);
+  assert property (@(posedge clk) disable iff (rst) sqa_eng_snd_nxt == ref_nxt[eng_sqa_session]);
+  idle_read_order :
+  assert property (@(posedge clk) disable iff (rst)
+    sqa_uw_idle == (ref_nxt[ord_uw_session] == ref_una[ord_uw_session]));
   idle_read_sched :
   assert property (@(posedge clk) disable iff (rst)
-    !ready || sqa_uw_idle_sch == (ref_nxt[sch_uw_session] == ref_una[sch_uw_session]));
+    sqa_uw_idle_sch == (ref_nxt[sch_uw_session] == ref_una[sch_uw_session]));
   usable_read_order :
-  assert property (@(posedge clk) disable iff (rst)
-    !ready || sqa_uw_bytes == usable_of(ref_una[ord_uw_session], ref_nxt[ord_uw_session], ref_wnd[ord_uw_session]));
+  assert property (@(posedge clk) disable iff (rst) sqa_uw_bytes == usable_of(
+      ref_una[ord_uw_session], ref_nxt[ord_uw_session], ref_wnd[ord_uw_session]
+  ));
   usable_read_sched :
-  assert property (@(posedge clk) disable iff (rst)
-    !ready || sqa_uw_bytes_sch == usable_of(ref_una[sch_uw_session], ref_nxt[sch_uw_session], ref_wnd[sch_uw_session]));
+  assert property (@(posedge clk) disable iff (rst) sqa_uw_bytes_sch == usable_of(
+      ref_una[sch_uw_session], ref_nxt[sch_uw_session], ref_wnd[sch_uw_session]
+  ));
 
   // PER-SESSION INVARIANTS
   for (genvar s = 0; s < SESSIONS; s++) begin : g_session
@@ -152,24 +154,25 @@ module mst_seq_acct_chk #(
     // flight never exceeds the largest window plus those two.
     flight_bound :
     assert property (@(posedge clk) disable iff (rst)
-      !ready || {2'b00, ref_nxt[s] - ref_una[s]} <= {2'b00, wnd_peak[s]} + {{SEQ_WIDTH{1'b0}}, bumps[s]});
+      {2'b00, ref_nxt[s] - ref_una[s]} <= {2'b00, wnd_peak[s]} + {{SEQ_WIDTH{1'b0}}, bumps[s]});
     window_below_half :
     assert property (@(posedge clk) disable iff (rst) wnd_peak[s] <= HALF - SEQ_WIDTH'(4));
     window_below_peak :
     assert property (@(posedge clk) disable iff (rst) ref_wnd[s] <= wnd_peak[s]);
     nxt_needs_event :
-    assert property (@(posedge clk) disable iff (rst) !ready || saw_advance[s] || snd_nxt_reg[s] == last_nxt[s]);
+    assert property (@(posedge clk) disable iff (rst) saw_advance[s] || snd_nxt_reg[s] == last_nxt[s]);
     abort_keeps_nxt :
-    assert property (@(posedge clk) disable iff (rst) !ready || !saw_abort_only[s] || snd_nxt_reg[s] == last_nxt[s]);
+    assert property (@(posedge clk) disable iff (rst) !saw_abort_only[s] || snd_nxt_reg[s] == last_nxt[s]);
     new_data_advances :
-    assert property (@(posedge clk) disable iff (rst) !ready || !saw_new_data[s] || snd_nxt_reg[s] == expect_nxt[s]);
+    assert property (@(posedge clk) disable iff (rst) !saw_new_data[s] || snd_nxt_reg[s] == expect_nxt[s]);
     nxt_matches_reference :
-    assert property (@(posedge clk) disable iff (rst) !ready || snd_nxt_reg[s] == ref_nxt[s]);
+    assert property (@(posedge clk) disable iff (rst) snd_nxt_reg[s] == ref_nxt[s]);
     una_matches_reference :
-    assert property (@(posedge clk) disable iff (rst) !ready || snd_una_reg[s] == ref_una[s]);
+    assert property (@(posedge clk) disable iff (rst) snd_una_reg[s] == ref_una[s]);
     usable_register :
-    assert property (@(posedge clk) disable iff (rst)
-      !ready || usable_reg[s] == exact_usable(ref_una[s], ref_nxt[s], ref_wnd[s]));
+    assert property (@(posedge clk) disable iff (rst) usable_reg[s] == exact_usable(
+        ref_una[s], ref_nxt[s], ref_wnd[s]
+    ));
   end
 
 endmodule
@@ -178,6 +181,4 @@ bind mst_seq_acct mst_seq_acct_chk #(
     .SESSIONS (SESSIONS),
     .SEQ_WIDTH(SEQ_WIDTH),
     .SESSION_W(SESSION_W)
-) u_chk (
-    .*
-);
+) u_chk (.*);

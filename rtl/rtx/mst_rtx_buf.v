@@ -79,15 +79,14 @@ module mst_rtx_buf #(
     input  wire [10:0] bld_pay_handle,
     input  wire [10:0] bld_pay_len,
     output wire        rtb_pay_valid,
-    output reg  [63:0] rtb_pay_data,
-    output reg         rtb_pay_last
+    output wire [63:0] rtb_pay_data,
+    output wire        rtb_pay_last
 );
 
   `include "mst_defs.vh"
 
   localparam integer COUNT_W = BLOCK_W + 1;
   localparam integer ROW_ADDR_W = BLOCK_W + 2;
-  localparam integer BANK_DEPTH = BLOCKS * 2;  // four rows a block, two banks
   localparam integer INFO_W = 11 + 8 + 16 + 4;  // length, flags, sum, blocks
   localparam [SESSION_W-1:0] SESSION_ZERO = {SESSION_W{1'b0}};
   localparam [31:0] HALF_SPACE = 32'h8000_0000;
@@ -104,15 +103,13 @@ module mst_rtx_buf #(
     end
   endfunction
 
-  // ====================================================================
   // FREE LIST AND CREDITS
-  // ====================================================================
   // Every ready, valid and credit output is low while rst is high.
   wire rsv_ok_int;
   wire dma_seg_ready_int;
   wire dma_dat_ready_int;
   reg  seg_ack_reg;
-  reg  pay_valid_reg;
+  wire pay_valid_reg;
 
   assign rtb_rsv_ok    = rsv_ok_int && !rst;
   assign dma_seg_ready = dma_seg_ready_int && !rst;
@@ -171,9 +168,7 @@ module mst_rtx_buf #(
       .next_rd_data         (walk_rd_data)
   );
 
-  // ====================================================================
   // ORDER COPY AND DMA INGEST
-  // ====================================================================
   wire                  copy_link_en;
   wire [   BLOCK_W-1:0] copy_link_addr;
   wire [   BLOCK_W-1:0] copy_link_data;
@@ -280,17 +275,12 @@ module mst_rtx_buf #(
       .done_count     (dma_done_count)
   );
 
-  // ====================================================================
   // BLOCK NEXT POINTERS
-  // ====================================================================
-  // One copy for the payload stream and one for the chain walker. Copy and DMA take
-  // blocks from one port, so at most one of them writes a pointer in a cycle.
+  // The chain walker has this copy and the payload stream one of its own. Copy and DMA
+  // take blocks from one port, so at most one of them writes a pointer in a cycle.
   wire               next_wr_en = copy_link_en || dma_link_en;
   wire [BLOCK_W-1:0] next_wr_addr = copy_link_en ? copy_link_addr : dma_link_addr;
   wire [BLOCK_W-1:0] next_wr_data = copy_link_en ? copy_link_data : dma_link_data;
-  wire               stream_next_rd;
-  wire [BLOCK_W-1:0] stream_next_addr;
-  wire [BLOCK_W-1:0] stream_next_data;
 
   mst_ram_1r1w #(
       .WIDTH(BLOCK_W),
@@ -305,22 +295,8 @@ module mst_rtx_buf #(
       .rd_data(walk_rd_data)
   );
 
-  mst_ram_1r1w #(
-      .WIDTH(BLOCK_W),
-      .DEPTH(BLOCKS)
-  ) u_next_stream (
-      .clk    (clk),
-      .wr_en  (next_wr_en),
-      .wr_addr(next_wr_addr),
-      .wr_data(next_wr_data),
-      .rd_en  (stream_next_rd),
-      .rd_addr(stream_next_addr),
-      .rd_data(stream_next_data)
-  );
 
-  // ====================================================================
   // SEGMENT TABLES (indexed by first block)
-  // ====================================================================
   // Sequence and info tables have a copy for the list sequencer and one for lookups.
   reg                seq_wr_en;
   reg  [BLOCK_W-1:0] seq_wr_addr;
@@ -410,9 +386,7 @@ module mst_rtx_buf #(
       .rd_data(list_link)
   );
 
-  // ====================================================================
   // PER-SESSION LIST HEADS
-  // ====================================================================
   reg [SESSIONS-1:0] sent_valid_reg;
   reg [ BLOCK_W-1:0] sent_head_reg                                       [0:SESSIONS-1];
   reg [ BLOCK_W-1:0] sent_tail_reg                                       [0:SESSIONS-1];
@@ -431,10 +405,9 @@ module mst_rtx_buf #(
   assign rtb_host_pending  = rst ? {SESSIONS{1'b0}} : pend_valid_reg & ~pend_loading_reg;
   assign rtb_host_head_len = pend_head_len_reg[sch_host_session[SESSION_W-1:0]];
 
-  // ====================================================================
   // TRANSMIT EVENTS WAITING FOR THE SEQUENCER
-  // ====================================================================
   reg                 order_evt_reg;
+  reg                 copy_seen_reg;  // the copy of the frame now ending has started
   reg                 order_good_reg;
   reg [         31:0] order_seq_reg;
   reg [          7:0] order_flags_reg;
@@ -442,16 +415,12 @@ module mst_rtx_buf #(
   reg [SESSION_W-1:0] host_session_reg;
   reg [         31:0] host_seq_reg;
 
-  // ====================================================================
   // PIN
-  // ====================================================================
   reg                 pin_valid_reg;
   reg [  BLOCK_W-1:0] pin_block_reg;
   reg [SESSION_W-1:0] pin_session_reg;
 
-  // ====================================================================
   // LIST SEQUENCER
-  // ====================================================================
   localparam [2:0] OP_IDLE = 3'd0;
   localparam [2:0] OP_HOST_LINK = 3'd1;  // pending list pop, link read in flight
   localparam [2:0] OP_HOST_INFO = 3'd2;  // new pending head, info read in flight
@@ -707,6 +676,7 @@ module mst_rtx_buf #(
   always @(posedge clk) begin
     if (rst) begin
       order_evt_reg    <= 1'b0;
+      copy_seen_reg    <= 1'b0;
       order_good_reg   <= 1'b0;
       order_seq_reg    <= 32'd0;
       order_flags_reg  <= 8'd0;
@@ -720,8 +690,13 @@ module mst_rtx_buf #(
       if (do_host) begin
         host_evt_reg <= 1'b0;
       end
+      // A frame aborted on its first word has no copy, and its event is dropped at once.
+      if (pt_valid && pt_first && pt_copy && !pt_abort) begin
+        copy_seen_reg <= 1'b1;
+      end
       if (bld_txe_valid && bld_txe_kind == MST_TXE_ORDER) begin
-        order_evt_reg   <= 1'b1;
+        copy_seen_reg   <= 1'b0;
+        order_evt_reg   <= copy_seen_reg;
         order_good_reg  <= bld_txe_good;
         order_seq_reg   <= bld_txe_seq;
         order_flags_reg <= bld_txe_flags;
@@ -735,9 +710,7 @@ module mst_rtx_buf #(
     end
   end
 
-  // ====================================================================
   // SEGMENT LOOKUP
-  // ====================================================================
   // A request waits while its list head is changing, at most three cycles.
   reg look_read_reg;
   reg look_data_reg;
@@ -816,118 +789,31 @@ module mst_rtx_buf #(
     look_rd_addr = look_block_reg;
   end
 
-  // ====================================================================
-  // PAYLOAD STREAM
-  // ====================================================================
-  // Start on edge k; row reads on k+1, k+5, ...; word i leaves on edge k+4+i.
-  reg stream_active_reg;
-  reg [8:0] stream_tick_reg;  // cycles since the start edge
-  reg [8:0] stream_words_reg;  // words in the stream
-  reg [6:0] stream_rows_left_reg;
-  reg [BLOCK_W-1:0] stream_block_reg;
-  reg [BLOCK_W-1:0] stream_next_reg;
-  reg [1:0] stream_row_reg;
-  reg [255:0] stream_buf_reg;
-  reg stream_rd_bank_reg;
-  reg stream_next_wait_reg;
+  // PAYLOAD STREAM AND DATA BANKS
+  mst_rtx_banks #(
+      .BLOCKS (BLOCKS),
+      .BLOCK_W(BLOCK_W)
+  ) u_banks (
+      .clk           (clk),
+      .rst           (rst),
+      .bld_pay_start (bld_pay_start),
+      .bld_pay_handle(bld_pay_handle[BLOCK_W-1:0]),
+      .bld_pay_len   (bld_pay_len),
+      .pay_valid     (pay_valid_reg),
+      .pay_data      (rtb_pay_data),
+      .pay_last      (rtb_pay_last),
+      .next_wr_en    (next_wr_en),
+      .next_wr_addr  (next_wr_addr),
+      .next_wr_data  (next_wr_data),
+      .copy_wr_req   (copy_wr_req),
+      .copy_wr_row   (copy_wr_row),
+      .copy_wr_data  (copy_wr_data),
+      .copy_wr_grant (copy_wr_grant),
+      .dma_wr_req    (dma_wr_req),
+      .dma_wr_row    (dma_wr_row),
+      .dma_wr_data   (dma_wr_data),
+      .dma_wr_grant  (dma_wr_grant)
+  );
 
-  wire                stream_read = stream_active_reg && stream_tick_reg[1:0] == 2'd0
-      && stream_rows_left_reg != 7'd0;
-  wire [ROW_ADDR_W-1:0] stream_row_addr = {stream_block_reg, stream_row_reg};
-  wire [8:0] out_index = stream_tick_reg - 9'd2;
-  wire stream_out = stream_active_reg && stream_tick_reg >= 9'd2 && out_index < stream_words_reg;
-
-  assign stream_next_rd   = stream_read && stream_row_reg == 2'd0;
-  assign stream_next_addr = stream_block_reg;
-
-  // ====================================================================
-  // DATA BANKS
-  // ====================================================================
-  // Rows alternate banks. Each bank takes one access a cycle: stream read first,
-  // then order copy, then DMA, so only the DMA waits.
-  wire [255:0] bank_rdata[0:1];
-
-  genvar b;
-  generate
-    for (b = 0; b < 2; b = b + 1) begin : g_bank
-      wire read_hit = stream_read && stream_row_addr[0] == b[0];
-      wire copy_hit = copy_wr_req && copy_wr_row[0] == b[0];
-      wire dma_hit = dma_wr_req && dma_wr_row[0] == b[0];
-      wire en = read_hit || copy_hit || dma_hit;
-      wire we = !read_hit && (copy_hit || dma_hit);
-      wire [BLOCK_W:0]    addr = read_hit ? stream_row_addr[ROW_ADDR_W-1:1]
-          : copy_hit ? copy_wr_row[ROW_ADDR_W-1:1] : dma_wr_row[ROW_ADDR_W-1:1];
-      wire [255:0] wdata = copy_hit ? copy_wr_data : dma_wr_data;
-
-      mst_ram_sp #(
-          .WIDTH(256),
-          .DEPTH(BANK_DEPTH)
-      ) u_bank (
-          .clk  (clk),
-          .en   (en),
-          .we   (we),
-          .addr (addr),
-          .wdata(wdata),
-          .rdata(bank_rdata[b])
-      );
-    end
-  endgenerate
-
-  wire copy_bank_busy = stream_read && stream_row_addr[0] == copy_wr_row[0];
-  assign copy_wr_grant = copy_wr_req && !copy_bank_busy;
-  assign dma_wr_grant = dma_wr_req && !(stream_read && stream_row_addr[0] == dma_wr_row[0])
-      && !(copy_wr_req && copy_wr_row[0] == dma_wr_row[0]);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      stream_active_reg    <= 1'b0;
-      stream_tick_reg      <= 9'd0;
-      stream_words_reg     <= 9'd0;
-      stream_rows_left_reg <= 7'd0;
-      stream_block_reg     <= {BLOCK_W{1'b0}};
-      stream_next_reg      <= {BLOCK_W{1'b0}};
-      stream_row_reg       <= 2'd0;
-      stream_buf_reg       <= 256'd0;
-      stream_rd_bank_reg   <= 1'b0;
-      stream_next_wait_reg <= 1'b0;
-      pay_valid_reg        <= 1'b0;
-      rtb_pay_data         <= 64'd0;
-      rtb_pay_last         <= 1'b0;
-    end else begin
-      if (bld_pay_start) begin
-        stream_active_reg    <= 1'b1;
-        stream_tick_reg      <= 9'd0;
-        stream_words_reg     <= {1'b0, bld_pay_len[10:3]} + {8'd0, bld_pay_len[2:0] != 3'd0};
-        stream_rows_left_reg <= {1'b0, bld_pay_len[10:5]} + {6'd0, bld_pay_len[4:0] != 5'd0};
-        stream_block_reg     <= bld_pay_handle[BLOCK_W-1:0];
-        stream_row_reg       <= 2'd0;
-      end else if (stream_active_reg) begin
-        stream_tick_reg <= stream_tick_reg + 9'd1;
-        if (stream_out && out_index == stream_words_reg - 9'd1) begin
-          stream_active_reg <= 1'b0;
-        end
-      end
-
-      if (stream_read) begin
-        stream_rows_left_reg <= stream_rows_left_reg - 7'd1;
-        stream_row_reg       <= stream_row_reg + 2'd1;
-        if (stream_row_reg == 2'd3) begin
-          stream_block_reg <= stream_next_reg;
-        end
-      end
-      stream_next_wait_reg <= stream_next_rd;
-      if (stream_next_wait_reg) begin
-        stream_next_reg <= stream_next_data;
-      end
-      stream_rd_bank_reg <= stream_row_addr[0];
-      if (stream_active_reg && stream_tick_reg[1:0] == 2'd1) begin
-        stream_buf_reg <= bank_rdata[stream_rd_bank_reg];
-      end
-
-      pay_valid_reg <= stream_out && !bld_pay_start;
-      rtb_pay_last  <= stream_out && !bld_pay_start && out_index == stream_words_reg - 9'd1;
-      rtb_pay_data  <= stream_buf_reg[{out_index[1:0], 6'd0}+:64];
-    end
-  end
 
 endmodule

@@ -105,6 +105,8 @@ module mst_rtx_copy #(
   assign link_wr_addr = block0_reg;
   assign link_wr_data = alloc_block;
 
+  // A full row must move on the cycle after it fills, before the next payload word lands
+  // in it. The pending row ahead of it has had four cycles for its block and bank.
   wire pend_free = !pend_valid_reg || (pend_ready && row_wr_grant);
   wire move_row = row_full_reg && pend_free;
 

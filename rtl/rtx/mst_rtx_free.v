@@ -180,7 +180,7 @@ module mst_rtx_free #(
 
 
   // CHAIN RETURN
-  // Chains wait in a short queue; one block goes back every other cycle.
+  // Chains wait in a short queue, and one block goes back every other cycle.
   reg  [CHAIN_W-1:0] chain_mem_reg                                          [0:CHAIN_DEPTH-1];
   reg  [        1:0] chain_rd_reg;
   reg  [        1:0] chain_wr_reg;
@@ -197,8 +197,6 @@ module mst_rtx_free #(
   wire [        3:0] head_count = chain_head[BLOCK_W+:4];
 
   assign chain_ready  = chain_fill_reg != CHAIN_FULL;
-
-  // one block per cycle at most: the walker pushes on the cycle its block is known
   assign push         = walk_active_reg && !walk_wait_reg;
   assign push_block   = walk_block_reg;
   assign next_rd_en   = push && walk_left_reg != 4'd0;

@@ -29,6 +29,7 @@ module mst_seq_acct #(
     // READ PORTS
     input  wire [SESSION_W-1:0] ord_uw_session,
     output wire [         16:0] sqa_uw_bytes,
+    output wire                 sqa_uw_idle,
     input  wire [SESSION_W-1:0] sch_uw_session,
     output wire [         16:0] sqa_uw_bytes_sch,
     output wire                 sqa_uw_idle_sch,
@@ -161,6 +162,7 @@ module mst_seq_acct #(
 
   assign sqa_uw_bytes     = clip_usable(usable_reg[ord_uw_session]);
   assign sqa_uw_bytes_sch = clip_usable(usable_reg[sch_uw_session]);
+  assign sqa_uw_idle      = snd_nxt_reg[ord_uw_session] == snd_una_reg[ord_uw_session];
   assign sqa_uw_idle_sch  = snd_nxt_reg[sch_uw_session] == snd_una_reg[sch_uw_session];
   assign sqa_snd_nxt      = snd_nxt_reg[bld_sqa_session];
   assign sqa_eng_snd_nxt  = snd_nxt_reg[eng_sqa_session];

@@ -10,6 +10,7 @@
 ../../../rtl/rtx/mst_rtx_free.v
 ../../../rtl/rtx/mst_rtx_copy.v
 ../../../rtl/rtx/mst_rtx_dma_in.v
+../../../rtl/rtx/mst_rtx_banks.v
 ../../../rtl/rtx/mst_rtx_buf.v
 ../../checkers/mst_rtx_buf_chk.sv
 tb_mst_rtx_buf.sv

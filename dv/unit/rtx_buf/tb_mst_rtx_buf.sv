@@ -137,9 +137,9 @@ module tb_mst_rtx_buf;
   // segments and a queue of sent segments with their sequence numbers.
   typedef struct {
     byte unsigned data[$];
-    logic [7:0]  flags;
-    logic [15:0] psum;
-    logic [31:0] seq;
+    logic [7:0]   flags;
+    logic [15:0]  psum;
+    logic [31:0]  seq;
   } segment_t;
 
   segment_t pending[SESSIONS][$];
@@ -225,8 +225,8 @@ module tb_mst_rtx_buf;
     job.seg.data.delete();
     for (int i = 0; i < len; i++) job.seg.data.push_back(8'($urandom()));
     job.seg.flags = 8'h18;
-    job.seg.psum = sum_of(job.seg.data);
-    job.seg.seq = '0;
+    job.seg.psum  = sum_of(job.seg.data);
+    job.seg.seq   = '0;
     dma_jobs.push_back(job);
   endtask
 
@@ -253,16 +253,16 @@ module tb_mst_rtx_buf;
         for (int beat = 0; beat * 16 < len; beat++) begin
           logic [127:0] word = '0;
           for (int i = 0; i < 16; i++)
-            if (beat * 16 + i < len) word[i*8+:8] = job.seg.data[beat*16+i];
-            else word[i*8+:8] = 8'($urandom());
+          if (beat * 16 + i < len) word[i*8+:8] = job.seg.data[beat*16+i];
+          else word[i*8+:8] = 8'($urandom());
           while ($urandom_range(0, 5) == 0) @(negedge clk);
           dma_dat_valid <= 1'b1;
-          dma_dat_data <= word;
-          dma_dat_last <= (beat + 1) * 16 >= len;
+          dma_dat_data  <= word;
+          dma_dat_last  <= (beat + 1) * 16 >= len;
           do @(posedge clk); while (!dma_dat_ready && !rst);
           @(negedge clk);
           dma_dat_valid <= 1'b0;
-          dma_dat_last <= 1'b0;
+          dma_dat_last  <= 1'b0;
           if (rst) break;
         end
         if (!rst) begin
@@ -275,8 +275,8 @@ module tb_mst_rtx_buf;
   endtask
 
   // SEGMENT LOOKUP AND PAYLOAD STREAM
-  task automatic lookup(int s, bit kind, output bit found, output logic [31:0] seq,
-                        output int len, output logic [15:0] psum, output logic [7:0] flags,
+  task automatic lookup(int s, bit kind, output bit found, output logic [31:0] seq, output int len,
+                        output logic [15:0] psum, output logic [7:0] flags,
                         output logic [10:0] handle);
     int wait_cycles = 0;
     @(negedge clk);
@@ -317,9 +317,14 @@ module tb_mst_rtx_buf;
       if (!rtb_pay_valid) $error("payload word %0d missing", w);
       if (rtb_pay_last !== (w == words - 1)) $error("payload last flag wrong at word %0d", w);
       for (int i = 0; i < 8; i++)
-        if (w * 8 + i < data.size() && rtb_pay_data[i*8+:8] !== data[w*8+i])
-          $error("%s: payload byte %0d is %h, expected %h", current, w * 8 + i,
-                 rtb_pay_data[i*8+:8], data[w*8+i]);
+      if (w * 8 + i < data.size() && rtb_pay_data[i*8+:8] !== data[w*8+i])
+        $error(
+            "%s: payload byte %0d is %h, expected %h",
+            current,
+            w * 8 + i,
+            rtb_pay_data[i*8+:8],
+            data[w*8+i]
+        );
       checks++;
       if (ack_session >= 0 && w == ack_word) begin
         eng_una_valid <= 1'b1;
@@ -384,8 +389,15 @@ module tb_mst_rtx_buf;
       $error("session %0d head length %0d, expected %0d", s, rtb_host_head_len, seg.data.size());
     lookup(s, 1'b0, found, seq, len, psum, flags, handle);
     if (!found || len != seg.data.size() || psum !== seg.psum || flags !== seg.flags)
-      $error("session %0d host lookup %0b len %0d sum %h, expected len %0d sum %h", s, found, len,
-             psum, seg.data.size(), seg.psum);
+      $error(
+          "session %0d host lookup %0b len %0d sum %h, expected len %0d sum %h",
+          s,
+          found,
+          len,
+          psum,
+          seg.data.size(),
+          seg.psum
+      );
     checks++;
     current = $sformatf("host segment of session %0d, %0d bytes", s, seg.data.size());
     stream_and_check(handle, seg.data);
@@ -413,8 +425,17 @@ module tb_mst_rtx_buf;
     end
     seg = sent[s][0];
     if (!found || seq !== seg.seq || len != seg.data.size() || psum !== seg.psum)
-      $error("session %0d retransmission %0b seq %h len %0d sum %h, expected seq %h len %0d sum %h",
-             s, found, seq, len, psum, seg.seq, seg.data.size(), seg.psum);
+      $error(
+          "session %0d retransmission %0b seq %h len %0d sum %h, expected seq %h len %0d sum %h",
+          s,
+          found,
+          seq,
+          len,
+          psum,
+          seg.seq,
+          seg.data.size(),
+          seg.psum
+      );
     checks++;
     if (seg.seq + 32'(seg.data.size()) < seg.seq) stat_wrap++;
     current = $sformatf("retransmission of session %0d, %0d bytes", s, seg.data.size());
@@ -439,7 +460,7 @@ module tb_mst_rtx_buf;
     foreach (frame_bytes[i]) frame_bytes[i] = 8'($urandom());
     for (int i = 0; i < len; i++) frame_bytes[pos+i] = seg.data[i];
 
-    ord_rsv_req <= 1'b1;
+    ord_rsv_req   <= 1'b1;
     ord_rsv_count <= 2'(count);
     @(posedge clk);
     while (!rtb_rsv_ok) @(posedge clk);
@@ -463,7 +484,7 @@ module tb_mst_rtx_buf;
     end
     pt_valid <= 1'b0;
     pt_first <= 1'b0;
-    pt_last <= 1'b0;
+    pt_last  <= 1'b0;
     pt_abort <= 1'b0;
     seg.seq = snd_nxt[s];
     txe(s, TXE_ORDER, seg.seq, !abort);
@@ -512,14 +533,17 @@ module tb_mst_rtx_buf;
   task automatic mixed_traffic(int rounds);
     for (int r = 0; r < rounds; r++) begin
       int s = $urandom_range(0, 15);
-      case ($urandom_range(0, 9))
+      case ($urandom_range(
+          0, 9
+      ))
         0, 1: queue_host(s, $urandom_range(1, 1460));
         2, 3: send_host(s);
         4: send_order(s, $urandom_range(1, 256), 1'b0);
         5: send_order(s, $urandom_range(1, 256), 1'b1);
         6: retransmit(s);
-        7: if (sent[s].size() > 0)
-             ack(s, sent[s][0].seq + 32'($urandom_range(0, sent[s][0].data.size())));
+        7:
+        if (sent[s].size() > 0)
+          ack(s, sent[s][0].seq + 32'($urandom_range(0, sent[s][0].data.size())));
         8: begin
           ack_all(s);
           repeat (30) @(negedge clk);
@@ -578,8 +602,10 @@ module tb_mst_rtx_buf;
     wait_dma_held();
     if (dma_jobs.size() == 0 || dma_seg_ready) $error("the DMA is not waiting at the reserve");
     if (BLOCKS - model_blocks() < RESERVE || BLOCKS - model_blocks() >= RESERVE + 12)
-      $error("%0d blocks free with the DMA held, expected the reserve plus less than a segment",
-             BLOCKS - model_blocks());
+      $error(
+          "%0d blocks free with the DMA held, expected the reserve plus less than a segment",
+          BLOCKS - model_blocks()
+      );
     check_blocks("DMA held at the reserve");
     stat_dma_wait += dma_jobs.size();
 
@@ -621,8 +647,8 @@ module tb_mst_rtx_buf;
       end
       repeat (100) @(negedge clk);
       rounds++;
-      if (rounds > 200) $fatal(1, "store does not drain: %0d jobs, %0d blocks", dma_jobs.size(),
-                               model_blocks());
+      if (rounds > 200)
+        $fatal(1, "store does not drain: %0d jobs, %0d blocks", dma_jobs.size(), model_blocks());
     end while (dma_jobs.size() != 0 || model_blocks() != 0);
     settle(100);
     check_blocks("drained");
@@ -663,8 +689,9 @@ module tb_mst_rtx_buf;
 
     if (stat_host < 50 || stat_order < 20 || stat_abort < 5 || stat_retx < 20 || stat_pin < 1)
       $error("too little traffic");
-    $display("PASS tb_mst_rtx_buf: %0d checks, %0d host, %0d orders, %0d aborted, %0d retransmissions (%0d across the wrap), %0d pinned, %0d DMA segments held at the reserve",
-             checks, stat_host, stat_order, stat_abort, stat_retx, stat_wrap, stat_pin, stat_dma_wait);
+    $display(
+        "PASS tb_mst_rtx_buf: %0d checks, %0d host, %0d orders, %0d aborted, %0d retransmissions (%0d across the wrap), %0d pinned, %0d DMA segments held at the reserve",
+        checks, stat_host, stat_order, stat_abort, stat_retx, stat_wrap, stat_pin, stat_dma_wait);
     $finish;
   end
 

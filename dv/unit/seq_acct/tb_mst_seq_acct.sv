@@ -34,6 +34,7 @@ module tb_mst_seq_acct;
   logic [16:0] sqa_uw_bytes_sch;
   logic [ 5:0] bld_sqa_session;
   logic [31:0] sqa_snd_nxt;
+  logic        sqa_uw_idle;
   logic        sqa_uw_idle_sch;
   logic [ 5:0] eng_sqa_session;
   logic [31:0] sqa_eng_snd_nxt;
@@ -59,6 +60,7 @@ module tb_mst_seq_acct;
       .bld_txe_good        (bld_txe_good),
       .ord_uw_session      (ord_uw_session),
       .sqa_uw_bytes        (sqa_uw_bytes),
+      .sqa_uw_idle         (sqa_uw_idle),
       .sch_uw_session      (sch_uw_session),
       .sqa_uw_bytes_sch    (sqa_uw_bytes_sch),
       .sqa_uw_idle_sch     (sqa_uw_idle_sch),
@@ -113,19 +115,42 @@ module tb_mst_seq_acct;
       ref_reset();
     end else begin
       if (sqa_snd_nxt !== seq_of(bld_sqa_session, ref_nxt[bld_sqa_session]))
-        $error("cycle %0d session %0d SND.NXT %h expected %h", cycle, bld_sqa_session, sqa_snd_nxt,
-               seq_of(bld_sqa_session, ref_nxt[bld_sqa_session]));
+        $error(
+            "cycle %0d session %0d SND.NXT %h expected %h",
+            cycle,
+            bld_sqa_session,
+            sqa_snd_nxt,
+            seq_of(
+                bld_sqa_session, ref_nxt[bld_sqa_session]
+            )
+        );
       if (sqa_uw_bytes !== usable_of(ord_uw_session))
-        $error("cycle %0d session %0d usable window %0d expected %0d", cycle, ord_uw_session,
-               sqa_uw_bytes, usable_of(ord_uw_session));
+        $error(
+            "cycle %0d session %0d usable window %0d expected %0d",
+            cycle,
+            ord_uw_session,
+            sqa_uw_bytes,
+            usable_of(
+                ord_uw_session
+            )
+        );
       if (sqa_uw_bytes_sch !== usable_of(sch_uw_session))
-        $error("cycle %0d session %0d scheduler usable window %0d expected %0d", cycle,
-               sch_uw_session, sqa_uw_bytes_sch, usable_of(sch_uw_session));
+        $error(
+            "cycle %0d session %0d scheduler usable window %0d expected %0d",
+            cycle,
+            sch_uw_session,
+            sqa_uw_bytes_sch,
+            usable_of(
+                sch_uw_session
+            )
+        );
       if (sqa_eng_snd_nxt !== seq_of(eng_sqa_session, ref_nxt[eng_sqa_session]))
         $error("cycle %0d session %0d engine SND.NXT %h", cycle, eng_sqa_session, sqa_eng_snd_nxt);
+      if (sqa_uw_idle !== (ref_nxt[ord_uw_session] == ref_una[ord_uw_session]))
+        $error("cycle %0d session %0d idle flag %b", cycle, ord_uw_session, sqa_uw_idle);
       if (sqa_uw_idle_sch !== (ref_nxt[sch_uw_session] == ref_una[sch_uw_session]))
         $error("cycle %0d session %0d idle flag %b", cycle, sch_uw_session, sqa_uw_idle_sch);
-      checks += 5;
+      checks += 6;
 
       for (int s = 0; s < SESSIONS; s++) begin
         if (eng_snd_init_valid && eng_una_session == s) begin
@@ -140,7 +165,7 @@ module tb_mst_seq_acct;
             logic [31:0] step32;
             longint unsigned step;
             step32 = eng_una - seq_of(s, ref_una[s]);
-            step = step32;
+            step   = step32;
             if (step <= ref_nxt[s] - ref_una[s]) begin
               ref_una[s] += step;
               ref_wnd[s] = eng_wnd;
@@ -207,11 +232,11 @@ module tb_mst_seq_acct;
 
   // One cycle of random traffic; the sender keeps new data inside the reference window.
   task automatic random_cycle(int focus);
-    int s;
+    int   s;
     logic acked = 1'b0;
     idle_inputs();
-    ord_uw_session <= 6'($urandom_range(0, SESSIONS - 1));
-    sch_uw_session <= 6'($urandom_range(0, SESSIONS - 1));
+    ord_uw_session  <= 6'($urandom_range(0, SESSIONS - 1));
+    sch_uw_session  <= 6'($urandom_range(0, SESSIONS - 1));
     bld_sqa_session <= 6'($urandom_range(0, SESSIONS - 1));
     eng_sqa_session <= 6'($urandom_range(0, SESSIONS - 1));
     if (focus >= 0 && $urandom_range(0, 1)) begin
@@ -221,9 +246,9 @@ module tb_mst_seq_acct;
 
     s = (focus >= 0 && $urandom_range(0, 2) != 0) ? focus : $urandom_range(0, SESSIONS - 1);
     if ($urandom_range(0, 99) < 45) begin
-      int room = usable_of(s);
-      int kind = $urandom_range(0, 3);
-      int len = $urandom_range(1, 1460);
+      int   room = usable_of(s);
+      int   kind = $urandom_range(0, 3);
+      int   len = $urandom_range(1, 1460);
       logic good = $urandom_range(0, 5) != 0;
       if ((kind == TXE_ORDER || kind == TXE_HOST) && good) begin
         if (room == 0) good = 1'b0;
@@ -248,7 +273,7 @@ module tb_mst_seq_acct;
 
     s = $urandom_range(0, SESSIONS - 1);
     if ($urandom_range(0, 99) < 2 && bumps[s] < 2) begin
-      eng_snd_bump_valid <= 1'b1;
+      eng_snd_bump_valid   <= 1'b1;
       eng_snd_bump_session <= 6'(s);
       bumps[s]++;
     end
@@ -284,7 +309,7 @@ module tb_mst_seq_acct;
     @(negedge clk);
     for (int i = 0; i < 6; i++) begin
       idle_inputs();
-      ord_uw_session <= 6'(s);
+      ord_uw_session  <= 6'(s);
       bld_sqa_session <= 6'(s);
       transmit(s, TXE_HOST, 400, 1'b1);
       if (i >= 2) acknowledge(s, seq_of(s, ref_una[s] + 300), 32'd3000);
@@ -337,8 +362,9 @@ module tb_mst_seq_acct;
     repeat (4) @(negedge clk);
     if (stat_new < 1000 || stat_abort < 100 || stat_ack < 1000)
       $error("too little traffic: %0d new, %0d aborted, %0d ACK", stat_new, stat_abort, stat_ack);
-    $display("PASS tb_mst_seq_acct: %0d checks, %0d new-data events, %0d aborted, %0d ACK updates, %0d wrap cases",
-             checks, stat_new, stat_abort, stat_ack, stat_wrap);
+    $display(
+        "PASS tb_mst_seq_acct: %0d checks, %0d new-data events, %0d aborted, %0d ACK updates, %0d wrap cases",
+        checks, stat_new, stat_abort, stat_ack, stat_wrap);
     $finish;
   end
 
