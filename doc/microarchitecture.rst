@@ -191,6 +191,10 @@ signal                  dir         width  meaning
 ======================  ==========  =====  =============================================================
 ``eng_sendable``        eng to ord  64     registered: session is ESTABLISHED or CLOSE-WAIT and no close
                                            has been requested
+``eng_data_ok``         eng to ord  64     registered: the session can still send an order armed
+                                           before its close (ESTABLISHED or CLOSE-WAIT, or a close
+                                           is pending and its FIN has not been sent). Order starts
+                                           use it, and ARM checks use ``eng_sendable``
 ``stb_spec_mode``       stb to ord  64     registered: session mode register selects speculative starts
 ``eng_reset_stb``       eng to ord  1      pulse: the session is reset (RST accepted, host abort); every
                                            open order of it aborts, a frame of it on the wire included
@@ -277,9 +281,19 @@ signal                     width  meaning
 ``eng_una_session``        6
 ``eng_una``                32     new SND.UNA
 ``eng_wnd``                32     new min(SND.WND scaled, cwnd)
-``eng_snd_init_valid``     1      pulse: session opened, SND.NXT = ISS + 1
+``eng_snd_init_valid``     1      pulse with ``eng_una_valid``: session opened,
+                                  SND.NXT = ISS + 1 for ``eng_una_session``
 ``eng_snd_init``           32
+``eng_snd_bump_valid``     1      pulse: the first FIN was sent, SND.NXT + 1
+``eng_snd_bump_session``   6
 =========================  =====  ============================================
+
+The usable-window ports also give ``sqa_uw_idle`` (SND.NXT equals SND.UNA)
+for their session. Every read port shows every event presented up to the
+previous cycle. No frame may sample SND.NXT or the usable window in the cycle
+in which its session's previous transmit event is presented. The builder
+holds a frame of a session for two cycles after that session's event, which
+keeps the rule. An engine update outside [SND.UNA, SND.NXT] is dropped whole.
 
 Session engine
 --------------
@@ -304,6 +318,12 @@ signal                 width  meaning
 ``eng_state``          4      TCP state
 ``eng_iss``            32     for SYN and SYN-ACK
 ``eng_mss``            16     peer MSS (effective)
+``eng_fin_sent``       1      the first FIN was sent and is counted in SND.NXT,
+                              so a FIN sent now carries SND.NXT - 1
+``eng_rst_reply``      1      the pending RST answers a received segment
+``eng_rst_ack_form``   1      send ``<SEQ=0><ACK=eng_rst_seq><CTL=RST,ACK>``
+``eng_rst_seq``        32     SEG.ACK of the answered segment, or SEG.SEQ +
+                              SEG.LEN in the ACK form
 =====================  =====  =================================================
 
 The session table gives the header of a session through the same kind of
