@@ -241,6 +241,10 @@ module mst_toe #(
   wire [          15:0] eng_mss;
   wire                  eng_snd_wscale_ok;
   wire                  eng_fin_sent;
+  wire [  SESSIONS-1:0] eng_data_ok;
+  wire                  sqa_ord_uw_idle;
+  wire                  ord_blocked_valid;
+  wire [           5:0] ord_blocked_session;
   wire                  eng_rst_reply;
   wire                  eng_rst_ack_form;
   wire [          31:0] eng_rst_seq;
@@ -836,6 +840,7 @@ module mst_toe #(
       .eng_mss             (eng_mss),
       .eng_snd_wscale_ok   (eng_snd_wscale_ok),
       .eng_fin_sent        (eng_fin_sent),
+      .eng_data_ok         (eng_data_ok),
       .eng_rst_reply       (eng_rst_reply),
       .eng_rst_ack_form    (eng_rst_ack_form),
       .eng_rst_seq         (eng_rst_seq),
@@ -979,11 +984,15 @@ module mst_toe #(
       .ord_tmpl_busy          (ord_tmpl_busy),
       .ord_tmpl_index         (ord_tmpl_index),
       .eng_sendable           (eng_sendable),
+      .eng_data_ok            (eng_data_ok),
       .stb_spec_mode          (stb_spec_mode),
       .eng_reset_stb          (eng_reset_stb),
       .eng_reset_session      (eng_reset_session),
       .ord_uw_session         (ord_uw_session),
       .sqa_uw_bytes           (sqa_ord_uw_bytes),
+      .sqa_uw_idle            (sqa_ord_uw_idle),
+      .ord_blocked_valid      (ord_blocked_valid),
+      .ord_blocked_session    (ord_blocked_session),
       .ord_rsv_req            (ord_rsv_req),
       .ord_rsv_count          (ord_rsv_count),
       .rtb_rsv_ok             (rtb_rsv_ok),
@@ -1096,8 +1105,8 @@ module mst_toe #(
       .ord_pending          (ord_pending),
       .ord_start            (ord_start),
       .ord_busy             (ord_busy),
-      .ord_blocked_valid    (1'b0),
-      .ord_blocked_session  (6'd0),
+      .ord_blocked_valid    (ord_blocked_valid),
+      .ord_blocked_session  (ord_blocked_session),
       .sch_order_ok         (sch_order_ok),
       .eng_ctrl_req         (eng_ctrl_req),
       .eng_retx_req         (eng_retx_req),
@@ -1262,6 +1271,7 @@ module mst_toe #(
       .bld_txe_good        (bld_txe_good),
       .ord_uw_session      (ord_uw_session),
       .sqa_uw_bytes        (sqa_ord_uw_bytes),
+      .sqa_uw_idle         (sqa_ord_uw_idle),
       .sch_uw_session      (sch_uw_session),
       .sqa_uw_bytes_sch    (sqa_sch_uw_bytes),
       .sqa_uw_idle_sch     (sqa_sch_uw_idle),

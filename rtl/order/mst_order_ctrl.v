@@ -35,12 +35,16 @@ module mst_order_ctrl #(
 
     // SESSION STATE
     input wire [63:0] eng_sendable,
+    input wire [63:0] eng_data_ok,       // may still send an order armed before a close
     input wire [63:0] stb_spec_mode,
     input wire        eng_reset_stb,
     input wire [ 5:0] eng_reset_session,
 
     output wire [ 5:0] ord_uw_session,
     input  wire [16:0] sqa_uw_bytes,
+    input  wire        sqa_uw_idle,
+    output wire        ord_blocked_valid,
+    output wire [ 5:0] ord_blocked_session,
 
     // ORDER BLOCKS
     output wire       ord_rsv_req,
@@ -135,6 +139,8 @@ module mst_order_ctrl #(
   reg [SLOTS-1:0] spec_reg;
   reg [SLOTS-1:0] wnd_wait_reg;
   reg [SLOTS-1:0] wnd_wait_next;
+  reg [SLOTS-1:0] blocked_sent_reg;  // BLOCKED raised for this wait
+  reg [SLOTS-1:0] blocked_sent_next;
   reg [SLOTS-1:0] skip_reg;
   reg [SLOTS-1:0] skip_next;
   reg [SLOTS-1:0] kill_reg;
@@ -154,6 +160,8 @@ module mst_order_ctrl #(
   reg start_lane4_reg;
   reg release_reg;
   reg [3:0] release_count_reg;
+  reg blocked_valid_reg;
+  reg [5:0] blocked_session_reg;
   reg [63:0] busy_reg;
 
   wire [$clog2(STATUS_DEPTH+1)-1:0] status_count;
@@ -215,6 +223,8 @@ module mst_order_ctrl #(
   reg [SLOTS-1:0] end_internal;
   reg [3:0] end_internal_code[0:SLOTS-1];
   reg [SLOTS-1:0] live_for_beat;
+  reg [SLOTS-1:0] abort_absorbed;
+  reg abort_if_live;
   reg [3:0] fld_en_eff[0:SLOTS-1];
   reg [3:0] present_eff[0:SLOTS-1];
   reg [SLOTS-1:0] committed_eff;
@@ -258,7 +268,17 @@ module mst_order_ctrl #(
         end
         default: ;
       endcase
-      live_for_beat[i] = state_reg[i] != SLOT_FREE && !end_internal[i];
+    end
+
+    // A strategy abort on the edge where the order ends for another cause takes its place, so
+    // the beat is not refused. An end already caused by an earlier kill keeps its code.
+    abort_if_live = s_strat_abort && (beat_ctrl || (beat_field && fld_en_eff[tag][s_strat_field] &&
+        !present_eff[tag][s_strat_field] && !committed_eff[tag]));
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      abort_absorbed[i] = end_internal[i] && tag == i[1:0] && abort_if_live && !kill_reg[i] &&
+          (state_reg[i] == SLOT_OPEN || (state_reg[i] == SLOT_ACTIVE && !pt_done_good));
+      if (abort_absorbed[i]) end_internal_code[i] = MST_ST_ABORTED;
+      live_for_beat[i] = state_reg[i] != SLOT_FREE && (!end_internal[i] || abort_absorbed[i]);
     end
   end
 
@@ -303,7 +323,7 @@ module mst_order_ctrl #(
       end
       // A commit start waits for the range check of a field on the commit beat, while a
       // speculative start does not, because its frame can still be aborted on the wire.
-      eligible[i] = state_reg[i] == SLOT_OPEN && head[i] && eng_sendable[session_reg[i]] &&
+      eligible[i] = state_reg[i] == SLOT_OPEN && head[i] && eng_data_ok[session_reg[i]] &&
           ((spec_reg[i] && !wnd_wait_reg[i]) || (committed_reg[i] && !pt_rc_busy[i])) &&
           !pt_rc_fail[i] && !(eng_reset_stb && eng_reset_session == session_reg[i]);
     end
@@ -327,6 +347,11 @@ module mst_order_ctrl #(
   wire candidate_hit = (beat_abort || commit_missing) && tag == candidate_tag;
   // The scheduler sees a start only after it, so no start follows one directly.
   wire start_now = candidate_any && window_ok && sch_order_ok && !candidate_hit && !start_reg;
+
+  // PERSIST REQUEST
+  // An order short of window on a session with nothing in flight would wait for an ACK that
+  // never comes, so the scheduler is told once per wait and the engine probes the window.
+  wire blocked_now = candidate_any && !window_ok && sqa_uw_idle && !blocked_sent_reg[candidate_tag];
 
   // SLOT NEXT STATE
   reg [SLOTS-1:0] final_valid;
@@ -375,6 +400,13 @@ module mst_order_ctrl #(
         end
       end
 
+      // Range failure of a started frame whose words have not reached the patch point yet
+      if (state_reg[i] == SLOT_ACTIVE && !end_internal[i] && pt_rc_fail[i] && !kill_reg[i] &&
+          !(tag == i[1:0] && beat_abort)) begin
+        kill_next[i] = 1'b1;
+        kill_code_next[i] = MST_ST_RANGE;
+      end
+
       // Session reset of a frame on the wire
       if (state_reg[i] == SLOT_ACTIVE && !end_internal[i] && eng_reset_stb &&
           eng_reset_session == session_reg[i] && !kill_reg[i]) begin
@@ -405,15 +437,28 @@ module mst_order_ctrl #(
       if (beat_arm_new && tag == i[1:0]) state_next[i] = SLOT_ARMING;
     end
 
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      blocked_sent_next[i] = blocked_sent_reg[i] && state_next[i] == SLOT_OPEN;
+    end
+    if (candidate_any && window_ok) blocked_sent_next[candidate_tag] = 1'b0;
+    if (blocked_now) blocked_sent_next[candidate_tag] = 1'b1;
+
     skip_next = (eligible & ~skip_reg) != {SLOTS{1'b0}} ? skip_reg : {SLOTS{1'b0}};
     if (candidate_any && !window_ok) skip_next[candidate_tag] = 1'b1;
   end
 
   // SLOT REGISTERS
+  // The session index is reset because a free slot still drives the usable-window read port.
+  always @(posedge clk) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (rst) session_reg[i] <= {MST_SESSION_W{1'b0}};
+      else if (beat_arm_new && tag == i[1:0]) session_reg[i] <= s_strat_session;
+    end
+  end
+
   always @(posedge clk) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (beat_arm_new && tag == i[1:0]) begin
-        session_reg[i]    <= s_strat_session;
         tmpl_reg[i]       <= s_strat_template;
         order_id_reg[i]   <= order_count_reg;
         arm_commit_reg[i] <= s_strat_commit;
@@ -435,25 +480,31 @@ module mst_order_ctrl #(
   always @(posedge clk) begin
     if (rst) begin
       for (i = 0; i < SLOTS; i = i + 1) state_reg[i] <= SLOT_FREE;
-      committed_reg     <= {SLOTS{1'b0}};
-      wnd_wait_reg      <= {SLOTS{1'b0}};
-      skip_reg          <= {SLOTS{1'b0}};
-      kill_reg          <= {SLOTS{1'b0}};
-      older_reg         <= {SLOTS * SLOTS{1'b0}};
-      order_count_reg   <= {MST_ORDER_ID_W{1'b0}};
-      start_reg         <= 1'b0;
-      start_tag_reg     <= 2'd0;
-      pending_reg       <= 1'b0;
-      start_lane4_reg   <= 1'b0;
-      release_reg       <= 1'b0;
-      release_count_reg <= 4'd0;
-      busy_reg          <= 64'd0;
+      committed_reg       <= {SLOTS{1'b0}};
+      wnd_wait_reg        <= {SLOTS{1'b0}};
+      skip_reg            <= {SLOTS{1'b0}};
+      blocked_sent_reg    <= {SLOTS{1'b0}};
+      blocked_valid_reg   <= 1'b0;
+      blocked_session_reg <= 6'd0;
+      kill_reg            <= {SLOTS{1'b0}};
+      older_reg           <= {SLOTS * SLOTS{1'b0}};
+      order_count_reg     <= {MST_ORDER_ID_W{1'b0}};
+      start_reg           <= 1'b0;
+      start_tag_reg       <= 2'd0;
+      pending_reg         <= 1'b0;
+      start_lane4_reg     <= 1'b0;
+      release_reg         <= 1'b0;
+      release_count_reg   <= 4'd0;
+      busy_reg            <= 64'd0;
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) state_reg[i] <= state_next[i];
-      committed_reg <= committed_next;
-      wnd_wait_reg  <= wnd_wait_next;
-      skip_reg      <= skip_next;
-      kill_reg      <= kill_next;
+      committed_reg     <= committed_next;
+      wnd_wait_reg      <= wnd_wait_next;
+      skip_reg          <= skip_next;
+      blocked_sent_reg  <= blocked_sent_next;
+      blocked_valid_reg <= blocked_now;
+      if (blocked_now) blocked_session_reg <= session_reg[candidate_tag];
+      kill_reg <= kill_next;
 
       // A new slot is younger than every slot that is still live.
       if (beat_arm_new) begin
@@ -582,6 +633,8 @@ module mst_order_ctrl #(
   assign ord_rsv_release = release_reg;
   assign ord_rsv_release_count = release_count_reg;
   assign ord_busy = busy_reg;
+  assign ord_blocked_valid = blocked_valid_reg;
+  assign ord_blocked_session = blocked_session_reg;
 
   assign ord_open_valid = arming_any && arm_ok;
   assign ord_open_tag = arming_tag;

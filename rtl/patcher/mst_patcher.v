@@ -211,6 +211,8 @@ module mst_patcher (
   // IMAGES
   reg [TEXT_W-1:0] image_reg[0:CELLS-1];
   reg [CELLS-1:0] image_valid_reg;
+  reg [CELLS-1:0] accepted_reg;  // FIELD taken, ASCII conversion possibly still running
+  reg [CELLS-1:0] accepted_last_reg;  // FIELD taken on the last edge
   reg [15:0] fsum_reg[0:CELLS-1];
   reg [7:0] bsum_reg[0:CELLS-1];
   reg [CELLS-1:0] fsum_valid_reg;
@@ -321,6 +323,8 @@ module mst_patcher (
     if (rst) begin
       gen_reg             <= {SLOTS{1'b0}};
       image_valid_reg     <= {CELLS{1'b0}};
+      accepted_reg        <= {CELLS{1'b0}};
+      accepted_last_reg   <= {CELLS{1'b0}};
       fsum_valid_reg      <= {CELLS{1'b0}};
       bin_stage_valid_reg <= 1'b0;
       asc_stage_valid_reg <= 1'b0;
@@ -333,6 +337,12 @@ module mst_patcher (
           image_valid_reg[c] <= 1'b1;
         end else if (ord_open_valid && ord_open_tag == c[3:2]) begin
           image_valid_reg[c] <= 1'b0;
+        end
+        accepted_last_reg[c] <= ord_fld_wr && beat_cell == c[3:0];
+        if (ord_fld_wr && beat_cell == c[3:0]) begin
+          accepted_reg[c] <= 1'b1;
+        end else if (ord_open_valid && ord_open_tag == c[3:2]) begin
+          accepted_reg[c] <= 1'b0;
         end
         if ((bin_sum_write && bin_stage_cell_reg == c[3:0]) ||
             (asc_sum_write && asc_stage_cell_reg == c[3:0])) begin
@@ -348,21 +358,18 @@ module mst_patcher (
   end
 
   // RANGE CHECK
-  // The value is checked in the stage after acceptance, so that an abort meets a commit on the same beat.
+  // The compare runs on the beat itself and its result is registered with the value, so a range
+  // failure takes effect on the edge after the FIELD beat, where it meets a commit on that beat.
   reg rc_valid_reg;
   reg [1:0] rc_tag_reg;
-  reg [63:0] rc_value_reg;
-  reg [63:0] rc_limit_reg;
   reg [SLOTS-1:0] rc_fail_reg;
 
-  wire signed [64:0] rc_value_wide = {rc_value_reg[63], rc_value_reg};
-  wire signed [64:0] rc_limit_wide = {1'b0, rc_limit_reg};
-  wire rc_out = (rc_value_wide > rc_limit_wide) || (rc_value_wide < -rc_limit_wide);
+  wire signed [64:0] beat_value_wide = {ord_fld_value[63], ord_fld_value};
+  wire signed [64:0] beat_limit_wide = {1'b0, beat_limit};
+  wire beat_out = (beat_value_wide > beat_limit_wide) || (beat_value_wide < -beat_limit_wide);
 
   always @(posedge clk) begin
-    rc_tag_reg   <= ord_fld_tag;
-    rc_value_reg <= ord_fld_value;
-    rc_limit_reg <= beat_limit;
+    rc_tag_reg <= ord_fld_tag;
   end
 
   always @(posedge clk) begin
@@ -371,7 +378,7 @@ module mst_patcher (
       rc_fail_reg  <= {SLOTS{1'b0}};
     end else begin
       rc_valid_reg <= ord_fld_wr;
-      rc_fail_reg  <= (rc_valid_reg && rc_out) ? (4'b0001 << rc_tag_reg) : 4'b0000;
+      rc_fail_reg  <= (ord_fld_wr && beat_out) ? (4'b0001 << ord_fld_tag) : 4'b0000;
     end
   end
 
@@ -617,6 +624,61 @@ module mst_patcher (
     end
   end
 
+  // FIELD DEADLINES
+  // Each field gets the last edge of the specification, counted from the start word, and is
+  // refused after it even where the datapath would still make the word. The count is the edge
+  // that ends the current cycle, 0 for the first data word. A deadline before that word (an
+  // ASCII field against the checksum word) is checked in the first data word, where a FIELD
+  // taken on the edge before still counts as missing. That miss is taken one edge late.
+  reg [7:0] frame_edge_reg;
+  reg [7:0] deadline_reg[0:FIELDS-1];
+  reg [7:0] deadline_first[0:FIELDS-1];
+  reg [7:0] deadline_now[0:FIELDS-1];
+  /* verilator lint_off UNUSEDSIGNAL */  // only the word of the position counts
+  reg [8:0] field_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [7:0] own_limit;
+  reg [7:0] csum_word;
+  reg [7:0] csum_margin;
+  reg [7:0] csum_limit;
+  reg [FIELDS-1:0] deadline_early;
+  reg deadline_miss;
+  wire [7:0] frame_edge = bld_first ? 8'd0 : frame_edge_reg;
+
+  always @(*) begin
+    deadline_miss = 1'b0;
+    csum_word = {4'd0, bld_csum_pos[6:3]};
+    for (f = 0; f < FIELDS; f = f + 1) begin
+      field_pos = {2'b00, bld_payload_pos} + {1'b0, fld_off_reg[ftag][f*8+:8]};
+      if (fld_kind_reg[ftag][f*2+:2] == MST_FK_ASCII) begin
+        own_limit   = {2'b00, field_pos[8:3]} - 8'd4;
+        csum_margin = frame_trl_en ? 8'd7 : 8'd6;
+      end else begin
+        own_limit   = {2'b00, field_pos[8:3]};
+        csum_margin = frame_trl_en ? 8'd3 : 8'd2;
+      end
+      csum_limit = (csum_word > csum_margin) ? csum_word - csum_margin : 8'd0;
+      deadline_first[f] = (!frame_slot_en && csum_limit < own_limit) ? csum_limit : own_limit;
+      deadline_now[f] = bld_first ? deadline_first[f] : deadline_reg[f];
+      deadline_early[f] = bld_first && !frame_slot_en && csum_word < csum_margin;
+      if (frame_fld_en[f] && frame_edge >= deadline_now[f] && (!accepted_reg[{ftag, f[1:0]}] ||
+          (deadline_early[f] && accepted_last_reg[{ftag, f[1:0]}]))) begin
+        deadline_miss = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bld_valid && bld_order && bld_first) begin
+      for (f = 0; f < FIELDS; f = f + 1) deadline_reg[f] <= deadline_first[f];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) frame_edge_reg <= 8'd0;
+    else if (bld_valid && frame_edge != 8'hff) frame_edge_reg <= frame_edge + 8'd1;
+  end
+
   // FRAME OUTCOME
   // The decision is taken in the cycle after the last word, which is the edge that places it in
   // the first MAC register. A commit or abort accepted on that edge still counts.
@@ -625,7 +687,7 @@ module mst_patcher (
   wire order_word = bld_valid && bld_order && (bld_first || frame_open_reg);
   wire kill = ord_slot_kill[ftag];
   wire range_fail = rc_fail_reg[ftag];
-  wire abort_now = (order_word && (kill || range_fail || miss)) ||
+  wire abort_now = (order_word && (kill || range_fail || miss || deadline_miss)) ||
       (post_last_reg && (kill || range_fail || !ord_slot_commit[ftag]));
 
   always @(posedge clk) begin

@@ -96,11 +96,16 @@ module tb_mst_order_path #(
   wire [3:0] ord_tmpl_busy;
   wire [35:0] ord_tmpl_index;
   logic [63:0] eng_sendable;
+  // A session with a close pending still sends its armed orders, so starts follow this.
+  logic [63:0] eng_data_ok;
   logic [63:0] stb_spec_mode;
   logic eng_reset_stb;
   logic [5:0] eng_reset_session;
   wire [5:0] ord_uw_session;
   wire [16:0] sqa_uw_bytes;
+  wire sqa_uw_idle;
+  wire ord_blocked_valid;
+  wire [5:0] ord_blocked_session;
   wire ord_rsv_req;
   wire [1:0] ord_rsv_count;
   wire rtb_rsv_ok;
@@ -233,11 +238,15 @@ module tb_mst_order_path #(
       .ord_tmpl_busy          (ord_tmpl_busy),
       .ord_tmpl_index         (ord_tmpl_index),
       .eng_sendable           (eng_sendable),
+      .eng_data_ok            (eng_data_ok),
       .stb_spec_mode          (stb_spec_mode),
       .eng_reset_stb          (eng_reset_stb),
       .eng_reset_session      (eng_reset_session),
       .ord_uw_session         (ord_uw_session),
       .sqa_uw_bytes           (sqa_uw_bytes),
+      .sqa_uw_idle            (sqa_uw_idle),
+      .ord_blocked_valid      (ord_blocked_valid),
+      .ord_blocked_session    (ord_blocked_session),
       .ord_rsv_req            (ord_rsv_req),
       .ord_rsv_count          (ord_rsv_count),
       .rtb_rsv_ok             (rtb_rsv_ok),
@@ -526,7 +535,20 @@ module tb_mst_order_path #(
   int uw[64];
   int credits;
   assign sqa_uw_bytes = 17'(uw[ord_uw_session]);
-  assign rtb_rsv_ok   = credits >= ord_rsv_count;
+
+  // Nothing is in flight in this bench, so every window-blocked order asks for a probe once.
+  assign sqa_uw_idle  = 1'b1;
+  int blocked_count;
+  int blocked_session;
+  always @(posedge clk) begin
+    if (rst) begin
+      blocked_count <= 0;
+    end else if (ord_blocked_valid) begin
+      blocked_count   <= blocked_count + 1;
+      blocked_session <= ord_blocked_session;
+    end
+  end
+  assign rtb_rsv_ok = credits >= ord_rsv_count;
 
   bit vlan_on[64];
   bit ts_on  [64];
@@ -1190,6 +1212,9 @@ module tb_mst_order_path #(
     expect_frame(0, !late, what, leave);
     check({what, " start edge"}, leave, start_at + 1);
     expect_status(0, late ? ST_LATE_MISS : ST_SENT, what);
+    // The late beat meets the miss and is refused. A FIX deadline falls before the first data
+    // word, where the miss is taken one edge later, so that beat is still taken.
+    if (late && tmpl != T_FIX) expect_status(0, ST_PROTOCOL, {what, " beat after the miss"});
     idle(4);
   endtask
 
@@ -1264,6 +1289,7 @@ module tb_mst_order_path #(
     bld_tpl_rd_en = 1'b0;
     bld_tpl_rd_addr = 12'd0;
     eng_sendable = 64'hffff_ffff_ffff_ffef;  // session 4 closed
+    eng_data_ok  = eng_sendable;
     stb_spec_mode = 64'h0000_0000_0000_002a;  // sessions 1, 3 and 5 speculative
     eng_reset_stb = 1'b0;
     eng_reset_session = 6'd0;
@@ -1288,6 +1314,7 @@ module tb_mst_order_path #(
     uw[S_WAIT] = 0;
     repeat (4) @(negedge clk);
     check("ready low in reset", s_strat_ready, 0);
+    check("usable-window index known in reset", $isunknown(ord_uw_session), 0);
     rst = 1'b0;
 
     load_all_templates();
@@ -1322,6 +1349,8 @@ module tb_mst_order_path #(
     idle(4);
     arm(2, S_WAIT, T_PLAIN);
     expect_status(2, ST_REJ_WAITING, "second ARM on a window-blocked session");
+    check("persist requests of a window-blocked order", blocked_count, 1);
+    check("session of the persist request", blocked_session, S_WAIT);
     uw[S_WAIT] = 65535;
     expect_frame(1, 1, "fallback to conservative", leave);
     expect_status(1, ST_SENT, "fallback to conservative");
@@ -1370,6 +1399,15 @@ module tb_mst_order_path #(
     field(0, 3, 4);
     field(0, 0, -1_000_001, 1);
     expect_status(0, ST_RANGE, "binary out of range with commit, conservative");
+
+    // STRATEGY ABORT ON THE EDGE OF A RANGE FAILURE
+    arm(0, S_CONS, T_PLAIN);
+    field(0, 1, 1);
+    field(0, 2, 3);
+    field(0, 3, 4);
+    field(0, 0, -1_000_001);
+    ctrl(0, 0, 1);
+    expect_status(0, ST_ABORTED, "abort on the edge of a range failure");
     check("no frame for a range abort", frames.size(), 0);
     arm(0, S_SPEC, T_SLOT);
     field(0, 0, 1);
@@ -1382,6 +1420,13 @@ module tb_mst_order_path #(
     if (SPEC_EN != 0) expect_frame(0, 0, "binary out of range on the wire", leave);
     expect_status(0, ST_RANGE, "binary out of range with commit, speculative");
     check("no frame left over", frames.size(), 0);
+
+    // RANGE FAILURE ON THE EDGE OF THE SPECULATIVE START
+    arm(0, S_SPEC, T_SLOT);
+    field(0, 0, 64'h4000_0000_0000_0000);
+    expect_status(0, ST_RANGE, "binary out of range on the edge after the ARM");
+    idle(40);
+    check("no frame for a range failure at the start", frames.size(), 0);
 
     // STRATEGY ABORT ON THE WIRE, ABORT AFTER THE DECISION
     arm(2, S_SPEC, T_SLOT);
@@ -1482,8 +1527,8 @@ module tb_mst_order_path #(
             check({what, " start edge"}, leave, s_edge + 1);
             if (late) begin
               expect_status(0, ST_LATE_MISS, what);
-              // a late binary beat lands on the edge of the miss, when the tag is already free
-              if (kind == 0) expect_status(0, ST_PROTOCOL, {what, " beat after the miss"});
+              // a late beat lands on the edge of the miss, when the tag is already free
+              expect_status(0, ST_PROTOCOL, {what, " beat after the miss"});
             end else begin
               expect_status(0, ST_SENT, what);
             end
