@@ -257,9 +257,9 @@ template can take only one ASCII field in time when it starts speculatively.
 A template with more ASCII fields suits a conservative session, whose fields
 arrive before the commit. Template commit does not refuse it.
 
-A strategy may reuse a tag once the order's status beat has appeared on the
-status port: the tag is free from the edge that queues the beat, which is no
-later than the edge on which the beat leaves.
+A tag is free for an ARM accepted on any edge after the one that queues the
+order's final status beat. That beat leaves on the following edge or later, so
+a strategy that waits for it never finds the tag busy.
 
 Templates and late fields
 -------------------------
@@ -497,7 +497,8 @@ start-of-frame delimiter follow in the next word. The FCS follows the last
 frame byte directly, and the terminate character follows the FCS. After a
 terminate in lane t, the next start lane follows from a deficit idle count of
 0 to 3, so the gap is 12 bytes on average. A frame shorter than 60 bytes is
-padded to 60 bytes before the FCS.
+padded to 60 bytes before the FCS. After a missed slot or an idle gap, the
+next frame starts in the lane planned at the end of the previous frame.
 
 An abort ends a frame with one word of error characters in place of the word
 that was due, then a word that starts with the terminate character. The FCS is
