@@ -6,29 +6,37 @@ module mst_rtx_buf_chk #(
     input logic clk,
     input logic rst,
 
-    input logic         dma_seg_valid,
-    input logic         dma_seg_ready,
-    input logic [  5:0] dma_seg_session,
-    input logic [ 10:0] dma_seg_len,
-    input logic         dma_dat_valid,
-    input logic         dma_dat_ready,
-    input logic [127:0] dma_dat_data,
-    input logic         dma_dat_last,
-    input logic         bld_seg_req,
-    input logic         rtb_seg_ack,
-    input logic         bld_pay_start,
-    input logic [ 10:0] bld_pay_len,
-    input logic         rtb_pay_valid,
-    input logic         rtb_pay_last,
-    input logic         rtb_rsv_ok,
-    input logic         bld_txe_valid,
-    input logic [  2:0] bld_txe_kind,
+    input logic                dma_seg_valid,
+    input logic                dma_seg_ready,
+    input logic [         5:0] dma_seg_session,
+    input logic [        10:0] dma_seg_len,
+    input logic                dma_dat_valid,
+    input logic                dma_dat_ready,
+    input logic [       127:0] dma_dat_data,
+    input logic                dma_dat_last,
+    input logic                bld_seg_req,
+    input logic                rtb_seg_ack,
+    input logic                bld_pay_start,
+    input logic [        10:0] bld_pay_handle,
+    input logic [        10:0] bld_pay_len,
+    input logic                rtb_pay_valid,
+    input logic                rtb_pay_last,
+    input logic                rtb_rsv_ok,
+    input logic                bld_txe_valid,
+    input logic [         2:0] bld_txe_kind,
+    input logic                eng_reset_stb,
+    input logic [         5:0] eng_reset_session,
+    input logic [SESSIONS-1:0] rtb_host_pending,
 
     // internal state of the design
     input logic               order_evt_reg,
     input logic               do_order,
     input logic               pin_valid_reg,
     input logic [BLOCK_W-1:0] pin_block_reg,
+    input logic               host_pin_valid_reg,
+    input logic [BLOCK_W-1:0] host_pin_block_reg,
+    input logic               stream_valid_reg,
+    input logic [BLOCK_W-1:0] stream_block_reg,
     input logic               chain_valid,
     input logic               chain_ready,
     input logic [BLOCK_W-1:0] chain_first,
@@ -118,6 +126,14 @@ module mst_rtx_buf_chk #(
   assert property (@(posedge clk) disable iff (rst) free_push |-> owned[free_push_block]);
   pinned_not_returned :
   assert property (@(posedge clk) disable iff (rst) give && pin_valid_reg |-> chain_first != pin_block_reg);
+  host_pinned_not_returned :
+  assert property (@(posedge clk) disable iff (rst)
+    give && host_pin_valid_reg |-> chain_first != host_pin_block_reg);
+  streamed_not_returned :
+  assert property (@(posedge clk) disable iff (rst)
+    give && stream_valid_reg |-> chain_first != stream_block_reg);
+  stream_owned_block :
+  assert property (@(posedge clk) disable iff (rst) bld_pay_start |-> owned[bld_pay_handle[BLOCK_W-1:0]]);
   write_owned_block :
   assert property (@(posedge clk) disable iff (rst)
     (copy_wr_grant |-> owned[copy_wr_row[BLOCK_W+1:2]])
@@ -126,6 +142,12 @@ module mst_rtx_buf_chk #(
   order_event_taken :
   assert property (@(posedge clk) disable iff (rst)
     bld_txe_valid && bld_txe_kind == 3'd0 |-> !order_evt_reg || do_order);
+  // SESSION RESET
+  host_pending_drops :
+  assert property (@(posedge clk) disable iff (rst) eng_reset_stb |=> !rtb_host_pending[$past(
+      eng_reset_session
+  )]);
+
   copy_row_kept :
   assert property (@(posedge clk) disable iff (rst) copy_row_full && copy_emit |-> copy_pend_free);
   one_write_a_bank :

@@ -14,6 +14,8 @@ module mst_seq_acct_chk #(
     input logic [SEQ_WIDTH-1:0] eng_snd_init,
     input logic                 eng_snd_bump_valid,
     input logic [SESSION_W-1:0] eng_snd_bump_session,
+    input logic                 eng_reset_stb,
+    input logic [SESSION_W-1:0] eng_reset_session,
     input logic                 bld_txe_valid,
     input logic [SESSION_W-1:0] bld_txe_session,
     input logic [          2:0] bld_txe_kind,
@@ -115,7 +117,10 @@ module mst_seq_acct_chk #(
           ref_wnd[s] <= eng_una_valid ? eng_wnd : '0;
         end else begin
           ref_nxt[s] <= nxt;
-          if (eng_una_valid && eng_una_session == SESSION_W'(s)
+          if (eng_reset_stb && eng_reset_session == SESSION_W'(s)) begin
+            ref_una[s] <= nxt;
+            ref_wnd[s] <= '0;
+          end else if (eng_una_valid && eng_una_session == SESSION_W'(s)
               && eng_una - ref_una[s] <= ref_nxt[s] - ref_una[s]) begin
             ref_una[s] <= eng_una;
             ref_wnd[s] <= eng_wnd;

@@ -45,6 +45,8 @@ module mst_rtx_buf #(
     input wire        eng_una_valid,
     input wire [ 5:0] eng_una_session,
     input wire [31:0] eng_una,
+    input wire        eng_reset_stb,
+    input wire [ 5:0] eng_reset_session,
 
     // DMA
     input  wire         dma_seg_valid,
@@ -236,6 +238,7 @@ module mst_rtx_buf #(
   wire [          15:0] dma_done_psum;
   wire [   BLOCK_W-1:0] dma_done_first;
   wire [           3:0] dma_done_count;
+  wire                  dma_done_stale;
 
   mst_rtx_dma_in #(
       .BLOCK_W(BLOCK_W)
@@ -251,6 +254,8 @@ module mst_rtx_buf #(
       .dma_dat_ready  (dma_dat_ready_int),
       .dma_dat_data   (dma_dat_data),
       .dma_dat_last   (dma_dat_last),
+      .flush_stb      (eng_reset_stb),
+      .flush_session  (eng_reset_session),
       .book_count     (dma_book_count),
       .book_ok        (dma_book_ok),
       .book           (dma_book),
@@ -272,7 +277,8 @@ module mst_rtx_buf #(
       .done_flags     (dma_done_flags),
       .done_psum      (dma_done_psum),
       .done_first     (dma_done_first),
-      .done_count     (dma_done_count)
+      .done_count     (dma_done_count),
+      .done_stale     (dma_done_stale)
   );
 
   // BLOCK NEXT POINTERS
@@ -388,37 +394,60 @@ module mst_rtx_buf #(
 
   // PER-SESSION LIST HEADS
   reg [SESSIONS-1:0] sent_valid_reg;
-  reg [ BLOCK_W-1:0] sent_head_reg                                       [0:SESSIONS-1];
-  reg [ BLOCK_W-1:0] sent_tail_reg                                       [0:SESSIONS-1];
-  reg [        31:0] sent_head_seq_reg                                   [0:SESSIONS-1];
-  reg [        10:0] sent_head_len_reg                                   [0:SESSIONS-1];
-  reg [         3:0] sent_head_count_reg                                 [0:SESSIONS-1];
-  reg [        31:0] una_reg                                             [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] sent_head_reg                                        [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] sent_tail_reg                                        [0:SESSIONS-1];
+  reg [        31:0] sent_head_seq_reg                                    [0:SESSIONS-1];
+  reg [        10:0] sent_head_len_reg                                    [0:SESSIONS-1];
+  reg [         3:0] sent_head_count_reg                                  [0:SESSIONS-1];
+  reg [        31:0] una_reg                                              [0:SESSIONS-1];
   reg [SESSIONS-1:0] release_due_reg;  // head segment acknowledged
   reg [SESSIONS-1:0] una_known_reg;  // an update has arrived since reset
   reg [SESSIONS-1:0] pend_valid_reg;
   reg [SESSIONS-1:0] pend_loading_reg;
-  reg [ BLOCK_W-1:0] pend_head_reg                                       [0:SESSIONS-1];
-  reg [ BLOCK_W-1:0] pend_tail_reg                                       [0:SESSIONS-1];
-  reg [        10:0] pend_head_len_reg                                   [0:SESSIONS-1];
+  reg [SESSIONS-1:0] flush_req_reg;  // reset seen, lists not yet detached
+  reg [ BLOCK_W-1:0] pend_head_reg                                        [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] pend_tail_reg                                        [0:SESSIONS-1];
+  reg [        10:0] pend_head_len_reg                                    [0:SESSIONS-1];
 
-  assign rtb_host_pending  = rst ? {SESSIONS{1'b0}} : pend_valid_reg & ~pend_loading_reg;
+  assign rtb_host_pending  = rst ? {SESSIONS{1'b0}}
+      : pend_valid_reg & ~pend_loading_reg & ~flush_req_reg;
   assign rtb_host_head_len = pend_head_len_reg[sch_host_session[SESSION_W-1:0]];
 
   // TRANSMIT EVENTS WAITING FOR THE SEQUENCER
-  reg                 order_evt_reg;
-  reg                 copy_seen_reg;  // the copy of the frame now ending has started
-  reg                 order_good_reg;
-  reg [         31:0] order_seq_reg;
-  reg [          7:0] order_flags_reg;
-  reg                 host_evt_reg;
-  reg [SESSION_W-1:0] host_session_reg;
-  reg [         31:0] host_seq_reg;
+  reg                  order_evt_reg;
+  reg                  copy_seen_reg;  // the copy of the frame now ending has started
+  reg                  order_good_reg;
+  reg  [         31:0] order_seq_reg;
+  reg  [          7:0] order_flags_reg;
+  reg                  host_evt_reg;
+  reg  [SESSION_W-1:0] host_session_reg;
+  reg  [         31:0] host_seq_reg;
+
+  // ORDER COPIES OF A RESET SESSION
+  reg                  copy_stale_reg;  // the copy now streaming
+  reg  [SESSION_W-1:0] copy_owner_reg;
+  reg                  order_stale_reg;  // the copy whose event waits
+  reg  [SESSION_W-1:0] order_owner_reg;
+
+  // DETACHED LISTS
+  // A reset moves the session's sent and pending lists onto one chain of segments that is
+  // walked in the background, so the session can reopen at once with empty lists.
+  reg                  flush_valid_reg;
+  reg  [  BLOCK_W-1:0] flush_cur_reg;
+  reg  [  BLOCK_W-1:0] flush_tail_reg;
+  reg  [  BLOCK_W-1:0] join_tail_reg;  // sent tail to link to the pending head
+  reg  [  BLOCK_W-1:0] join_head_reg;
 
   // PIN
-  reg                 pin_valid_reg;
-  reg [  BLOCK_W-1:0] pin_block_reg;
-  reg [SESSION_W-1:0] pin_session_reg;
+  reg                  pin_valid_reg;
+  reg  [  BLOCK_W-1:0] pin_block_reg;
+  reg  [SESSION_W-1:0] pin_session_reg;
+  reg                  host_pin_valid_reg;
+  reg  [  BLOCK_W-1:0] host_pin_block_reg;
+  reg  [SESSION_W-1:0] host_pin_session_reg;
+  reg                  stream_valid_reg;
+  reg  [  BLOCK_W-1:0] stream_block_reg;
+  wire                 stream_end = pay_valid_reg && rtb_pay_last;
 
   // LIST SEQUENCER
   localparam [2:0] OP_IDLE = 3'd0;
@@ -426,6 +455,8 @@ module mst_rtx_buf #(
   localparam [2:0] OP_HOST_INFO = 3'd2;  // new pending head, info read in flight
   localparam [2:0] OP_SENT_LINK = 3'd3;  // sent list pop, link read in flight
   localparam [2:0] OP_SENT_INFO = 3'd4;  // new sent head, seq and info read in flight
+  localparam [2:0] OP_FLUSH_JOIN = 3'd5;  // pending list linked behind the sent list
+  localparam [2:0] OP_FLUSH_READ = 3'd6;  // detached segment, link and info read in flight
 
   reg     [          2:0] op_reg;
   reg     [SESSION_W-1:0] op_session_reg;
@@ -459,27 +490,73 @@ module mst_rtx_buf #(
     end
   end
 
+  // next session to detach
+  reg                     detach_any;
+  reg     [SESSION_W-1:0] detach_session;
+  integer                 d;
+  always @(*) begin
+    detach_any = flush_req_reg != {SESSIONS{1'b0}};
+    detach_session = SESSION_ZERO;
+    for (d = SESSIONS - 1; d >= 0; d = d - 1) begin
+      if (flush_req_reg[d]) begin
+        detach_session = d[SESSION_W-1:0];
+      end
+    end
+  end
+
   wire [SESSION_W-1:0] copy_session = copy_done_session[SESSION_W-1:0];
   wire [SESSION_W-1:0] dma_session = dma_done_session[SESSION_W-1:0];
+  wire [SESSION_W-1:0] reset_session = eng_reset_session[SESSION_W-1:0];
+  wire order_good_copy = order_good_reg && !copy_done_aborted;
+  wire order_keep = order_good_copy && !order_stale_reg;
+
+  // A detached segment waits while a lookup has handed it out or its payload streams.
+  wire flush_pinned = pin_valid_reg && pin_block_reg == flush_cur_reg
+      || host_pin_valid_reg && host_pin_block_reg == flush_cur_reg
+      || stream_valid_reg && stream_block_reg == flush_cur_reg
+      || bld_pay_start && bld_pay_handle[BLOCK_W-1:0] == flush_cur_reg;
+
+  // Sequencer priorities. A detach comes after a waiting host event so that the moved head
+  // is detached with its list.
   wire op_idle = op_reg == OP_IDLE;
   wire do_host = op_idle && host_evt_reg;
-  wire do_order = op_idle && !do_host && order_evt_reg && copy_done
-      && (order_good_reg && !copy_done_aborted || chain_ready);
-  wire do_dma = op_idle && !do_host && !do_order && dma_done;
-  wire do_release = op_idle && !do_host && !do_order && !do_dma && release_any && chain_ready;
+  wire do_detach = op_idle && !do_host && detach_any;
+  wire do_order = op_idle && !do_host && !do_detach && order_evt_reg && copy_done
+      && (order_keep || chain_ready);
+  wire do_dma = op_idle && !do_host && !do_detach && !do_order && dma_done
+      && (!dma_done_stale || chain_ready);
+  wire do_release = op_idle && !do_host && !do_detach && !do_order && !do_dma && release_any
+      && chain_ready;
+  wire do_flush = op_idle && !do_host && !do_detach && !do_order && !do_dma && !release_any
+      && flush_valid_reg && chain_ready && !flush_pinned;
 
   assign copy_done_take = do_order;
   assign dma_done_take  = do_dma;
-  wire order_append = do_order && order_good_reg && !copy_done_aborted;
-  assign credit_consume = order_append;
-  assign copy_drop      = do_order && !order_append;
+  wire order_append = do_order && order_keep;
+  wire order_discard = do_order && !order_keep;
+  wire dma_append = do_dma && !dma_done_stale;
+  wire dma_discard = do_dma && dma_done_stale;
+  assign credit_consume = do_order && order_good_copy;
+  assign copy_drop      = do_order && !order_good_copy;
   assign copy_count     = copy_done_count;
 
-  // chains back to the free list: aborted copies and released heads
+  // chains back to the free list: dropped copies and DMA segments, released and detached heads
   wire [SESSION_W-1:0] rel_s = release_session;
-  assign chain_valid = (copy_drop && copy_done_count != 2'd0) || do_release;
-  assign chain_first = copy_drop ? copy_done_first : sent_head_reg[rel_s];
-  assign chain_count = copy_drop ? {2'd0, copy_done_count} : sent_head_count_reg[rel_s];
+  wire [3:0] flush_count = list_info[3:0];
+  wire flush_push = op_reg == OP_FLUSH_READ && flush_count != 4'd0;
+  assign chain_valid = (order_discard && copy_done_count != 2'd0)
+      || (dma_discard && dma_done_count != 4'd0) || do_release || flush_push;
+  assign chain_first = order_discard ? copy_done_first
+      : dma_discard ? dma_done_first : flush_push ? flush_cur_reg : sent_head_reg[rel_s];
+  assign chain_count = order_discard ? {2'd0, copy_done_count}
+      : dma_discard ? dma_done_count : flush_push ? flush_count : sent_head_count_reg[rel_s];
+
+  // the detached session's lists as one chain
+  wire [SESSION_W-1:0] det_s = detach_session;
+  wire det_sent = sent_valid_reg[det_s];
+  wire det_pend = pend_valid_reg[det_s];
+  wire [BLOCK_W-1:0] det_head = det_sent ? sent_head_reg[det_s] : pend_head_reg[det_s];
+  wire [BLOCK_W-1:0] det_tail = det_pend ? pend_tail_reg[det_s] : sent_tail_reg[det_s];
 
   wire [INFO_W-1:0] order_info = {
     {2'd0, copy_done_len}, order_flags_reg, copy_done_psum, {2'd0, copy_done_count}
@@ -536,7 +613,11 @@ module mst_rtx_buf #(
       link_wr_en   = sent_valid_reg[copy_session];
       link_wr_addr = sent_tail_reg[copy_session];
       link_wr_data = copy_done_first;
-    end else if (do_dma) begin
+    end else if (do_detach) begin
+      link_wr_en   = flush_valid_reg && (det_sent || det_pend);
+      link_wr_addr = flush_tail_reg;
+      link_wr_data = det_head;
+    end else if (dma_append) begin
       info_wr_en   = 1'b1;
       info_wr_addr = dma_done_first;
       info_wr_data = dma_info;
@@ -546,6 +627,14 @@ module mst_rtx_buf #(
     end else if (do_release) begin
       list_rd_en   = sent_head_reg[rel_s] != sent_tail_reg[rel_s];
       list_rd_addr = sent_head_reg[rel_s];
+    end else if (do_flush) begin
+      list_rd_en   = 1'b1;
+      list_rd_addr = flush_cur_reg;
+    end
+    if (op_reg == OP_FLUSH_JOIN) begin
+      link_wr_en   = 1'b1;
+      link_wr_addr = join_tail_reg;
+      link_wr_data = join_head_reg;
     end
     if (op_reg == OP_HOST_LINK || op_reg == OP_SENT_LINK) begin
       list_rd_en   = 1'b1;
@@ -565,6 +654,12 @@ module mst_rtx_buf #(
       popping_reg      <= {SESSIONS{1'b0}};
       release_due_reg  <= {SESSIONS{1'b0}};
       una_known_reg    <= {SESSIONS{1'b0}};
+      flush_req_reg    <= {SESSIONS{1'b0}};
+      flush_valid_reg  <= 1'b0;
+      flush_cur_reg    <= {BLOCK_W{1'b0}};
+      flush_tail_reg   <= {BLOCK_W{1'b0}};
+      join_tail_reg    <= {BLOCK_W{1'b0}};
+      join_head_reg    <= {BLOCK_W{1'b0}};
       for (s = 0; s < SESSIONS; s = s + 1) begin
         una_reg[s] <= 32'd0;
       end
@@ -606,6 +701,17 @@ module mst_rtx_buf #(
               una_now(op_session_reg), list_seq, info_len_of_list
           );
           popping_reg[op_session_reg] <= 1'b0;
+          op_reg <= OP_IDLE;
+        end
+        OP_FLUSH_JOIN: begin
+          op_reg <= OP_IDLE;
+        end
+        OP_FLUSH_READ: begin
+          if (flush_cur_reg == flush_tail_reg) begin
+            flush_valid_reg <= 1'b0;
+          end else begin
+            flush_cur_reg <= list_link;
+          end
           op_reg <= OP_IDLE;
         end
         default: begin
@@ -650,13 +756,32 @@ module mst_rtx_buf #(
                   una_now(copy_session), order_seq_reg, {2'd0, copy_done_len}
               );
             end
-          end else if (do_dma) begin
+          end else if (do_detach) begin
+            sent_valid_reg[det_s]  <= 1'b0;
+            pend_valid_reg[det_s]  <= 1'b0;
+            release_due_reg[det_s] <= 1'b0;
+            flush_req_reg[det_s]   <= 1'b0;
+            if (det_sent || det_pend) begin
+              flush_tail_reg <= det_tail;
+              if (!flush_valid_reg) begin
+                flush_valid_reg <= 1'b1;
+                flush_cur_reg   <= det_head;
+              end
+            end
+            if (det_sent && det_pend) begin
+              join_tail_reg <= sent_tail_reg[det_s];
+              join_head_reg <= pend_head_reg[det_s];
+              op_reg <= OP_FLUSH_JOIN;
+            end
+          end else if (dma_append) begin
             pend_tail_reg[dma_session] <= dma_done_first;
             if (!pend_valid_reg[dma_session]) begin
               pend_valid_reg[dma_session]    <= 1'b1;
               pend_head_reg[dma_session]     <= dma_done_first;
               pend_head_len_reg[dma_session] <= dma_done_len;
             end
+          end else if (do_flush) begin
+            op_reg <= OP_FLUSH_READ;
           end else if (do_release) begin
             release_due_reg[rel_s] <= 1'b0;
             if (sent_head_reg[rel_s] == sent_tail_reg[rel_s]) begin
@@ -669,6 +794,12 @@ module mst_rtx_buf #(
           end
         end
       endcase
+
+      // An update on the edge of the reset still belongs to the old connection.
+      if (eng_reset_stb) begin
+        flush_req_reg[reset_session] <= 1'b1;
+        una_known_reg[reset_session] <= 1'b0;
+      end
     end
   end
 
@@ -683,6 +814,10 @@ module mst_rtx_buf #(
       host_evt_reg     <= 1'b0;
       host_session_reg <= SESSION_ZERO;
       host_seq_reg     <= 32'd0;
+      copy_stale_reg   <= 1'b0;
+      copy_owner_reg   <= SESSION_ZERO;
+      order_stale_reg  <= 1'b0;
+      order_owner_reg  <= SESSION_ZERO;
     end else begin
       if (do_order) begin
         order_evt_reg <= 1'b0;
@@ -690,9 +825,19 @@ module mst_rtx_buf #(
       if (do_host) begin
         host_evt_reg <= 1'b0;
       end
+      // copies of a reset session are dropped when their event is taken
+      if (eng_reset_stb && reset_session == copy_owner_reg) begin
+        copy_stale_reg <= 1'b1;
+      end
+      if (eng_reset_stb && reset_session == order_owner_reg) begin
+        order_stale_reg <= 1'b1;
+      end
+
       // A frame aborted on its first word has no copy, and its event is dropped at once.
       if (pt_valid && pt_first && pt_copy && !pt_abort) begin
-        copy_seen_reg <= 1'b1;
+        copy_seen_reg  <= 1'b1;
+        copy_owner_reg <= pt_session[SESSION_W-1:0];
+        copy_stale_reg <= eng_reset_stb && reset_session == pt_session[SESSION_W-1:0];
       end
       if (bld_txe_valid && bld_txe_kind == MST_TXE_ORDER) begin
         copy_seen_reg   <= 1'b0;
@@ -700,9 +845,14 @@ module mst_rtx_buf #(
         order_good_reg  <= bld_txe_good;
         order_seq_reg   <= bld_txe_seq;
         order_flags_reg <= bld_txe_flags;
+        order_owner_reg <= copy_owner_reg;
+        order_stale_reg <= copy_stale_reg || (eng_reset_stb && reset_session == copy_owner_reg);
       end
+      // A host frame that ends after a reset of its session leaves its segment to the flush.
       if (bld_txe_valid && bld_txe_kind == MST_TXE_HOST && bld_txe_good
-          && pend_valid_reg[bld_txe_session[SESSION_W-1:0]]) begin
+          && pend_valid_reg[bld_txe_session[SESSION_W-1:0]]
+          && !flush_req_reg[bld_txe_session[SESSION_W-1:0]]
+          && !(eng_reset_stb && reset_session == bld_txe_session[SESSION_W-1:0])) begin
         host_evt_reg     <= 1'b1;
         host_session_reg <= bld_txe_session[SESSION_W-1:0];
         host_seq_reg     <= bld_txe_seq;
@@ -727,23 +877,28 @@ module mst_rtx_buf #(
 
   always @(posedge clk) begin
     if (rst) begin
-      look_valid_reg   <= 1'b0;
-      look_read_reg    <= 1'b0;
-      look_data_reg    <= 1'b0;
-      look_found_reg   <= 1'b0;
-      look_block_reg   <= {BLOCK_W{1'b0}};
-      look_session_reg <= SESSION_ZERO;
-      look_kind_reg    <= 1'b0;
-      pin_valid_reg    <= 1'b0;
-      pin_block_reg    <= {BLOCK_W{1'b0}};
-      pin_session_reg  <= SESSION_ZERO;
-      seg_ack_reg      <= 1'b0;
-      rtb_seg_found    <= 1'b0;
-      rtb_seg_seq      <= 32'd0;
-      rtb_seg_len      <= 11'd0;
-      rtb_seg_psum     <= 16'd0;
-      rtb_seg_flags    <= 8'd0;
-      rtb_seg_handle   <= 11'd0;
+      look_valid_reg       <= 1'b0;
+      look_read_reg        <= 1'b0;
+      look_data_reg        <= 1'b0;
+      look_found_reg       <= 1'b0;
+      look_block_reg       <= {BLOCK_W{1'b0}};
+      look_session_reg     <= SESSION_ZERO;
+      look_kind_reg        <= 1'b0;
+      pin_valid_reg        <= 1'b0;
+      pin_block_reg        <= {BLOCK_W{1'b0}};
+      pin_session_reg      <= SESSION_ZERO;
+      host_pin_valid_reg   <= 1'b0;
+      host_pin_block_reg   <= {BLOCK_W{1'b0}};
+      host_pin_session_reg <= SESSION_ZERO;
+      stream_valid_reg     <= 1'b0;
+      stream_block_reg     <= {BLOCK_W{1'b0}};
+      seg_ack_reg          <= 1'b0;
+      rtb_seg_found        <= 1'b0;
+      rtb_seg_seq          <= 32'd0;
+      rtb_seg_len          <= 11'd0;
+      rtb_seg_psum         <= 16'd0;
+      rtb_seg_flags        <= 8'd0;
+      rtb_seg_handle       <= 11'd0;
     end else begin
       if (bld_seg_req) begin
         look_valid_reg   <= 1'b1;
@@ -770,6 +925,29 @@ module mst_rtx_buf #(
       if (bld_txe_valid && bld_txe_kind == MST_TXE_RETX
           && bld_txe_session[SESSION_W-1:0] == pin_session_reg && !look_pick) begin
         pin_valid_reg <= 1'b0;
+      end
+
+      // A host head is pinned apart from the retransmission pin, so a host lookup never
+      // unpins a retransmission that is still streaming. Only a reset can free a host head.
+      if (bld_txe_valid && (bld_txe_kind == MST_TXE_HOST || bld_txe_kind == MST_TXE_RETX)
+          && bld_txe_session[SESSION_W-1:0] == host_pin_session_reg) begin
+        host_pin_valid_reg <= 1'b0;
+      end
+      if (stream_end && stream_block_reg == host_pin_block_reg) begin
+        host_pin_valid_reg <= 1'b0;
+      end
+      if (look_pick && !look_kind_reg && pend_valid_reg[look_s]) begin
+        host_pin_valid_reg   <= 1'b1;
+        host_pin_block_reg   <= pend_head_reg[look_s];
+        host_pin_session_reg <= look_s;
+      end
+
+      // segment being streamed
+      if (bld_pay_start) begin
+        stream_valid_reg <= 1'b1;
+        stream_block_reg <= bld_pay_handle[BLOCK_W-1:0];
+      end else if (stream_end) begin
+        stream_valid_reg <= 1'b0;
       end
 
       seg_ack_reg <= look_data_reg;

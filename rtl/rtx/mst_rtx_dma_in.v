@@ -16,6 +16,10 @@ module mst_rtx_dma_in #(
     input  wire [127:0] dma_dat_data,
     input  wire         dma_dat_last,
 
+    // SESSION RESET
+    input wire       flush_stb,
+    input wire [5:0] flush_session,
+
     // BLOCKS
     output wire [        3:0] book_count,
     input  wire               book_ok,
@@ -42,7 +46,8 @@ module mst_rtx_dma_in #(
     output reg  [        7:0] done_flags,
     output reg  [       15:0] done_psum,
     output reg  [BLOCK_W-1:0] done_first,
-    output reg  [        3:0] done_count
+    output reg  [        3:0] done_count,
+    output reg                done_stale     // its session was reset after the header
 );
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -67,6 +72,7 @@ module mst_rtx_dma_in #(
   reg [18:0] beat_sum_reg;
   reg [31:0] sum_reg;
   reg [1:0] fold_wait_reg;
+  reg stale_reg;  // the segment in progress belongs to a reset session
 
   // SEGMENT HEADER
   // The header is checked against the free blocks a cycle before ready rises.
@@ -107,6 +113,11 @@ module mst_rtx_dma_in #(
     end
   end
 
+  // SESSION RESET
+  wire flush_accept = flush_stb && flush_session == dma_seg_session;
+  wire flush_current = flush_stb && flush_session == session_reg;
+  wire flush_done = flush_stb && flush_session == done_session;
+
   wire [16:0] fold_once = {1'b0, sum_reg[15:0]} + {1'b0, sum_reg[31:16]};
   wire [15:0] fold_twice = fold_once[15:0] + {15'd0, fold_once[16]};
 
@@ -129,7 +140,9 @@ module mst_rtx_dma_in #(
       beat_sum_reg   <= 19'd0;
       sum_reg        <= 32'd0;
       fold_wait_reg  <= 2'd0;
+      stale_reg      <= 1'b0;
       done_valid     <= 1'b0;
+      done_stale     <= 1'b0;
       done_session   <= 6'd0;
       done_len       <= 11'd0;
       done_flags     <= 8'd0;
@@ -148,6 +161,12 @@ module mst_rtx_dma_in #(
       if (sum_valid_reg) begin
         sum_reg <= sum_reg + {13'd0, beat_sum_reg};
       end
+      if (flush_current) begin
+        stale_reg <= 1'b1;
+      end
+      if (done_valid && flush_done) begin
+        done_stale <= 1'b1;
+      end
 
       case (state_reg)
         ST_IDLE: begin
@@ -164,6 +183,7 @@ module mst_rtx_dma_in #(
           beat_reg    <= 7'd0;
           taken_reg   <= 4'd0;
           sum_reg     <= 32'd0;
+          stale_reg   <= flush_accept;
         end
         ST_DATA: begin
           if (beat) begin
@@ -202,6 +222,7 @@ module mst_rtx_dma_in #(
             done_psum    <= fold_twice;
             done_first   <= first_reg;
             done_count   <= taken_reg;
+            done_stale   <= stale_reg || flush_current;
             state_reg    <= ST_IDLE;
           end
         end

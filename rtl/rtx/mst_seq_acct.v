@@ -19,6 +19,9 @@ module mst_seq_acct #(
     input wire                 eng_snd_bump_valid,
     input wire [SESSION_W-1:0] eng_snd_bump_session,
 
+    input wire                 eng_reset_stb,
+    input wire [SESSION_W-1:0] eng_reset_session,
+
     // TRANSMIT EVENTS
     input wire                 bld_txe_valid,
     input wire [SESSION_W-1:0] bld_txe_session,
@@ -115,6 +118,7 @@ module mst_seq_acct #(
       wire txe_hit = txe_new_data && bld_txe_session == INDEX;
       wire bump_hit = eng_snd_bump_valid && eng_snd_bump_session == INDEX;
       wire ack_hit = eng_una_valid && ack_accept && eng_una_session == INDEX;
+      wire reset_hit = eng_reset_stb && eng_reset_session == INDEX;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -132,7 +136,11 @@ module mst_seq_acct #(
             snd_nxt_reg[s] <= bump_nxt;
           end
 
-          if (ack_hit) begin
+          // A reset session has nothing in flight and no window until it opens again.
+          if (reset_hit) begin
+            snd_una_reg[s] <= txe_hit ? txe_nxt : (bump_hit ? bump_nxt : snd_nxt_reg[s]);
+            usable_reg[s]  <= SEQ_ZERO;
+          end else if (ack_hit) begin
             snd_una_reg[s] <= eng_una;
             usable_reg[s]  <= ack_usable;
           end else if (txe_hit) begin

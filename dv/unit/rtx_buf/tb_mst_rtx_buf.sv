@@ -43,6 +43,8 @@ module tb_mst_rtx_buf;
   logic eng_una_valid = 1'b0;
   logic [5:0] eng_una_session = '0;
   logic [31:0] eng_una = '0;
+  logic eng_reset_stb = 1'b0;
+  logic [5:0] eng_reset_session = '0;
   logic dma_seg_valid = 1'b0;
   logic dma_seg_ready;
   logic [5:0] dma_seg_session = '0;
@@ -102,6 +104,8 @@ module tb_mst_rtx_buf;
       .eng_una_valid        (eng_una_valid),
       .eng_una_session      (eng_una_session),
       .eng_una              (eng_una),
+      .eng_reset_stb        (eng_reset_stb),
+      .eng_reset_session    (eng_reset_session),
       .dma_seg_valid        (dma_seg_valid),
       .dma_seg_ready        (dma_seg_ready),
       .dma_seg_session      (dma_seg_session),
@@ -156,6 +160,9 @@ module tb_mst_rtx_buf;
   int stat_wrap = 0;
   int stat_pin = 0;
   int stat_dma_wait = 0;
+  int stat_reset = 0;
+  int stat_dma_dropped = 0;
+  realtime reset_time[SESSIONS];  // edge of the last reset of each session
   string current = "";  // the frame being sent, for messages
 
   function automatic int blocks_of(int len);
@@ -187,6 +194,7 @@ module tb_mst_rtx_buf;
       sent[s].delete();
       snd_nxt[s] = (s % 8 == 3) ? 32'hffff_f000 + 32'($urandom_range(0, 2000)) : $urandom();
       snd_una[s] = snd_nxt[s];
+      reset_time[s] = -1.0;
     end
   endtask
 
@@ -237,6 +245,7 @@ module tb_mst_rtx_buf;
       begin
         dma_job_t job = dma_jobs[0];
         int len = job.seg.data.size();
+        realtime accepted;
         dma_seg_valid <= 1'b1;
         dma_seg_session <= 6'(job.session);
         dma_seg_len <= 11'(len);
@@ -246,6 +255,7 @@ module tb_mst_rtx_buf;
           @(posedge clk);
           if (!dma_seg_ready) dma_header_wait++;
         end while (!dma_seg_ready && !rst);
+        accepted = $realtime;
         dma_header_wait = 0;
         @(negedge clk);
         dma_seg_valid <= 1'b0;
@@ -267,7 +277,9 @@ module tb_mst_rtx_buf;
         end
         if (!rst) begin
           void'(dma_jobs.pop_front());
-          pending[job.session].push_back(job.seg);
+          // a segment whose header was taken by the edge of a reset belongs to the old session
+          if (accepted <= reset_time[job.session]) stat_dma_dropped++;
+          else pending[job.session].push_back(job.seg);
           dma_blocks_done += blocks_of(len);
         end
       end
@@ -301,7 +313,7 @@ module tb_mst_rtx_buf;
   // Streams a segment and compares every byte; una_at_word sends an ACK mid-stream.
   task automatic stream_and_check(logic [10:0] handle, const ref byte unsigned data[$],
                                   input int ack_session = -1, input logic [31:0] ack_value = '0,
-                                  input int ack_word = 4);
+                                  input int ack_word = 4, input int reset_session = -1);
     int words = (data.size() + 7) / 8;
     @(negedge clk);
     bld_pay_start <= 1'b1;
@@ -334,10 +346,38 @@ module tb_mst_rtx_buf;
       end else begin
         eng_una_valid <= 1'b0;
       end
+      eng_reset_stb <= reset_session >= 0 && w == ack_word;
+      eng_reset_session <= 6'(reset_session < 0 ? 0 : reset_session);
       @(negedge clk);
+      if (reset_session >= 0 && w == ack_word) model_session_reset(reset_session, $realtime - 1.28);
     end
     eng_una_valid <= 1'b0;
+    eng_reset_stb <= 1'b0;
     if (rtb_pay_valid) $error("payload word after the last");
+  endtask
+
+  // The model forgets every segment of a reset session.
+  function automatic void model_session_reset(int s, realtime edge_time);
+    pending[s].delete();
+    sent[s].delete();
+    snd_una[s] = snd_nxt[s];
+    reset_time[s] = edge_time;
+    stat_reset++;
+  endfunction
+
+  task automatic session_reset(int s);
+    eng_reset_stb <= 1'b1;
+    eng_reset_session <= 6'(s);
+    @(posedge clk);
+    model_session_reset(s, $realtime);
+    @(negedge clk);
+    eng_reset_stb <= 1'b0;
+  endtask
+
+  // A new connection on the session: SND.UNA and SND.NXT from a fresh ISS.
+  task automatic reopen(int s);
+    snd_nxt[s] = $urandom();
+    ack(s, snd_nxt[s]);
   endtask
 
   task automatic txe(int s, logic [2:0] kind, logic [31:0] seq, bit good);
@@ -361,7 +401,8 @@ module tb_mst_rtx_buf;
   endtask
 
   // HOST SEGMENT: lookup, stream, good end
-  task automatic send_host(int s);
+  task automatic send_host(int s, bit reset_mid = 1'b0, bit reset_late = 1'b0,
+                           bit reset_early = 1'b0);
     bit found;
     logic [31:0] seq;
     int len;
@@ -400,9 +441,19 @@ module tb_mst_rtx_buf;
       );
     checks++;
     current = $sformatf("host segment of session %0d, %0d bytes", s, seg.data.size());
-    stream_and_check(handle, seg.data);
+    if (reset_early) begin
+      // reset between the lookup and the payload stream
+      session_reset(s);
+      repeat (60) @(negedge clk);
+      stream_and_check(handle, seg.data);
+      txe(s, TXE_HOST, snd_nxt[s], 1'b1);
+      return;
+    end
+    stream_and_check(handle, seg.data, -1, '0, reset_late ? (seg.data.size() - 1) / 8 : 0,
+                     reset_mid ? s : -1);
     seg.seq = snd_nxt[s];
     txe(s, TXE_HOST, seg.seq, 1'b1);
+    if (reset_mid) return;
     void'(pending[s].pop_front());
     sent[s].push_back(seg);
     snd_nxt[s] += seg.data.size();
@@ -410,7 +461,8 @@ module tb_mst_rtx_buf;
   endtask
 
   // RETRANSMISSION of the first unacknowledged segment
-  task automatic retransmit(int s, int ack_session = -1, logic [31:0] ack_value = '0);
+  task automatic retransmit(int s, int ack_session = -1, logic [31:0] ack_value = '0,
+                            bit reset_mid = 1'b0);
     bit found;
     logic [31:0] seq;
     int len;
@@ -439,13 +491,14 @@ module tb_mst_rtx_buf;
     checks++;
     if (seg.seq + 32'(seg.data.size()) < seg.seq) stat_wrap++;
     current = $sformatf("retransmission of session %0d, %0d bytes", s, seg.data.size());
-    stream_and_check(handle, seg.data, ack_session, ack_value);
+    if (reset_mid) stream_and_check(handle, seg.data, -1, '0, 0, s);
+    else stream_and_check(handle, seg.data, ack_session, ack_value);
     txe(s, TXE_RETX, seg.seq, 1'b1);
     stat_retx++;
   endtask
 
   // ORDER: credit, frame on the patch point, decision
-  task automatic send_order(int s, int len, bit abort);
+  task automatic send_order(int s, int len, bit abort, int reset_word = -1);
     int pos = $urandom_range(54, 70);
     int words = (pos + len + 7) / 8;
     int count = blocks_of(len);
@@ -479,7 +532,11 @@ module tb_mst_rtx_buf;
       pt_payload_sum <= seg.psum;
       pt_abort <= abort && w == abort_word;
       for (int i = 0; i < 8; i++) pt_data[i*8+:8] <= frame_bytes[w*8+i];
+      eng_reset_stb <= w == reset_word;
+      eng_reset_session <= 6'(s);
       @(negedge clk);
+      eng_reset_stb <= 1'b0;
+      if (w == reset_word) model_session_reset(s, $realtime - 1.28);
       if (abort && w == abort_word) break;
     end
     pt_valid <= 1'b0;
@@ -495,7 +552,7 @@ module tb_mst_rtx_buf;
       @(negedge clk);
       ord_rsv_release <= 1'b0;
       stat_abort++;
-    end else begin
+    end else if (reset_word < 0) begin
       sent[s].push_back(seg);
       snd_nxt[s] += len;
       stat_order++;
@@ -522,6 +579,9 @@ module tb_mst_rtx_buf;
     int expected = BLOCKS - model_blocks();
     if (dut.u_free.free_reg != expected)
       $error("%s: %0d free blocks, model expects %0d", when, dut.u_free.free_reg, expected);
+    for (int s = 0; s < SESSIONS; s++)
+      if (rtb_host_pending[s] !== (pending[s].size() != 0))
+        $error("%s: session %0d host pending flag %b", when, s, rtb_host_pending[s]);
     checks++;
   endtask
 
@@ -530,7 +590,7 @@ module tb_mst_rtx_buf;
   endtask
 
   // SCENARIOS
-  task automatic mixed_traffic(int rounds);
+  task automatic mixed_traffic(int rounds, bit resets = 1'b0);
     for (int r = 0; r < rounds; r++) begin
       int s = $urandom_range(0, 15);
       case ($urandom_range(
@@ -548,7 +608,12 @@ module tb_mst_rtx_buf;
           ack_all(s);
           repeat (30) @(negedge clk);
         end
-        default: repeat ($urandom_range(1, 20)) @(negedge clk);
+        default:
+        if (resets && $urandom_range(0, 1) == 0) begin
+          session_reset(s);
+          repeat ($urandom_range(0, 3)) @(negedge clk);
+          reopen(s);
+        end else repeat ($urandom_range(1, 20)) @(negedge clk);
       endcase
       // the retransmission lookup must not race a release in flight
       repeat (30) @(negedge clk);
@@ -637,6 +702,116 @@ module tb_mst_rtx_buf;
     check_blocks("after the wrap case");
   endtask
 
+  // Waits until the DMA has delivered every queued segment of a session.
+  task automatic wait_pending(int s, int count);
+    int cycles = 0;
+    while (pending[s].size() < count) begin
+      @(negedge clk);
+      if (++cycles > 20000) $fatal(1, "session %0d never gets %0d pending segments", s, count);
+    end
+    repeat (10) @(negedge clk);
+  endtask
+
+  // Fills a session with sent and pending segments and an order.
+  task automatic load_session(int s, int sent_count, int pending_count);
+    for (int i = 0; i < sent_count; i++) queue_host(s, $urandom_range(100, 1460));
+    wait_pending(s, sent_count);
+    for (int i = 0; i < sent_count; i++) send_host(s);
+    send_order(s, $urandom_range(1, 256), 1'b0);
+    for (int i = 0; i < pending_count; i++) queue_host(s, $urandom_range(1, 1460));
+    wait_pending(s, pending_count);
+  endtask
+
+  task automatic reset_cases();
+    int s;
+
+    // sent and pending segments
+    s = 21;
+    load_session(s, 3, 3);
+    session_reset(s);
+    if (rtb_host_pending[s]) $error("session %0d still has host segments after its reset", s);
+    checks++;
+    settle(200);
+    check_blocks("after a reset with segments sent and pending");
+
+    // during a retransmission stream and during a host segment stream
+    s = 22;
+    load_session(s, 2, 1);
+    retransmit(s, -1, '0, 1'b1);
+    settle(200);
+    check_blocks("after a reset during a retransmission");
+    s = 23;
+    load_session(s, 1, 2);
+    send_host(s, 1'b1);
+    settle(200);
+    check_blocks("after a reset during a host segment");
+    load_session(s, 1, 2);
+    send_host(s, 1'b1, 1'b1);
+    settle(200);
+    check_blocks("after a reset on the last word of a host segment");
+    load_session(s, 1, 2);
+    send_host(s, 1'b0, 1'b0, 1'b1);
+    settle(200);
+    check_blocks("after a reset between a lookup and its stream");
+    retransmit(s);
+
+    // during a DMA transfer of the session
+    s = 24;
+    queue_host(s, 1460);
+    while (!(dma_dat_valid && dma_seg_session == 6'(s))) @(negedge clk);
+    session_reset(s);
+    settle(200);
+    check_blocks("after a reset during a DMA transfer");
+
+    // during an order frame, which ends good or aborted
+    s = 25;
+    load_session(s, 1, 0);
+    send_order(s, 200, 1'b0, 3);
+    settle(200);
+    check_blocks("after a reset during a good order frame");
+    retransmit(s);
+    load_session(s, 1, 1);
+    send_order(s, 200, 1'b1, 1);
+    settle(200);
+    check_blocks("after a reset during an order frame");
+
+    // two sessions reset on consecutive edges
+    load_session(27, 2, 2);
+    load_session(28, 2, 2);
+    eng_reset_stb <= 1'b1;
+    eng_reset_session <= 6'd27;
+    @(negedge clk);
+    model_session_reset(27, $realtime - 1.28);
+    eng_reset_session <= 6'd28;
+    @(negedge clk);
+    model_session_reset(28, $realtime - 1.28);
+    eng_reset_stb <= 1'b0;
+    settle(300);
+    check_blocks("after resets on consecutive edges");
+
+    // a long release, with the session opened again and sending at once
+    s = 26;
+    load_session(s, 12, 12);
+    session_reset(s);
+    reopen(s);
+    queue_host(s, 600);
+    queue_host(s, 90);
+    wait_pending(s, 2);
+    if (dut.flush_valid_reg !== 1'b1) $error("the release ended before the reopened session sent");
+    send_host(s);
+    send_order(s, 128, 1'b0);
+    retransmit(s);
+    ack(s, sent[s][0].seq + 32'(sent[s][0].data.size()));
+    repeat (60) @(negedge clk);
+    retransmit(s);
+    send_host(s);
+    settle(600);
+    check_blocks("after a reopen during the release");
+    ack_all(s);
+    settle(100);
+    check_blocks("after the reopened session is acknowledged");
+  endtask
+
   task automatic drain();
     int rounds = 0;
     dma_stop = 0;
@@ -672,6 +847,9 @@ module tb_mst_rtx_buf;
     pin_case();
     reserve_case();
     drain();
+    reset_cases();
+    mixed_traffic(300, 1'b1);
+    drain();
 
     // reset in mid-traffic, then the same checks again
     queue_host(5, 1000);
@@ -687,11 +865,13 @@ module tb_mst_rtx_buf;
     mixed_traffic(80);
     drain();
 
-    if (stat_host < 50 || stat_order < 20 || stat_abort < 5 || stat_retx < 20 || stat_pin < 1)
+    if (stat_host < 50 || stat_order < 20 || stat_abort < 5 || stat_retx < 20 || stat_pin < 1
+        || stat_reset < 20 || stat_dma_dropped < 1)
       $error("too little traffic");
     $display(
-        "PASS tb_mst_rtx_buf: %0d checks, %0d host, %0d orders, %0d aborted, %0d retransmissions (%0d across the wrap), %0d pinned, %0d DMA segments held at the reserve",
-        checks, stat_host, stat_order, stat_abort, stat_retx, stat_wrap, stat_pin, stat_dma_wait);
+        "PASS tb_mst_rtx_buf: %0d checks, %0d host, %0d orders, %0d aborted, %0d retransmissions (%0d across the wrap), %0d pinned, %0d DMA segments held at the reserve, %0d session resets, %0d DMA segments dropped",
+        checks, stat_host, stat_order, stat_abort, stat_retx, stat_wrap, stat_pin, stat_dma_wait,
+        stat_reset, stat_dma_dropped);
     $finish;
   end
 

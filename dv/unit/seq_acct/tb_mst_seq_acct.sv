@@ -23,6 +23,8 @@ module tb_mst_seq_acct;
   logic [31:0] eng_snd_init;
   logic        eng_snd_bump_valid;
   logic [ 5:0] eng_snd_bump_session;
+  logic        eng_reset_stb;
+  logic [ 5:0] eng_reset_session;
   logic        bld_txe_valid;
   logic [ 5:0] bld_txe_session;
   logic [ 2:0] bld_txe_kind;
@@ -53,6 +55,8 @@ module tb_mst_seq_acct;
       .eng_snd_init        (eng_snd_init),
       .eng_snd_bump_valid  (eng_snd_bump_valid),
       .eng_snd_bump_session(eng_snd_bump_session),
+      .eng_reset_stb       (eng_reset_stb),
+      .eng_reset_session   (eng_reset_session),
       .bld_txe_valid       (bld_txe_valid),
       .bld_txe_session     (bld_txe_session),
       .bld_txe_kind        (bld_txe_kind),
@@ -86,6 +90,7 @@ module tb_mst_seq_acct;
   int stat_abort = 0;
   int stat_wrap = 0;
   int stat_ack = 0;
+  int stat_reset = 0;
 
   function automatic logic [31:0] seq_of(int s, longint unsigned value);
     return ref_base[s] + 32'(value);
@@ -175,6 +180,11 @@ module tb_mst_seq_acct;
               && (bld_txe_kind == TXE_ORDER || bld_txe_kind == TXE_HOST))
             ref_nxt[s] += bld_txe_len;
           if (eng_snd_bump_valid && eng_snd_bump_session == s) ref_nxt[s] += 1;
+          // a session reset leaves nothing in flight and no window
+          if (eng_reset_stb && eng_reset_session == s) begin
+            ref_una[s] = ref_nxt[s];
+            ref_wnd[s] = 0;
+          end
         end
       end
     end
@@ -198,6 +208,8 @@ module tb_mst_seq_acct;
     eng_snd_init <= '0;
     eng_snd_bump_valid <= 1'b0;
     eng_snd_bump_session <= '0;
+    eng_reset_stb <= 1'b0;
+    eng_reset_session <= '0;
     bld_txe_valid <= 1'b0;
     bld_txe_session <= '0;
     bld_txe_kind <= TXE_CTRL;
@@ -279,6 +291,13 @@ module tb_mst_seq_acct;
     end
 
     s = $urandom_range(0, SESSIONS - 1);
+    if ($urandom_range(0, 999) < 2) begin
+      eng_reset_stb <= 1'b1;
+      eng_reset_session <= 6'(s);
+      stat_reset++;
+    end
+
+    s = $urandom_range(0, SESSIONS - 1);
     if ($urandom_range(0, 999) < 3 && s != focus && !acked) open_session(s, $urandom());
     @(negedge clk);
   endtask
@@ -327,8 +346,46 @@ module tb_mst_seq_acct;
     stat_wrap++;
   endtask
 
+  // Reset with data in flight and a transmit event on the same edge, then a reopen.
+  task automatic reset_case();
+    int s = 12;
+    idle_inputs();
+    open_session(s, 32'h7fff_ff00);
+    @(negedge clk);
+    idle_inputs();
+    acknowledge(s, ref_base[s], 32'd9000);
+    @(negedge clk);
+    for (int i = 0; i < 4; i++) begin
+      idle_inputs();
+      transmit(s, TXE_HOST, 700, 1'b1);
+      @(negedge clk);
+    end
+    idle_inputs();
+    ord_uw_session <= 6'(s);
+    sch_uw_session <= 6'(s);
+    transmit(s, TXE_ORDER, 200, 1'b1);
+    eng_reset_stb <= 1'b1;
+    eng_reset_session <= 6'(s);
+    stat_reset++;
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+    if (sqa_uw_bytes !== 17'd0 || sqa_uw_bytes_sch !== 17'd0 || !sqa_uw_idle || !sqa_uw_idle_sch)
+      $error("session %0d has a window or data in flight after its reset", s);
+    checks++;
+    open_session(s, 32'h0000_0100);
+    @(negedge clk);
+    idle_inputs();
+    acknowledge(s, ref_base[s], 32'd4000);
+    @(negedge clk);
+    idle_inputs();
+    transmit(s, TXE_ORDER, 300, 1'b1);
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+  endtask
+
   initial begin
-    int passes = 0;
     ref_reset();
     idle_inputs();
     ord_uw_session  = '0;
@@ -344,6 +401,7 @@ module tb_mst_seq_acct;
 
     open_all();
     wrap_case();
+    reset_case();
     for (int i = 0; i < CYCLES; i++) begin
       random_cycle((i / 2000) % SESSIONS);
       if (i == CYCLES / 2) begin
@@ -360,11 +418,17 @@ module tb_mst_seq_acct;
     end
     idle_inputs();
     repeat (4) @(negedge clk);
-    if (stat_new < 1000 || stat_abort < 100 || stat_ack < 1000)
-      $error("too little traffic: %0d new, %0d aborted, %0d ACK", stat_new, stat_abort, stat_ack);
+    if (stat_new < 1000 || stat_abort < 100 || stat_ack < 1000 || stat_reset < 20)
+      $error(
+          "too little traffic: %0d new, %0d aborted, %0d ACK, %0d resets",
+          stat_new,
+          stat_abort,
+          stat_ack,
+          stat_reset
+      );
     $display(
-        "PASS tb_mst_seq_acct: %0d checks, %0d new-data events, %0d aborted, %0d ACK updates, %0d wrap cases",
-        checks, stat_new, stat_abort, stat_ack, stat_wrap);
+        "PASS tb_mst_seq_acct: %0d checks, %0d new-data events, %0d aborted, %0d ACK updates, %0d wrap cases, %0d session resets",
+        checks, stat_new, stat_abort, stat_ack, stat_wrap, stat_reset);
     $finish;
   end
 
