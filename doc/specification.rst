@@ -343,6 +343,14 @@ not change it. A segment's blocks return to the free list when SND.UNA passes
 its end, except while the segment is being sent, when they are pinned until
 its last word or abort.
 
+A session reset (an accepted RST or a host abort) flushes the session's
+segments. Everything the buffer accepted up to the reset's edge leaves the
+session's lists at once and returns its blocks in the background, at the
+normal release rate, once no stream holds them. A DMA segment or an order copy
+still in flight at the reset is dropped when it completes. SND.UNA becomes
+SND.NXT and the usable window is zero until the next open, which starts from
+empty lists even while the old blocks are still being returned.
+
 A FIN is sent only after every order armed before the close has its final
 status and every pending host segment of the session has been sent. An ARM
 after a close is rejected with ``REJ_SESSION``. When an order or host segment
