@@ -270,6 +270,7 @@ module mst_toe #(
   wire [          15:0] stb_cam_wr_peer_port;
   wire [          15:0] stb_cam_wr_local_port;
   wire [  SESSIONS-1:0] stb_spec_mode;
+  wire [  SESSIONS-1:0] stb_vlan_on_vec;
   wire [          47:0] stb_peer_mac;
   wire [          47:0] stb_local_mac;
   wire                  stb_vlan_on;
@@ -900,6 +901,7 @@ module mst_toe #(
       .stb_cam_wr_peer_port (stb_cam_wr_peer_port),
       .stb_cam_wr_local_port(stb_cam_wr_local_port),
       .stb_spec_mode        (stb_spec_mode),
+      .stb_vlan_on_vec      (stb_vlan_on_vec),
       .bld_stb_session      (bld_stb_session),
       .stb_peer_mac         (stb_peer_mac),
       .stb_local_mac        (stb_local_mac),
@@ -981,11 +983,15 @@ module mst_toe #(
       .tpl_meta_len           (tpl_meta_len),
       .tpl_meta_psum          (tpl_meta_psum),
       .tpl_meta_fld_en        (tpl_meta_fld_en),
+      .tpl_meta_fld_kind      (tpl_meta_fld_kind),
+      .tpl_meta_slot_en       (tpl_meta_slot_en),
+      .tpl_meta_trl_en        (tpl_meta_trl_en),
       .ord_tmpl_busy          (ord_tmpl_busy),
       .ord_tmpl_index         (ord_tmpl_index),
       .eng_sendable           (eng_sendable),
       .eng_data_ok            (eng_data_ok),
       .stb_spec_mode          (stb_spec_mode),
+      .stb_vlan_on_vec        (stb_vlan_on_vec),
       .eng_reset_stb          (eng_reset_stb),
       .eng_reset_session      (eng_reset_session),
       .ord_uw_session         (ord_uw_session),

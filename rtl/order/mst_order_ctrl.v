@@ -30,6 +30,9 @@ module mst_order_ctrl #(
     input  wire [ 8:0] tpl_meta_len,
     input  wire [15:0] tpl_meta_psum,
     input  wire [ 3:0] tpl_meta_fld_en,
+    input  wire [ 7:0] tpl_meta_fld_kind,
+    input  wire        tpl_meta_slot_en,
+    input  wire        tpl_meta_trl_en,
     output wire [ 3:0] ord_tmpl_busy,
     output wire [35:0] ord_tmpl_index,
 
@@ -37,6 +40,7 @@ module mst_order_ctrl #(
     input wire [63:0] eng_sendable,
     input wire [63:0] eng_data_ok,       // may still send an order armed before a close
     input wire [63:0] stb_spec_mode,
+    input wire [63:0] stb_vlan_on_vec,
     input wire        eng_reset_stb,
     input wire [ 5:0] eng_reset_session,
 
@@ -109,6 +113,20 @@ module mst_order_ctrl #(
   localparam integer READY_LIMIT = STATUS_DEPTH - READY_FREE;
   localparam [3:0] READY_COUNT_MAX = READY_LIMIT[3:0];
 
+  // CHECKSUM WORD PER HEADER LAYOUT
+  localparam integer TCP_CSUM_OFF = 16;
+  localparam integer CSUM_POS = MST_ETH_HDR + MST_IP_HDR + TCP_CSUM_OFF;
+  localparam integer LANE4_SHIFT = 4;
+  localparam integer CSUM_WORD_LANE0 = CSUM_POS / 8;
+  localparam integer CSUM_WORD_LANE4 = (CSUM_POS + LANE4_SHIFT) / 8;
+  localparam integer CSUM_WORD_VLAN_LANE0 = (CSUM_POS + MST_VLAN_TAG) / 8;
+  localparam integer CSUM_WORD_VLAN_LANE4 = (CSUM_POS + MST_VLAN_TAG + LANE4_SHIFT) / 8;
+
+  // Edges from the last accepted FIELD to the edge on which the checksum word leaves
+  localparam integer CSUM_LEAD_BIN = 3;
+  localparam integer CSUM_LEAD_ASCII = 7;
+  localparam integer CSUM_LEAD_FIX = 1;
+
   // SLOT STATES
   localparam [1:0] SLOT_FREE = 2'd0;
   localparam [1:0] SLOT_ARMING = 2'd1;  // metadata read in flight, resolves on the next edge
@@ -132,6 +150,8 @@ module mst_order_ctrl #(
   reg [MST_PLEN_W-1:0] len_reg[0:SLOTS-1];
   reg [15:0] psum_reg[0:SLOTS-1];
   reg [3:0] fld_en_reg[0:SLOTS-1];
+  reg [3:0] early_lane0_reg[0:SLOTS-1];  // fields due before the start edge, lane-0 start
+  reg [3:0] early_lane4_reg[0:SLOTS-1];
   reg [3:0] present_reg[0:SLOTS-1];
   reg [3:0] present_next[0:SLOTS-1];
   reg [SLOTS-1:0] committed_reg;
@@ -218,6 +238,93 @@ module mst_order_ctrl #(
   assign ord_rsv_req   = arm_checks_ok;
   assign ord_rsv_count = arm_blocks;
 
+  // EARLY FIELD DEADLINES
+  // A template without a balance slot must have every field in before the checksum word is
+  // summed. The last accepted edge is t + C - lead, so a field whose lead exceeds C + 1 is due
+  // before the start edge t - 1 and can only be checked by the start decision.
+  function automatic [3:0] early_fields(input [3:0] fld_en, input [7:0] fld_kind, input slot_en,
+                                        input fix, input integer csum_word);
+    integer field;
+    integer lead;
+    begin
+      for (field = 0; field < MST_FIELDS; field = field + 1) begin
+        lead = ((fld_kind[field*2+:2] == MST_FK_ASCII) ? CSUM_LEAD_ASCII : CSUM_LEAD_BIN) +
+            (fix ? CSUM_LEAD_FIX : 0);
+        early_fields[field] = fld_en[field] && !slot_en && lead >= csum_word + 2;
+      end
+    end
+  endfunction
+
+  wire [3:0] early_untagged_lane0 = early_fields(
+      tpl_meta_fld_en, tpl_meta_fld_kind, tpl_meta_slot_en, tpl_meta_trl_en, CSUM_WORD_LANE0
+  );
+  wire [3:0] early_untagged_lane4 = early_fields(
+      tpl_meta_fld_en, tpl_meta_fld_kind, tpl_meta_slot_en, tpl_meta_trl_en, CSUM_WORD_LANE4
+  );
+  wire [3:0] early_tagged_lane0 = early_fields(
+      tpl_meta_fld_en, tpl_meta_fld_kind, tpl_meta_slot_en, tpl_meta_trl_en, CSUM_WORD_VLAN_LANE0
+  );
+  wire [3:0] early_tagged_lane4 = early_fields(
+      tpl_meta_fld_en, tpl_meta_fld_kind, tpl_meta_slot_en, tpl_meta_trl_en, CSUM_WORD_VLAN_LANE4
+  );
+  wire arming_vlan = stb_vlan_on_vec[arming_session];
+  wire [3:0] arming_early_lane0 = arming_vlan ? early_tagged_lane0 : early_untagged_lane0;
+  wire [3:0] arming_early_lane4 = arming_vlan ? early_tagged_lane4 : early_untagged_lane4;
+
+  // START CANDIDATE
+  reg [SLOTS-1:0] head;
+  reg [SLOTS-1:0] eligible;
+  reg [SLOTS-1:0] pool;
+  reg [SLOTS-1:0] candidate;
+  reg candidate_any;
+  reg [1:0] candidate_tag;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      head[i] = 1'b1;
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (j != i && state_reg[j] != SLOT_FREE && session_reg[j] == session_reg[i] &&
+            older_reg[j*SLOTS+i]) begin
+          head[i] = 1'b0;
+        end
+      end
+      // A commit start waits for the range check of a field on the commit beat, while a
+      // speculative start does not, because its frame can still be aborted on the wire.
+      eligible[i] = state_reg[i] == SLOT_OPEN && head[i] && eng_data_ok[session_reg[i]] &&
+          ((spec_reg[i] && !wnd_wait_reg[i]) || (committed_reg[i] && !pt_rc_busy[i])) &&
+          !pt_rc_fail[i] && !(eng_reset_stb && eng_reset_session == session_reg[i]);
+    end
+    pool = ((eligible & ~skip_reg) != {SLOTS{1'b0}}) ? (eligible & ~skip_reg) : eligible;
+    candidate_any = 1'b0;
+    candidate_tag = 2'd0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      candidate[i] = pool[i];
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (j != i && pool[j] && older_reg[j*SLOTS+i]) candidate[i] = 1'b0;
+      end
+      if (candidate[i]) begin
+        candidate_any = 1'b1;
+        candidate_tag = i[1:0];
+      end
+    end
+  end
+
+  assign ord_uw_session = session_reg[candidate_tag];
+  wire window_ok = sqa_uw_bytes >= {8'd0, len_reg[candidate_tag]};
+  // The scheduler sees a start only after it, so no start follows one directly.
+  wire start_turn = candidate_any && window_ok && sch_order_ok && !start_reg;
+
+  // A speculative order that would start with an early field still missing ends on this edge.
+  // A FIELD on the same edge is already late, so it meets a slot that is ending.
+  reg [SLOTS-1:0] late_due;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      late_due[i] = spec_reg[i] &&
+          ((mtx_next_lane4 ? early_lane4_reg[i] : early_lane0_reg[i]) & ~present_reg[i]) != 4'd0;
+    end
+  end
+
+  wire late_at_start = start_turn && late_due[candidate_tag];
+
   // LIVE SLOT VIEW FOR THE BEAT
   // A beat for a slot that resolves or ends on this edge sees the slot as it will be after it.
   reg [SLOTS-1:0] end_internal;
@@ -258,6 +365,9 @@ module mst_order_ctrl #(
           end else if (pt_rc_fail[i]) begin
             end_internal[i] = 1'b1;
             end_internal_code[i] = MST_ST_RANGE;
+          end else if (late_at_start && candidate_tag == i[1:0]) begin
+            end_internal[i] = 1'b1;
+            end_internal_code[i] = MST_ST_LATE_MISS;
           end
         end
         SLOT_ACTIVE: begin
@@ -305,48 +415,8 @@ module mst_order_ctrl #(
   assign ord_meta_rd_en   = beat_arm_new;
   assign ord_meta_rd_addr = {s_strat_session, s_strat_template};
 
-  // START CANDIDATE
-  reg [SLOTS-1:0] head;
-  reg [SLOTS-1:0] eligible;
-  reg [SLOTS-1:0] pool;
-  reg [SLOTS-1:0] candidate;
-  reg candidate_any;
-  reg [1:0] candidate_tag;
-  always @(*) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      head[i] = 1'b1;
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (j != i && state_reg[j] != SLOT_FREE && session_reg[j] == session_reg[i] &&
-            older_reg[j*SLOTS+i]) begin
-          head[i] = 1'b0;
-        end
-      end
-      // A commit start waits for the range check of a field on the commit beat, while a
-      // speculative start does not, because its frame can still be aborted on the wire.
-      eligible[i] = state_reg[i] == SLOT_OPEN && head[i] && eng_data_ok[session_reg[i]] &&
-          ((spec_reg[i] && !wnd_wait_reg[i]) || (committed_reg[i] && !pt_rc_busy[i])) &&
-          !pt_rc_fail[i] && !(eng_reset_stb && eng_reset_session == session_reg[i]);
-    end
-    pool = ((eligible & ~skip_reg) != {SLOTS{1'b0}}) ? (eligible & ~skip_reg) : eligible;
-    candidate_any = 1'b0;
-    candidate_tag = 2'd0;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      candidate[i] = pool[i];
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (j != i && pool[j] && older_reg[j*SLOTS+i]) candidate[i] = 1'b0;
-      end
-      if (candidate[i]) begin
-        candidate_any = 1'b1;
-        candidate_tag = i[1:0];
-      end
-    end
-  end
-
-  assign ord_uw_session = session_reg[candidate_tag];
-  wire window_ok = sqa_uw_bytes >= {8'd0, len_reg[candidate_tag]};
   wire candidate_hit = (beat_abort || commit_missing) && tag == candidate_tag;
-  // The scheduler sees a start only after it, so no start follows one directly.
-  wire start_now = candidate_any && window_ok && sch_order_ok && !candidate_hit && !start_reg;
+  wire start_now = start_turn && !candidate_hit && !late_at_start;
 
   // PERSIST REQUEST
   // An order short of window on a session with nothing in flight would wait for an ACK that
@@ -469,6 +539,8 @@ module mst_order_ctrl #(
         len_reg[i]    <= tpl_meta_len;
         psum_reg[i]   <= tpl_meta_psum;
         fld_en_reg[i] <= tpl_meta_fld_en;
+        early_lane0_reg[i] <= arming_early_lane0;
+        early_lane4_reg[i] <= arming_early_lane4;
         credit_reg[i] <= arm_blocks;
       end
       present_reg[i]   <= present_next[i];

@@ -212,7 +212,6 @@ module mst_patcher (
   reg [TEXT_W-1:0] image_reg[0:CELLS-1];
   reg [CELLS-1:0] image_valid_reg;
   reg [CELLS-1:0] accepted_reg;  // FIELD taken, ASCII conversion possibly still running
-  reg [CELLS-1:0] accepted_last_reg;  // FIELD taken on the last edge
   reg [15:0] fsum_reg[0:CELLS-1];
   reg [7:0] bsum_reg[0:CELLS-1];
   reg [CELLS-1:0] fsum_valid_reg;
@@ -324,7 +323,6 @@ module mst_patcher (
       gen_reg             <= {SLOTS{1'b0}};
       image_valid_reg     <= {CELLS{1'b0}};
       accepted_reg        <= {CELLS{1'b0}};
-      accepted_last_reg   <= {CELLS{1'b0}};
       fsum_valid_reg      <= {CELLS{1'b0}};
       bin_stage_valid_reg <= 1'b0;
       asc_stage_valid_reg <= 1'b0;
@@ -338,7 +336,6 @@ module mst_patcher (
         end else if (ord_open_valid && ord_open_tag == c[3:2]) begin
           image_valid_reg[c] <= 1'b0;
         end
-        accepted_last_reg[c] <= ord_fld_wr && beat_cell == c[3:0];
         if (ord_fld_wr && beat_cell == c[3:0]) begin
           accepted_reg[c] <= 1'b1;
         end else if (ord_open_valid && ord_open_tag == c[3:2]) begin
@@ -627,9 +624,9 @@ module mst_patcher (
   // FIELD DEADLINES
   // Each field gets the last edge of the specification, counted from the start word, and is
   // refused after it even where the datapath would still make the word. The count is the edge
-  // that ends the current cycle, 0 for the first data word. A deadline before that word (an
-  // ASCII field against the checksum word) is checked in the first data word, where a FIELD
-  // taken on the edge before still counts as missing. That miss is taken one edge late.
+  // that ends the current cycle, 0 for the first data word. A checksum deadline before that word
+  // is clamped to it, because order control has already ended any order that reached its start
+  // with such a field missing.
   reg [7:0] frame_edge_reg;
   reg [7:0] deadline_reg[0:FIELDS-1];
   reg [7:0] deadline_first[0:FIELDS-1];
@@ -641,7 +638,6 @@ module mst_patcher (
   reg [7:0] csum_word;
   reg [7:0] csum_margin;
   reg [7:0] csum_limit;
-  reg [FIELDS-1:0] deadline_early;
   reg deadline_miss;
   wire [7:0] frame_edge = bld_first ? 8'd0 : frame_edge_reg;
 
@@ -660,9 +656,7 @@ module mst_patcher (
       csum_limit = (csum_word > csum_margin) ? csum_word - csum_margin : 8'd0;
       deadline_first[f] = (!frame_slot_en && csum_limit < own_limit) ? csum_limit : own_limit;
       deadline_now[f] = bld_first ? deadline_first[f] : deadline_reg[f];
-      deadline_early[f] = bld_first && !frame_slot_en && csum_word < csum_margin;
-      if (frame_fld_en[f] && frame_edge >= deadline_now[f] && (!accepted_reg[{ftag, f[1:0]}] ||
-          (deadline_early[f] && accepted_last_reg[{ftag, f[1:0]}]))) begin
+      if (frame_fld_en[f] && frame_edge >= deadline_now[f] && !accepted_reg[{ftag, f[1:0]}]) begin
         deadline_miss = 1'b1;
       end
     end

@@ -54,6 +54,7 @@ module mst_session_table #(
     output reg [15:0] stb_cam_wr_local_port,
 
     output wire [SESSIONS-1:0] stb_spec_mode,
+    output wire [SESSIONS-1:0] stb_vlan_on_vec,
 
     // BUILDER HEADER PORT
     input  wire [ 5:0] bld_stb_session,
@@ -127,6 +128,13 @@ module mst_session_table #(
   reg [           47:0] arp_mac_mem   [0:ARP_ENTRIES-1];
 
   assign stb_spec_mode = spec_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < SESSIONS; g = g + 1) begin : g_vlan_on
+      assign stb_vlan_on_vec[g] = vlan_mem[g][16];
+    end
+  endgenerate
 
   // The register file decodes the region from the upper address bits.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -99,6 +99,7 @@ module tb_mst_order_path #(
   // A session with a close pending still sends its armed orders, so starts follow this.
   logic [63:0] eng_data_ok;
   logic [63:0] stb_spec_mode;
+  logic [63:0] stb_vlan_on_vec;
   logic eng_reset_stb;
   logic [5:0] eng_reset_session;
   wire [5:0] ord_uw_session;
@@ -235,11 +236,15 @@ module tb_mst_order_path #(
       .tpl_meta_len           (tpl_meta_len),
       .tpl_meta_psum          (tpl_meta_psum),
       .tpl_meta_fld_en        (tpl_meta_fld_en),
+      .tpl_meta_fld_kind      (tpl_meta_fld_kind),
+      .tpl_meta_slot_en       (tpl_meta_slot_en),
+      .tpl_meta_trl_en        (tpl_meta_trl_en),
       .ord_tmpl_busy          (ord_tmpl_busy),
       .ord_tmpl_index         (ord_tmpl_index),
       .eng_sendable           (eng_sendable),
       .eng_data_ok            (eng_data_ok),
       .stb_spec_mode          (stb_spec_mode),
+      .stb_vlan_on_vec        (stb_vlan_on_vec),
       .eng_reset_stb          (eng_reset_stb),
       .eng_reset_session      (eng_reset_session),
       .ord_uw_session         (ord_uw_session),
@@ -553,6 +558,8 @@ module tb_mst_order_path #(
   bit vlan_on[64];
   bit ts_on  [64];
 
+  always_comb for (int s = 0; s < 64; s++) stb_vlan_on_vec[s] = vlan_on[s];
+
   always @(posedge clk) begin
     if (ord_rsv_req && rtb_rsv_ok)
       credits <= credits - ord_rsv_count + (ord_rsv_release ? ord_rsv_release_count : 0);
@@ -855,12 +862,19 @@ module tb_mst_order_path #(
     end
   end
 
-  task automatic expect_status(input int tag, input int code, input string what);
+  // A final decided on edge e is queued on e and its beat is sampled on e + 2.
+  localparam int STATUS_DELAY = 2;
+
+  task automatic expect_status(input int tag, input int code, input string what,
+                               input longint decided_edge = -1);
     int waited = 0;
     forever begin
       for (int i = 0; i < statuses.size(); i++) begin
         if (statuses[i].tag == tag) begin
           check({what, " status code"}, statuses[i].code, code);
+          if (decided_edge >= 0) begin
+            check({what, " status edge"}, statuses[i].edge_no, decided_edge + STATUS_DELAY);
+          end
           statuses.delete(i);
           return;
         end
@@ -1061,9 +1075,12 @@ module tb_mst_order_path #(
   localparam int S_CLOSED = 4;
   localparam int S_LANES = 5;
   localparam int S_QUEUE = 6;
+  localparam int S_VLAN = 7;
   localparam int T_PLAIN = 0;
   localparam int T_FIX = 1;
   localparam int T_SLOT = 2;
+  localparam int T_FIX_BIN = 3;
+  int deadline_sessions[2] = '{S_SPEC, S_VLAN};
   localparam int T_NONE = 7;
 
   task automatic load_all_templates();
@@ -1079,7 +1096,7 @@ module tb_mst_order_path #(
     add_field(t, 1, FK_ASCII, 12, 9, 2, 9_999_999);
     add_field(t, 2, FK_LE, 31, 2, 0, 30_000);
     add_field(t, 3, FK_BE, 40, 2, 0, 32_767);
-    for (int s = 1; s <= 6; s++) load_template(s, T_PLAIN, t);
+    for (int s = 1; s <= 7; s++) load_template(s, T_PLAIN, t);
 
     fix = {
       "8=FIX.4.2",
@@ -1115,6 +1132,12 @@ module tb_mst_order_path #(
     add_field(t, 0, FK_ASCII, price_at, 9, 4, 9_999_999);
     add_field(t, 1, FK_ASCII, qty_at, 6, 0, 99_999);
     for (int s = 1; s <= 2; s++) load_template(s, T_FIX, t);
+    load_template(S_VLAN, T_FIX, t);
+
+    // the price as a binary field inside the FIX text
+    add_field(t, 0, FK_BE, price_at, 4, 0, 1_000_000);
+    load_template(S_SPEC, T_FIX_BIN, t);
+    load_template(S_VLAN, T_FIX_BIN, t);
 
     t = empty_template(96);
     add_field(t, 0, FK_LE, 3, 8, 0, 64'h3fff_ffff_ffff_ffff);
@@ -1192,32 +1215,67 @@ module tb_mst_order_path #(
     if (cyc == release_edge) link_hold = 0;
   end
 
-  task automatic test_csum_deadline(input int tmpl, input int last_field, input int delta,
-                                    input bit late, input string what);
-    tmpl_t  t = templates[S_SPEC*8+tmpl];
-    longint release_at;
+  // Starts seen, to show that an order ended by its start decision sent nothing
+  int start_count = 0;
+  always @(posedge clk) begin
+    if (ord_start) start_count <= start_count + 1;
+  end
+
+  // The last field of a template without a slot is due lead edges before the checksum word leaves,
+  // and that word is number (50 + VLAN tag + lane shift) / 8 of the frame. A deadline that falls
+  // before the start edge ends the order on the start edge, so nothing is sent.
+  task automatic test_csum_deadline(input int session, input int tmpl, input int last_field,
+                                    input bit lane4, input bit late, input bit abort_late = 0);
+    tmpl_t t = templates[session*8+tmpl];
+    int csum_word;
+    int lead;
+    int starts_before;
     longint start_at;
+    longint accept_at;
     longint leave;
-    mtx_next_lane4 = 0;
+    string what;
+    csum_word = (50 + (vlan_on[session] ? 4 : 0) + (lane4 ? 4 : 0)) / 8;
+    lead = ((t.fld_kind[last_field] == FK_ASCII) ? 7 : 3) + (t.trl_en ? 1 : 0);
+    what = $sformatf(
+        "checksum deadline session %0d template %0d lane4=%0d %s%s",
+        session,
+        tmpl,
+        lane4,
+        late ? "late" : "on time",
+        abort_late ? " with abort" : ""
+    );
+    mtx_next_lane4 = lane4;
     link_hold = 1;
-    arm(0, S_SPEC, tmpl);
+    arm(0, session, tmpl);
     for (int f = 0; f < 4; f++) begin
       if (t.fld_en[f] && f != last_field) field(0, f, random_value(t, f));
     end
-    release_at = cyc + 3;
-    start_at = release_at + 2;
-    release_edge = release_at;
-    wait_for_edge(start_at + delta + int'(late));
-    field(0, last_field, random_value(t, last_field), 1);
-    expect_frame(0, !late, what, leave);
-    check({what, " start edge"}, leave, start_at + 1);
-    expect_status(0, late ? ST_LATE_MISS : ST_SENT, what);
-    // The late beat meets the miss and is refused. A FIX deadline falls before the first data
-    // word, where the miss is taken one edge later, so that beat is still taken.
-    if (late && tmpl != T_FIX) expect_status(0, ST_PROTOCOL, {what, " beat after the miss"});
+    release_edge = cyc + 3;
+    start_at = release_edge + 2;
+    accept_at = start_at + 1 + csum_word - lead + int'(late);
+    starts_before = start_count;
+    wait_for_edge(accept_at);
+    field(0, last_field, random_value(t, last_field), !abort_late, abort_late);
+    check({what, " beat edge"}, last_accept, accept_at);
+    if (late && accept_at <= start_at) begin
+      expect_status(0, abort_late ? ST_ABORTED : ST_LATE_MISS, what, start_at);
+      if (!abort_late) expect_status(0, ST_PROTOCOL, {what, " beat on the start edge"});
+      idle(12);
+      check({what, " no start"}, start_count, starts_before);
+      check({what, " no frame"}, captures.size(), 0);
+      check({what, " no frame built"}, frames.size(), 0);
+    end else begin
+      expect_frame(0, !late, what, leave);
+      check({what, " start edge"}, leave, start_at + 1);
+      if (late) begin
+        expect_status(0, ST_LATE_MISS, what, accept_at);
+        expect_status(0, ST_PROTOCOL, {what, " beat after the miss"});
+      end else begin
+        expect_status(0, ST_SENT, what);
+      end
+    end
     idle(4);
   endtask
-
 
   // The last field is solved for a segment sum of 0xFFFF on a frame built in advance.
   task automatic test_ffff(input int attempt_limit);
@@ -1289,8 +1347,8 @@ module tb_mst_order_path #(
     bld_tpl_rd_en = 1'b0;
     bld_tpl_rd_addr = 12'd0;
     eng_sendable = 64'hffff_ffff_ffff_ffef;  // session 4 closed
-    eng_data_ok  = eng_sendable;
-    stb_spec_mode = 64'h0000_0000_0000_002a;  // sessions 1, 3 and 5 speculative
+    eng_data_ok = eng_sendable;
+    stb_spec_mode = 64'h0000_0000_0000_00aa;  // sessions 1, 3, 5 and 7 speculative
     eng_reset_stb = 1'b0;
     eng_reset_session = 6'd0;
     mtx_next_lane4 = 1'b0;
@@ -1308,7 +1366,7 @@ module tb_mst_order_path #(
     bld_tcp_sum = 16'd0;
     for (int s = 0; s < 64; s++) begin
       uw[s] = 65535;
-      vlan_on[s] = (s == S_CONS);
+      vlan_on[s] = (s == S_CONS || s == S_VLAN);
       ts_on[s] = (s == S_SPEC || s == S_CONS);
     end
     uw[S_WAIT] = 0;
@@ -1563,16 +1621,21 @@ module tb_mst_order_path #(
     end
 
     // LAST FIELD FOR THE HEADER CHECKSUM, ON ITS DEADLINE EDGE AND ONE EDGE LATE
-    // The checksum word is word 6 here: binary fields are due 4 edges before it leaves, ASCII
-    // fields 8, and ASCII fields of a FIX template 9.
+    // Both start lanes, with and without the VLAN tag. The ASCII field of a FIX template is due
+    // before the start edge unless the tag and a lane-4 start put the checksum in word 7.
     if (SPEC_EN != 0) begin
-      for (int late = 0; late < 2; late++) begin
-        test_csum_deadline(T_PLAIN, 3, 4, late, $sformatf("checksum deadline binary late=%0d", late
-                           ));
-        test_csum_deadline(T_PLAIN, 1, 0, late, $sformatf("checksum deadline ASCII late=%0d", late
-                           ));
-        test_csum_deadline(T_FIX, 1, -1, late, $sformatf("checksum deadline FIX late=%0d", late));
+      foreach (deadline_sessions[n]) begin
+        for (int lane4 = 0; lane4 < 2; lane4++) begin
+          for (int late = 0; late < 2; late++) begin
+            test_csum_deadline(deadline_sessions[n], T_PLAIN, 3, lane4, late);
+            test_csum_deadline(deadline_sessions[n], T_PLAIN, 1, lane4, late);
+            test_csum_deadline(deadline_sessions[n], T_FIX, 1, lane4, late);
+            test_csum_deadline(deadline_sessions[n], T_FIX_BIN, 0, lane4, late);
+          end
+        end
       end
+      test_csum_deadline(S_SPEC, T_FIX, 1, 0, 1, 1);
+      test_csum_deadline(S_VLAN, T_FIX, 1, 0, 1, 1);
     end
 
     // FOUR OPEN ORDERS, ONE SESSION AND TWO, LEAVING IN ARM ORDER

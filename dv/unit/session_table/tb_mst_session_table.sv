@@ -41,6 +41,7 @@ module tb_mst_session_table;
   logic [31:0] stb_cam_wr_peer_ip;
   logic [15:0] stb_cam_wr_peer_port, stb_cam_wr_local_port;
   logic [S-1:0] stb_spec_mode;
+  logic [S-1:0] stb_vlan_on_vec;
   logic [  5:0] bld_stb_session = 0;
   logic [47:0] stb_peer_mac, stb_local_mac;
   logic stb_vlan_on, stb_ts_offer;
@@ -90,6 +91,7 @@ module tb_mst_session_table;
       .stb_cam_wr_peer_port (stb_cam_wr_peer_port),
       .stb_cam_wr_local_port(stb_cam_wr_local_port),
       .stb_spec_mode        (stb_spec_mode),
+      .stb_vlan_on_vec      (stb_vlan_on_vec),
       .bld_stb_session      (bld_stb_session),
       .stb_peer_mac         (stb_peer_mac),
       .stb_local_mac        (stb_local_mac),
@@ -346,7 +348,12 @@ module tb_mst_session_table;
     expect_eq("engine window scale", stb_eng_wscale, sh[s].options[19:16]);
     expect_eq("engine timestamps", stb_eng_ts_offer, sh[s].options[20]);
     expect_eq("speculative mode", stb_spec_mode[s], sh[s].spec);
+    expect_eq("VLAN vector", stb_vlan_on_vec, vlan_vector());
   endtask
+
+  function automatic logic [S-1:0] vlan_vector();
+    for (int i = 0; i < S; i++) vlan_vector[i] = sh[i].vlan[16];
+  endfunction
 
   task automatic configure(int s);
     session_write(s, 'h00, $urandom);
@@ -389,6 +396,7 @@ module tb_mst_session_table;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
+    expect_eq("VLAN vector after reset", stb_vlan_on_vec, 0);
 
     // Every session configured while CLOSED, then read back
     for (s = 0; s < S; s++) configure(s);
@@ -406,8 +414,10 @@ module tb_mst_session_table;
     eng_closed[9] = 1'b0;
     session_write(9, 'h00, 32'h1111_2222);
     session_write(9, 'h14, 32'h10);
+    session_write(9, 'h08, {15'd0, !sh[9].vlan[16], 16'h0123});
     session_read_check(9, 'h00);
     session_read_check(9, 'h14);
+    check_builder_port(9);
     eng_closed[9] = 1'b1;
     session_write(9, 'h14, 32'h10);
     session_read_check(9, 'h14);
