@@ -196,6 +196,8 @@ signal                  dir         width  meaning
                                            is pending and its FIN has not been sent). Order starts
                                            use it, and ARM checks use ``eng_sendable``
 ``stb_spec_mode``       stb to ord  64     registered: session mode register selects speculative starts
+``stb_vlan_on_vec``     stb to ord  64     registered: the session's VLAN tag enable, used for the
+                                           checksum-word position at the start decision
 ``eng_reset_stb``       eng to ord  1      pulse: the session is reset (RST accepted, host abort); every
                                            open order of it aborts, a frame of it on the wire included
 ``eng_reset_session``   eng to ord  6
