@@ -14,14 +14,14 @@ files=("$@")
 seed_file=$(mktemp)
 trap 'rm -f "$seed_file" "$seed_file".*' EXIT
 # fixed random source, so a draw is repeatable from the same tree
-yes masirah-toe-mutants | head -c 1048576 >"$seed_file"
+{ yes masirah-toe-mutants || true; } | head -c 1048576 >"$seed_file"
 
 python3 dv/mutants/candidates.py "${files[@]}" >"$seed_file.all"
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\twaiver\n' >"$table"
-cut -f2,3 "$table" | tail -n +2 | sed 's/\t/:/' >"$seed_file.used"
+grep -v '^#' "$table" | cut -f2,3 | tail -n +2 | sed 's/\t/:/' >"$seed_file.used"
 grep -v -F -f "$seed_file.used" "$seed_file.all" >"$seed_file.free" || true
 
-next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+next_id=$(($(grep -v '^#' "$table" | tail -n +2 | wc -l) + 1))
 for class in control data; do
   count=$control_count
   [ $class = data ] && count=$data_count
@@ -31,6 +31,6 @@ for class in control data; do
       python3 dv/mutants/operator.py "$place" "$cls" "$next_id"
       next_id=$((next_id + 1))
     done >>"$table"
-  next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+  next_id=$(($(grep -v '^#' "$table" | tail -n +2 | wc -l) + 1))
 done
 echo "table now holds $(($(wc -l <"$table") - 1)) rows"

@@ -21,18 +21,38 @@ OPERATORS = [
     (r"!(?!=)", ""),
 ]
 
-# the target of an assignment, with its operator, is never mutated
-ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[\w\.]+(\s*\[[^\]]*\])*\s*(<=|=)(?!=)")
 # selects and ranges hold constants that mutate into build errors
 SELECT = re.compile(r"\[[^\[\]]*\]")
+
+
+def assignment_end(code):
+    """Index just past the operator of a leading assignment target, or 0."""
+    match = re.match(r"\s*(assign\s+)?[\w\.]+", code)
+    if not match:
+        return 0
+    depth = 0
+    index = match.end()
+    while index < len(code):
+        char = code[index]
+        if char in "[{(":
+            depth += 1
+        elif char in "]})":
+            depth -= 1
+        elif depth == 0:
+            if code.startswith("<=", index):
+                return index + 2
+            if char == "=" and not code.startswith("==", index):
+                return index + 1
+            if not char.isspace():
+                return 0
+        index += 1
+    return 0
 
 
 def mutable_region(line):
     """Returns (start, code) where code is the part of the line open to faults."""
     code = line.split("//", 1)[0]
-    match = ASSIGNMENT.match(code)
-    start = match.end() if match else 0
-    return start, code
+    return assignment_end(code), code
 
 
 def sites(line):

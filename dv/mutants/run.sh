@@ -10,7 +10,7 @@ mkdir -p "$work"
 jobs=${MUTANT_JOBS:-$(nproc)}
 
 ids=("$@")
-[ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+[ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(grep -v '^#' "$table" | tail -n +2 | cut -f1)
 
 run_one() {
   local id=$1
@@ -64,7 +64,7 @@ echo "$results"
 killed=$(grep -c ' KILLED ' <<<"$results" || true)
 survived=$(grep -c ' SURVIVED ' <<<"$results" || true)
 broken=$(grep -cE ' (NO-BUILD|LINE-GONE) ' <<<"$results" || true)
-waived=$(awk -F'\t' 'NR > 1 && $8 != ""' "$table" | cut -f1)
+waived=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && $8 != ""' | cut -f1)
 unwaived=0
 while read -r id verdict _; do
   [ "$verdict" = SURVIVED ] || continue
