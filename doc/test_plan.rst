@@ -24,11 +24,13 @@ reference model            dv/model                frames, checksums, late field
                                                    preamble, SFD, FCS, /E/, missing /T/, gap),
                                                    receive driver, pcap files
 exchange peer              dv/bfm/mst_bfm_pkg.sv   TCP endpoint with its own checksum code. It answers
-                                                   SYN, ACKs cumulatively, advertises a window, closes,
-                                                   resets, sends data, and can delay, drop, duplicate
-                                                   and reorder segments
+                                                   SYN, ACKs cumulatively, keeps out-of-order data,
+                                                   advertises a window, closes, resets, sends data,
+                                                   and can delay, drop, duplicate and reorder segments
 host memory                mst_axi_mem_bfm.sv      AXI4 slave, 128-bit INCR bursts, latency and
-                                                   backpressure, 4 KiB and 256-byte burst checks
+                                                   backpressure, 4 KiB and 256-byte burst checks. It
+                                                   takes no W beat before its AW, and is reset with
+                                                   ``rst_bus``
 register master            mst_axil_master_bfm.sv  AXI4-Lite read and write tasks
 strategy driver            mst_strat_bfm.sv        beats aimed at an exact edge, status monitor
 scoreboard                 dv/tb/mst_tb_pkg.sv     wire against model byte for byte, status beats
@@ -43,6 +45,17 @@ loads it into the MAC output register, so the monitor sees it in the cycle
 after that edge. The strategy driver raises valid half a cycle before the
 edge a beat is aimed at and records the edge on which it was taken, so a
 beat that meets a low ready is reported as late.
+
+The scoreboard takes a strategy beat only after its edge has passed, and
+takes the status beats that left on that edge first. A status beat that
+left on edge e was queued on an earlier edge, so its tag is free for an ARM
+on edge e. The tests reuse a tag only after its status beat has been seen
+and no beat of that tag waits in the driver.
+
+Two plusargs help with a failing run. ``+TRACE_STRAT`` prints every strategy
+beat, status beat and transmitted frame with its edge, and ``+TRACE_FRAMES``
+prints the wire and model bytes of an order frame that differs from the
+model, with the template's fields.
 
 Reference model
 ---------------
@@ -63,7 +76,14 @@ end of the order is a candidate (edge, rank) pair and the earliest wins. On
 one edge a strategy abort or session reset outranks a range failure, which
 outranks a late-field miss, which outranks the good decision. The deadline
 of each input is taken from the specification's table of last accepted edges
-(own word, TCP checksum word, FIX trailer, commit).
+(own word, TCP checksum word, FIX trailer, commit). A FIELD or CTRL beat on
+the edge on which its order ends gets ``PROTOCOL`` unless it caused the end
+(an abort, or a commit that found a late field missing).
+
+An ASCII field holds a digit in every position but the sign and the point,
+so a full field has no zero in front of the point (width 4 and scale 2 give
+``-.24`` for -24). The model and the scapy case generator follow the same
+rule.
 
 The RFC 6298 estimator is one function, ``rtt_update``, which holds every
 rounding of the specification (S = 8 SRTT and V = 4 RTTVAR, truncating
@@ -87,8 +107,9 @@ Checks in every test
 * Every order ends with exactly one status beat, with the model's code, the
   order's session and its order id. Rejections and ``PROTOCOL`` beats are
   matched to the beat that caused them.
-* The transmit bus carries only idles, well-formed frames and at least 9 idle
-  bytes between a terminate and the next start.
+* The transmit bus carries only idles, well-formed frames and a gap of at
+  least 9 bytes from a terminate, which counts, to the next start. An abort
+  may replace the word that ends the preamble.
 * AXI bursts are INCR, 16 bytes per beat, at most 256 bytes and never cross
   4 KiB.
 * A watchdog ends a run that passes its edge budget with ``$fatal``.
@@ -123,11 +144,15 @@ abort-commit-same-beat          commit and abort on one beat in flight     ``ABO
                                 and ASCII values with commit
 field-deadline                  a field of every kind on its deadline      slip 0 and +1 for binary, ASCII  C, DR1.9,
                                 edge and one edge late, slot and no slot,  and FIX, lane                    DR1.10, DR2.1
-                                FIX, both start lanes
+                                FIX, both start lanes. The lane planned by
+                                the MAC is not visible, so a case that
+                                starts on the other lane is tried again, up
+                                to four times
 csum-ffff                       a field value chosen so that the TCP sum   checksum 0x0000                  C, R1
                                 is 0xFFFF
 seq-wrap-retx                   ISS 0xFFFFFF00, the order that spans 2^32  retransmission across the wrap   C, R1
-                                is lost and resent
+                                is lost and resent. Retransmissions are
+                                counted on the wire in every test
 rto-resend                      the peer drops an order and the RTO        one retransmission               DR1.1
                                 resends it
 retx-reloaded-template          the template is reloaded before the        retransmission from the buffer   C
@@ -135,9 +160,11 @@ retx-reloaded-template          the template is reloaded before the        retra
                                 original bytes
 dupack3                         one of six orders lost, three duplicate    fast retransmit before RTO       R3
                                 ACKs bring it back
-rtt-estimator                   four orders with round trips of 3 to 23    SRTT and RTO registers after     T
-                                ticks. SRTT and RTO must equal the model   each sample
-                                for samples within two ticks of the delay
+rtt-estimator                   four orders with round trips of 3 to 15    SRTT and RTO registers after     T
+                                ticks, each below the RTO of the samples   each sample
+                                before it. SRTT and RTO must equal the
+                                model for samples within two ticks of the
+                                delay
 zero-window                     a conservative order waits on a zero       order after the window update    DR1.2
                                 window and leaves when it opens
 persist-probe                   the same with the window update lost, a    probe seen by the peer           DR1.1, DR2.2
@@ -149,14 +176,20 @@ status-fifo                     four open orders end by a host abort       ``SES
 fin-after-orders                close while a committed order waits for    FIN after the order              DR1.14, DR2.4
                                 its window
 reset-core                      ``rst`` three words into a frame, quiet    outputs in reset, first edge     RST
-                                outputs during reset, a register read and  after reset
-                                an ARM on the first edge after it
+                                outputs from the first edge that samples   after reset
+                                ``rst`` high, a register read and an ARM
+                                on the first edge after it
 reset-core-random               the same from a random start state         random start                     RST
 reset-bus                       ``rst_bus`` alone while order records      AXI link quiet in reset          RST, DR2.6
                                 stream to the event ring and orders keep
-                                flowing
+                                flowing. The DMA registers read their
+                                reset values afterwards, the event ring is
+                                programmed again, and two more orders
+                                must reach it
 latency-targets                 arm to start word and commit to start      worst case of 16 each            T
-                                word on an idle link
+                                word on an idle link, on a speculative and
+                                a conservative session set up before the
+                                open
 sustained-rate                  200 orders of 64-byte frames aimed at one  edges per order, arms taken on   T, DR1.11
                                 per 10.5 words on one session              their edge
 order-conservative-nospec       order-conservative in the build without    ``SPEC_EN`` = 0                  shipped builds
@@ -211,7 +244,9 @@ test-bfm-selftest        two PCS models back to back (both lanes, /E/, bad FCS, 
                          aborted, corrupted), pcap checked by tshark
 test-cases-current       the committed scapy cases match what the generator writes
 Verilator runs           ``test-model-selftest-verilator`` and ``test-bfm-selftest-verilator``
-                         repeat the first two in Verilator
+                         repeat the first two in Verilator. Their C++ is built without
+                         optimisation and in parallel, because the compile was nearly all
+                         of their time
 =======================  ===================================================================
 
 The scapy cases are generated by ``dv/tests/cases/gen_cases.py``. tshark and
@@ -220,20 +255,30 @@ scapy must be installed, and a missing tshark fails the pcap check.
 Measured targets
 ----------------
 
-==========================================  ==========================  ========
+The figures below come from seed 1 in the default build.
+
+==========================================  ==========================  ==============================
 target                                      value                       measured
-==========================================  ==========================  ========
-arm to start word, speculative, idle link   3 edges or fewer            not run
-commit to start word, conservative          8 edges or fewer            not run
-sustained orders on one session             one per 10.5 words, no arm  not run
-                                            lost
-checksum, length and decimal errors         0 in 100,000 frames         not run
-==========================================  ==========================  ========
+==========================================  ==========================  ==============================
+arm to start word, speculative, idle link   3 edges or fewer            3 edges (latency-targets)
+commit to start word, conservative          8 edges or fewer            2 edges (latency-targets)
+sustained orders on one session             one per 10.5 words, no arm  10.50 edges per order over 200
+                                            lost                        orders, no arm lost
+checksum, length and decimal errors         0 in 100,000 frames         not run. The 2,000-frame slice
+                                                                        has none
+==========================================  ==========================  ==============================
 
 Status
 ------
 
-The model and BFM self-tests pass in the simulator and in Verilator. Every
-top-level test compiles and runs against the current top, and none of them
-passes yet, because no session reaches a state in which orders are accepted.
-The targets above have not been measured, and the campaign has not been run.
+The model and BFM self-tests pass in the simulator and in Verilator, and the
+committed scapy cases are current. Of the top-level tests, 24 pass. Two fail
+on one case, and we read the specification there as the testbench does.
+
+* field-deadline and campaign-short: on a FIX template without a slot that
+  starts speculatively, a field's last accepted edge falls before the start
+  word. A FIELD accepted on the edge after it gets no ``PROTOCOL`` status,
+  and the frame is started and then error-terminated instead of not being
+  sent.
+
+The 100,000-frame campaign has not been run.

@@ -153,8 +153,10 @@ module mst_axi_mem_bfm #(
         bid <= r.id;
         bresp <= 2'b00;
       end
+      // AXI lets write data come before its address. This memory takes no W beat until the
+      // address is in, which the protocol allows as well.
       awready <= chance(ready_percent);
-      wready  <= chance(ready_percent);
+      wready  <= chance(ready_percent) && aw_queue.size() > 0;
     end
   end
 

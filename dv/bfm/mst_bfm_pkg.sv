@@ -130,6 +130,7 @@ package mst_bfm_pkg;
 
     // stream from the engine, by offset from IRS + 1
     bit [7:0]    stream[int unsigned];
+    bit          held[int unsigned];     // offsets received above RCV.NXT
     int unsigned stream_len;
     int          segments;
     int          retransmissions;
@@ -318,6 +319,7 @@ package mst_bfm_pkg;
         c.snd_nxt = c.iss;
         c.snd_una = c.iss;
         c.stream.delete();
+        c.held.delete();
         c.stream_len = 0;
         c.state = PEER_SYN_RCVD;
         send(s, c.iss, c.rcv_nxt, 8'h12, c.window, none, 1'b1, now);
@@ -375,6 +377,24 @@ package mst_bfm_pkg;
             if (c.state == PEER_ESTABLISHED) c.state = auto_close ? PEER_LAST_ACK : PEER_CLOSE_WAIT;
             else if (c.state == PEER_FIN_WAIT) c.state = PEER_TIME_WAIT;
           end
+        end else if (len > 0) begin
+          // kept out of order like a real receiver, and still answered with a duplicate ACK
+          for (int i = 0; i < len; i++) begin
+            offset = seq + i - c.irs - 1;
+            c.held[offset] = 1'b1;
+            if (keep_stream && !c.stream.exists(offset)) c.stream[offset] = f[tcp+doff+i];
+          end
+        end
+
+        // a filled hole moves RCV.NXT over the bytes held above it
+        while (c.held.size() > 0 && !flags[0]) begin
+          offset = c.rcv_nxt - c.irs - 1;
+          if (c.held.exists(offset)) begin
+            c.held.delete(offset);
+            c.rcv_nxt += 1;
+            c.stream_len = c.rcv_nxt - c.irs - 1;
+          end else if (c.held.first(offset) && $signed(offset - (c.rcv_nxt - c.irs - 1)) < 0) c.held.delete(offset);
+          else break;
         end
         if (ack_every_segment || flags[0] || $signed(seq - c.rcv_nxt) >= 0)
           send(s, c.snd_nxt, c.rcv_nxt, (flags[0] && auto_close && c.state == PEER_LAST_ACK) ? 8'h11 : 8'h10,

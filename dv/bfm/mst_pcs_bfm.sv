@@ -30,7 +30,7 @@ module mst_pcs_bfm
   int            tx_bad;
   int            tx_protocol_errors;
   int            tx_unknown_edges;
-  int            min_gap = 9;    // idle bytes between a terminate and the next start
+  int            min_gap = 9;    // bytes from a terminate, included, to the next start
   int            ipg_total;
   int            ipg_min = 1 << 30;
   longint        last_sof_edge = -1;
@@ -87,7 +87,7 @@ module mst_pcs_bfm
     end
     tx_frames.push_back(cur);
     mon_state = MON_IDLE;
-    idle_run = 0;
+    idle_run = (status == FRAME_GOOD) ? 1 : 0;
   endfunction
 
   function automatic void start_frame(bit lane4);
@@ -127,7 +127,11 @@ module mst_pcs_bfm
             else tx_protocol_error($sformatf("byte %02h ctrl %0b outside a frame in lane %0d", d, c, lane));
           end
           MON_PREAMBLE: begin
-            if (c || d != ((preamble_left == 0) ? 8'hd5 : 8'h55)) begin
+            // an abort can replace the word that carries the end of the preamble
+            if (c && d == ERROR) begin
+              finish_frame(FRAME_ERROR_END);
+              mon_state = MON_ERROR;
+            end else if (c || d != ((preamble_left == 0) ? 8'hd5 : 8'h55)) begin
               tx_protocol_error("bad preamble or SFD");
               cur.data = {};
               finish_frame(FRAME_BAD_PREAMBLE);
@@ -148,7 +152,10 @@ module mst_pcs_bfm
             end
           end
           MON_ERROR: begin
-            if (c && d == TERM) mon_state = MON_IDLE;
+            if (c && d == TERM) begin
+              mon_state = MON_IDLE;
+              idle_run = 1;
+            end
             else if (!c || d != ERROR) tx_protocol_error("aborted frame continues after /E/");
           end
           default: mon_state = MON_IDLE;

@@ -46,7 +46,9 @@ module mst_strat_bfm
     pending.push_back(b);
   endfunction
 
+  // The timeout counts from the edge a beat is aimed at
   task automatic wait_accepted(mst_strat_beat b, input int timeout_edges = 1000);
+    if (b.at_edge > edge_count) timeout_edges += int'(b.at_edge - edge_count);
     repeat (timeout_edges) begin
       if (b.accepted_edge >= 0) return;
       @(negedge clk);

@@ -137,7 +137,7 @@ package mst_model_pkg;
     bit neg;
     longint unsigned mag;
     bytes_t digits;
-    int ndigits, body;
+    int positions;
     text = {};
     neg = value < 0;
     mag = neg ? longint'(-value) : longint'(value);
@@ -146,15 +146,15 @@ package mst_model_pkg;
       digits.push_front(8'h30 + 8'(mag % 10));
       mag = mag / 10;
     end while (mag != 0);
-    while (digits.size() < scale + 1) digits.push_front(8'h30);
-    ndigits = digits.size();
-    body = ndigits + ((scale > 0) ? 1 : 0) + ((neg || plus_sign) ? 1 : 0);
-    if (body > width) return 1'b0;
+
+    // every position but the sign and the point is a digit, with no zero forced before the point
+    positions = width - ((neg || plus_sign) ? 1 : 0) - ((scale > 0) ? 1 : 0);
+    if (positions < scale || digits.size() > positions) return 1'b0;
+    while (digits.size() < positions) digits.push_front(8'h30);
     if (neg) text.push_back(8'h2d);
     else if (plus_sign) text.push_back(8'h2b);
-    for (int i = 0; i < width - body; i++) text.push_back(8'h30);
-    for (int i = 0; i < ndigits; i++) begin
-      if (scale > 0 && i == ndigits - scale) text.push_back(8'h2e);
+    for (int i = 0; i < positions; i++) begin
+      if (scale > 0 && i == positions - scale) text.push_back(8'h2e);
       text.push_back(digits[i]);
     end
     return 1'b1;

@@ -120,6 +120,7 @@ package mst_tb_pkg;
     endfunction
 
     int               expect_errors;   // provoked by a self-test, counted but not reported as errors
+    bit               trace_frames;    // dump both frames at the first differing byte
 
     function void error(string what);
       errors++;
@@ -225,12 +226,22 @@ package mst_tb_pkg;
         bit caused;
         ob = order_beats[i];
         if (ob.order != o) continue;
-        caused = ob.abort || (ob.commit && code == MST_ST_LATE_MISS && o.commit_edge == final_edge);
+        caused = ob.abort || (ob.commit && code == MST_ST_LATE_MISS && o.commit_edge == final_edge && commit_short(o));
         if (final_edge >= 0 && (ob.at_edge > final_edge || (ob.at_edge == final_edge && !caused && code != MST_ST_SENT)))
           expect_status(ob.tag, ob.session, MST_ST_PROTOCOL, ob.at_edge);
         order_beats.delete(i);
         i--;
       end
+    endfunction
+
+    // The commit found a late field missing, so the commit itself ended the order. A field on the
+    // commit's own beat is not missing.
+    function bit commit_short(mst_order o);
+      mst_template t;
+      t = tmpl[o.session][o.tmpl];
+      foreach (t.field[i])
+        if (t.field[i].valid && (!o.present[i] || o.field_edge[i] > o.commit_edge)) return 1'b1;
+      return 1'b0;
     endfunction
 
     // Every open order of the session ends with a session-reset status
@@ -271,6 +282,15 @@ package mst_tb_pkg;
         if (expected_bytes[i] != actual[i]) begin
           error($sformatf("session %0d %s: byte %0d is %02h, model %02h", s, what, i, actual[i], expected_bytes[i]));
           count_difference(cfg[s], i, payload_position(cfg[s]));
+          if (trace_frames) begin
+            string line;
+            line = "";
+            for (int k = 0; k < n; k++) line = {line, $sformatf("%02h", actual[k]), (actual[k] != expected_bytes[k]) ? "*" : " "};
+            $display("  wire : %s", line);
+            line = "";
+            for (int k = 0; k < n; k++) line = {line, $sformatf("%02h ", expected_bytes[k])};
+            $display("  model: %s", line);
+          end
           return;
         end
       if (expected_bytes.size() != actual.size()) begin
@@ -343,7 +363,7 @@ package mst_tb_pkg;
       // order frames: the oldest order of the session that has not yet reached the wire
       o = null;
       for (int i = 0; i < session_orders[s].size(); i++)
-        if (session_orders[s][i].start_edge < 0 &&
+        if (session_orders[s][i].start_edge < 0 && !ended_unsent(session_orders[s][i], w.start_edge) &&
             (session_orders[s][i].abort_edge < 0 || session_orders[s][i].abort_edge >= w.start_edge - 3)) begin
           o = session_orders[s][i];
           break;
@@ -363,7 +383,17 @@ package mst_tb_pkg;
             error($sformatf("session %0d tag %0d: frame ended good, model outcome %0d", s, o.tag, code));
           expected_body = order_frame(cfg[s], tmpl[s][o.tmpl], o, p.h);
           expected_wire = wire_frame(expected_body);
-          compare(expected_wire, w.data, s, "order frame");
+          begin
+            int errors_at_start;
+            errors_at_start = errors;
+            compare(expected_wire, w.data, s, "order frame");
+            if (trace_frames && errors != errors_at_start)
+              foreach (tmpl[s][o.tmpl].field[i])
+                if (tmpl[s][o.tmpl].field[i].valid)
+                  $display("  field %0d: kind %0d offset %0d width %0d scale %0d value %0d, payload at %0d, lane4 %0b", i,
+                           tmpl[s][o.tmpl].field[i].kind, tmpl[s][o.tmpl].field[i].offset, tmpl[s][o.tmpl].field[i].width,
+                           tmpl[s][o.tmpl].field[i].scale, $signed(o.value[i]), payload_position(cfg[s]), o.lane4);
+          end
           foreach (payload[i]) committed[s].push_back(payload[i]);
           snd_nxt[s] += p.payload_len;
         end else if (code == MST_ST_SENT)
@@ -389,6 +419,13 @@ package mst_tb_pkg;
       end else control_frames++;
     endfunction
 
+    // An order whose final status left before its frame could have started was never sent
+    function bit ended_unsent(mst_order o, longint start_edge);
+      foreach (finals[i])
+        if (finals[i].order == o && finals[i].status.at_edge < start_edge) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // A frame aborted before its header was out belongs to the oldest order still waiting to start
     function void start_unknown_order(mst_wire_frame w);
       mst_order best;
@@ -396,6 +433,7 @@ package mst_tb_pkg;
       foreach (session_orders[s])
         for (int i = 0; i < session_orders[s].size(); i++)
           if (session_orders[s][i].start_edge < 0 && session_orders[s][i].arm_edge < w.start_edge &&
+              !ended_unsent(session_orders[s][i], w.start_edge) &&
               (best == null || session_orders[s][i].arm_edge < best.arm_edge))
             best = session_orders[s][i];
       if (best == null) return;

@@ -281,6 +281,7 @@ module tb_top;
   int            test_errors;
   bit            check_streams = 1'b1;
   bit            glue_on = 1'b1;
+  bit            trace_strat;     // +TRACE_STRAT prints strategy beats, status beats and frames
 
   `include "mst_tb_host.svh"
   `include "mst_tb_util.svh"
@@ -362,15 +363,31 @@ module tb_top;
     bytes_t f;
     #0.5;
     if (glue_on) begin
-      while (strat.accepted.size() > 0) sb.on_beat(strat.accepted.pop_front());
-      while (pcs.tx_frames.size() > 0) begin
-        w = pcs.tx_frames.pop_front();
-        sb.on_frame(w);
-        if (w.status == FRAME_GOOD) peer.receive(w.without_fcs(), edge_count);
-      end
+      // The driver records a beat as accepted before its edge comes. It is passed on only once that
+      // edge has passed and every status beat that left on it has been seen, since such a status
+      // was queued on an earlier edge and has already freed its tag.
       while (strat.status.size() > 0) begin
+        if (trace_strat)
+          $display("edge %0d: status tag %0d id %0d session %0d code %0d", strat.status[0].at_edge, strat.status[0].tag,
+                   strat.status[0].order_id, strat.status[0].session, strat.status[0].code);
         status_cover.sample(strat.status[0].code);
         sb.on_status(strat.status.pop_front());
+      end
+      while (strat.accepted.size() > 0 && strat.accepted[0].accepted_edge <= edge_count) begin
+        if (trace_strat)
+          $display("edge %0d: beat op %0d tag %0d session %0d template %0d field %0d commit %0d abort %0d",
+                   strat.accepted[0].accepted_edge, strat.accepted[0].op, strat.accepted[0].tag,
+                   strat.accepted[0].session, strat.accepted[0].template_id, strat.accepted[0].field,
+                   strat.accepted[0].commit, strat.accepted[0].abort);
+        sb.on_beat(strat.accepted.pop_front());
+      end
+      while (pcs.tx_frames.size() > 0) begin
+        w = pcs.tx_frames.pop_front();
+        if (trace_strat)
+          $display("edge %0d: frame started on edge %0d lane4 %0b, %0d bytes, status %0d", edge_count, w.start_edge, w.lane4,
+                   w.data.size(), w.status);
+        sb.on_frame(w);
+        if (w.status == FRAME_GOOD) peer.receive(w.without_fcs(), edge_count);
       end
       sb.tick(edge_count);
       while (sb.order_samples.size() > 0) order_cover.sample(sb.order_samples.pop_front());
@@ -387,6 +404,8 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "open_close";
     if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = ".";
     if (!$value$plusargs("TIMEOUT=%d", timeout_edges)) timeout_edges = 400000;
+    trace_strat = $test$plusargs("TRACE_STRAT");
+    sb.trace_frames = $test$plusargs("TRACE_FRAMES");
     pcs.open_pcaps(out_dir);
     $display("test %s, SPEC_EN %0d, INSTR_EN %0d", test_name, SPEC_EN, INSTR_EN);
 

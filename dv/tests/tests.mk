@@ -83,8 +83,11 @@ test-cases-current:
 TOP_TESTS += test-model-selftest test-bfm-selftest test-cases-current
 
 # The self-tests again under Verilator, which the coverage runs use
+# They run for well under a second, so the C++ is compiled without optimisation and split into
+# small files built in parallel. Almost all of their time was the compile.
 VERILATOR      ?= verilator
-DV_VL_FLAGS    := --binary --timing -Wno-fatal -Wno-lint -Wno-style
+DV_VL_FLAGS    := --binary --timing -Wno-fatal -Wno-lint -Wno-style -j 0 --output-split 5000 \
+	--output-split-cfuncs 500 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-model-selftest-verilator test-bfm-selftest-verilator
 test-model-selftest-verilator:

@@ -79,7 +79,7 @@ task automatic test_campaign();
   while (sb.order_frames < frames) begin
     int waited;
     waited = 0;
-    while (sb.open_order[tag] != null && waited < 20000) begin
+    while ((sb.open_order[tag] != null || tag_in_driver(2'(tag))) && waited < 20000) begin
       @(negedge clk);
       waited++;
     end

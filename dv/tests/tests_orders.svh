@@ -101,7 +101,7 @@ task automatic test_abort_commit_same_beat();
   longint latency;
   bit lane4;
   mst_strat_beat a, b;
-  setup_sessions(2, 1'b1, 32'h3000_0000, 1'b0);
+  setup_sessions(2, 1'b1, 32'h3000_0000, 1'b0, 64'b10);
   probe_start(0, TMPL_BIN_BAL, latency, lane4);
 
   // speculative frame on the wire
@@ -112,8 +112,6 @@ task automatic test_abort_commit_same_beat();
   check_snd_nxt(0);
 
   // conservative order before its start
-  sb.spec_mode[1] = 1'b0;
-  axil.write_ok(session_reg(1, REG_S_MODE), 32'd0);
   a = arm(2'd2, 1, TMPL_BIN);
   foreach (sb.tmpl[1][TMPL_BIN].field[i]) b = field(2'd2, 1, i, random_value(sb.tmpl[1][TMPL_BIN], i));
   b = ctrl(2'd2, 1, 1'b1, 1'b1);
@@ -138,7 +136,11 @@ endtask
 
 // One order whose field 'index' is accepted 'slip' edges after its deadline (0 is on it).
 // The other fields go on the edges right after the ARM, so the target's deadline must be later.
-task automatic deadline_order(int s, int t, int index, int slip, longint latency, bit lane4);
+// The MAC plans the start lane at the end of the previous frame, and the plan is not visible, so a
+// case that started elsewhere than aimed returns with hit low and is tried again, first on the other
+// lane than the one it saw and then on the same.
+task automatic deadline_order(int s, int t, int index, int slip, int attempt, inout longint latency,
+                              inout bit lane4, output bit hit);
   mst_template tp;
   mst_strat_beat a, b, target;
   longint arm_edge, start_edge, deadline;
@@ -159,8 +161,12 @@ task automatic deadline_order(int s, int t, int index, int slip, longint latency
   target = field(2'd1, s, index, random_value(tp, index), deadline + slip, 1'b1);
   wait_beat(target);
   wait_start(w);
-  if (w != null && (w.start_edge != start_edge || w.lane4 != lane4))
-    tb_error($sformatf("deadline case missed its aim: start %0d lane4 %0b, predicted %0d %0b", w.start_edge, w.lane4, start_edge, lane4));
+  hit = w != null && w.start_edge == start_edge && w.lane4 == lane4;
+  if (w != null && !hit) begin
+    $display("deadline case started on edge %0d lane4 %0b, aimed at %0d %0b", w.start_edge, w.lane4, start_edge, lane4);
+    latency = w.start_edge - a.accepted_edge;
+    lane4 = w.lane4 ^ !attempt[0];
+  end
   if (target.accepted_edge != deadline + slip)
     tb_error($sformatf("field accepted on edge %0d, aimed at %0d", target.accepted_edge, deadline + slip));
   wait_tag_free(2'd1);
@@ -176,10 +182,16 @@ task automatic test_field_deadline();
   foreach (cases[c])
     for (int s = 0; s < 2; s++) begin
       probe_start(s, cases[c][0], latency, lane4);
-      deadline_order(s, cases[c][0], cases[c][1], 0, latency, lane4);
-      deadline_order(s, cases[c][0], cases[c][1], 1, latency, lane4);
+      for (int slip = 0; slip < 2; slip++) begin
+        bit hit;
+        hit = 1'b0;
+        for (int attempt = 0; attempt < 4 && !hit; attempt++)
+          deadline_order(s, cases[c][0], cases[c][1], slip, attempt, latency, lane4, hit);
+        if (!hit) tb_error($sformatf("deadline case of template %0d, session %0d, slip %0d never started as aimed",
+                                     cases[c][0], s, slip));
+      end
     end
-  if (sb.outcome_count[MST_ST_LATE_MISS] != 8) tb_error($sformatf("%0d late-field misses, 8 expected", sb.outcome_count[MST_ST_LATE_MISS]));
+  if (sb.outcome_count[MST_ST_LATE_MISS] < 8) tb_error($sformatf("%0d late-field misses, 8 or more expected", sb.outcome_count[MST_ST_LATE_MISS]));
 endtask
 
 // CHECKSUM OF 0xFFFF

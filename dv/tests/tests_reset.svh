@@ -1,7 +1,9 @@
 // RESET ALONE IN MID-TRAFFIC
 
-// Checks the outputs that must be quiet while the engine is held in reset
+// Checks the outputs that must be quiet while the engine is held in reset, from the first edge
+// that samples rst high
 task automatic check_quiet_in_reset(int edges);
+  @(posedge clk iff rst === 1'b1);
   repeat (edges) begin
     @(negedge clk);
     if (strat_ready !== 1'b0) tb_error($sformatf("s_strat_ready is not low in reset"));
@@ -48,20 +50,27 @@ task automatic test_reset_core();
   check_streams = 1'b0;
 endtask
 
-// The AXI isolation stage is reset alone while order records stream to the event ring.
-task automatic test_reset_bus();
-  mst_strat_beat last;
-  bit [31:0] id, produced;
-  bit [1:0] resp;
-  int sent;
-  setup_sessions(2, 1'b1, 32'h8200_0000, 1'b0);
+task automatic event_ring_setup();
   axil.write_ok(REG_EVENT_BASE_LO, 32'h0010_0000);
   axil.write_ok(REG_EVENT_BASE_HI, 32'd0);
   axil.write_ok(REG_EVENT_SIZE, 32'd8);
   axil.write_ok(REG_DMA_CONTROL, 32'd4);
+endtask
+
+// The DMA, the isolation stage and the AXI link are reset alone while order records stream to
+// the event ring.
+task automatic test_reset_bus();
+  mst_strat_beat last;
+  bit [31:0] id, produced, control;
+  bit [1:0] resp;
+  int sent;
+  longint first;
+  setup_sessions(2, 1'b1, 32'h8200_0000, 1'b0);
+  event_ring_setup();
   host_mem.ready_percent = 70;
   sent = sb.order_frames;
 
+  // orders keep coming while the link is reset
   fork
     begin
       for (int k = 0; k < 12; k++) begin
@@ -73,21 +82,41 @@ task automatic test_reset_bus();
       wait_edges(60);
       @(posedge clk);
       rst_bus <= 1'b1;
+      @(posedge clk iff rst_bus === 1'b1);
+      @(negedge clk);
+      first = edge_count;
       repeat (8) begin
+        if (axi_awvalid !== 1'b0 || axi_arvalid !== 1'b0 || axi_wvalid !== 1'b0 || axi_rready !== 1'b0 ||
+            axi_bready !== 1'b0)
+          tb_error($sformatf("AXI link active while the DMA and the isolation stage are in reset"));
         @(negedge clk);
-        if (axi_awvalid !== 1'b0 || axi_arvalid !== 1'b0 || axi_wvalid !== 1'b0)
-          tb_error($sformatf("AXI link active while the isolation stage is in reset"));
       end
-      @(posedge clk);
       rst_bus <= 1'b0;
+      $display("bus reset sampled high on edges %0d to %0d", first, edge_count);
       axil.read(REG_ID, id, resp);
       if (resp !== MST_RESP_OKAY || id != ID_VALUE) tb_error($sformatf("register read after the bus reset answered %b", resp));
+
+      // the bus reset returned the ring registers to their reset values
+      axil.read_ok(REG_DMA_CONTROL, control);
+      if (control != 0) tb_error($sformatf("DMA control reads %08h after the bus reset", control));
+      axil.read_ok(REG_EVENT_PROD, produced);
+      if (produced != 0) tb_error($sformatf("event producer index %0d after the bus reset", produced));
+      event_ring_setup();
     end
   join
   drain();
-  axil.read_ok(REG_EVENT_PROD, produced);
-  $display("event ring producer index %0d after %0d orders", produced, sb.order_frames - sent);
   if (sb.order_frames != sent + 12) tb_error($sformatf("%0d orders sent across the bus reset, 12 expected", sb.order_frames - sent));
+
+  // records of orders after the ring was programmed again
+  sent = sb.order_frames;
+  for (int k = 0; k < 2; k++) begin
+    wait_tag_free(2'(k));
+    send_order(2'(k), k, TMPL_BIN_BAL, last);
+  end
+  drain();
+  axil.read_ok(REG_EVENT_PROD, produced);
+  $display("event ring producer index %0d after the bus reset", produced);
+  if (sb.order_frames != sent + 2) tb_error($sformatf("%0d orders sent after the bus reset, 2 expected", sb.order_frames - sent));
   if (INSTR_EN != 0 && produced == 0) tb_error($sformatf("no order record reached the event ring"));
 endtask
 
@@ -98,9 +127,7 @@ task automatic test_latency_targets();
   bit lane4;
   mst_strat_beat a, c;
   mst_wire_frame w;
-  setup_sessions(2, 1'b1, 32'h9000_0000, 1'b0);
-  sb.spec_mode[1] = 1'b0;
-  axil.write_ok(session_reg(1, REG_S_MODE), 32'd0);
+  setup_sessions(2, 1'b1, 32'h9000_0000, 1'b0, 64'b10);
   worst_arm = -1;
   worst_commit = -1;
   for (int k = 0; k < 16; k++) begin

@@ -42,20 +42,31 @@ function automatic mst_template standard_template(int kind);
   return t;
 endfunction
 
-// Sessions 0 to n-1: session s has VLAN when bit 0 of s is set and timestamps when bit 1 is set
-task automatic setup_sessions(int n, bit speculative, bit [31:0] iss_base = 32'h1000_0000, bit vary_options = 1'b1);
+// Sessions 0 to n-1: session s has VLAN when bit 0 of s is set and timestamps when bit 1 is set.
+// A session whose bit is set in other_mode takes the opposite mode, because the mode register can
+// be written only while the session is closed.
+task automatic setup_sessions(int n, bit speculative, bit [31:0] iss_base = 32'h1000_0000, bit vary_options = 1'b1,
+                              bit [63:0] other_mode = 64'd0);
   host_init();
   host_timers(391, 1000, 100, 50, 60000);
   for (int s = 0; s < n; s++) begin
-    session_setup(s, vary_options && s[0], vary_options && s[1], speculative);
+    session_setup(s, vary_options && s[0], vary_options && s[1], speculative ^ other_mode[s]);
     for (int t = 0; t <= TMPL_FIX_ONE; t++) template_must_load(s, t, standard_template(t));
     session_open(s, iss_base + 32'(s) * 32'h0100_0000);
   end
 endtask
 
+// A tag is free for the strategy once the status beat of its last order has been seen and no beat of
+// it waits in the driver
+function automatic bit tag_in_driver(bit [1:0] tag);
+  foreach (strat.pending[i]) if (strat.pending[i].tag == tag) return 1'b1;
+  foreach (strat.accepted[i]) if (strat.accepted[i].tag == tag) return 1'b1;
+  return 1'b0;
+endfunction
+
 task automatic wait_tag_free(bit [1:0] tag, int timeout = 4000);
   repeat (timeout) begin
-    if (sb.open_order[tag] == null && sb.finals.size() == 0) return;
+    if (sb.open_order[tag] == null && sb.finals.size() == 0 && !tag_in_driver(tag)) return;
     @(negedge clk);
   end
   tb_error($sformatf("tag %0d still busy after %0d edges", tag, timeout));

@@ -1,9 +1,8 @@
 // RETRANSMISSION
 
+// Counted on the wire, because the peer takes the copy of a segment that it dropped as new data
 function automatic int total_retransmissions();
-  int n = 0;
-  foreach (peer.conn[s]) n += peer.conn[s].retransmissions;
-  return n;
+  return sb.retransmits;
 endfunction
 
 task automatic wait_retransmissions(int count, int timeout);
@@ -116,9 +115,7 @@ endtask
 task automatic test_blocked_arms_stream();
   mst_strat_beat last, blocked;
   int rejected_before;
-  setup_sessions(2, 1'b1, 32'h7200_0000, 1'b0);
-  sb.spec_mode[1] = 1'b0;
-  axil.write_ok(session_reg(1, REG_S_MODE), 32'd0);
+  setup_sessions(2, 1'b1, 32'h7200_0000, 1'b0, 64'b10);
   peer.set_window(1, 16'd0, edge_count);
   wait_edges(200);
   sb.window_blocked[1] = 1'b1;
@@ -183,11 +180,12 @@ endtask
 // RTT ESTIMATOR
 
 // The registers must equal the model for some run of samples that the measured round trips
-// allow, since the engine's own tick phase is not visible.
+// allow, since the engine's own tick phase is not visible. Each round trip stays below the RTO
+// that the samples before it give (15, 18 and 17 ticks), because a timeout would cancel the sample.
 task automatic test_rtt_estimator();
   localparam int TICK = 391;
   localparam int ORDERS = 4;
-  int delays[ORDERS] = '{2000, 6000, 1200, 9000};
+  int delays[ORDERS] = '{2000, 4000, 1200, 6000};
   rtt_state_t candidates[$], next[$];
   bit [31:0] srtt, rto;
   mst_strat_beat last;

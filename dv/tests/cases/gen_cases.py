@@ -96,14 +96,18 @@ def model_frames(out):
         out.write("%s\n%s\n" % (hexbytes(payload), hexbytes(frame)))
 
 
+# Every position but the sign and the point holds a digit, so a field that is full has no zero
+# in front of the point (width 4, scale 2 gives "-.24" for -24).
 def ascii_text(value, width, scale, plus_sign):
     magnitude = abs(value)
-    digits = str(magnitude).rjust(scale + 1, "0")
-    body = digits[:len(digits) - scale] + ("." + digits[len(digits) - scale:] if scale else "")
     sign = "-" if value < 0 else ("+" if plus_sign else "")
-    if magnitude >= 10 ** 15 or len(sign) + len(body) > width:
+    positions = width - len(sign) - (1 if scale else 0)
+    digits = str(magnitude)
+    if magnitude >= 10 ** 15 or positions < scale or len(digits) > positions:
         return None
-    return sign + body.rjust(width - len(sign), "0")
+    digits = digits.rjust(positions, "0")
+    body = digits[:positions - scale] + ("." + digits[positions - scale:] if scale else "")
+    return sign + body
 
 
 def ascii_vectors(out):
