@@ -12,6 +12,7 @@ MUTANT_TESTS :=
 -include dv/murphi/model.mk
 -include dv/formal/formal.mk
 -include syn/syn.mk
+-include dv/coverage/coverage.mk
 
 .PHONY: all lint test elab coverage formal mutants model synth pnr clean
 
@@ -40,6 +41,8 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	$(call elab_check,$(TOP),$(RTL_F),$(MACRO_MODELS)) $(addprefix -G ,$(PARAMS_$*))
+
+coverage: coverage-run
 
 model: model-run
 

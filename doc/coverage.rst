@@ -1,0 +1,155 @@
+Coverage
+========
+
+Line and branch coverage of the RTL is measured with Verilator, because the
+simulator used for the test targets does not record it. ``make coverage`` runs
+every unit and top-level test target under Verilator, merges the results and
+fails when the lines or the branches of ``rtl/`` fall below 90%, after the
+exclusions listed in ``dv/coverage/exclusions``.
+
+How it runs
+-----------
+
+The test targets are taken from ``UNIT_TESTS`` and ``TOP_TESTS``, which the
+``test.mk`` files under ``dv/unit`` and ``dv/tests/tests.mk`` fill in. A new
+testbench or test is measured as soon as its own make file lists it, and
+nothing in ``dv/coverage`` names a test.
+
+With ``COVERAGE=1`` the two simulation macros that every test target calls are
+redefined, so the same target builds its testbench with Verilator and runs it
+with the same top module, file list, seed and plusargs. A single test can be
+measured this way, for example ``make COVERAGE=1 test-rx_parser``.
+
+* Each testbench is built once per set of defines under
+  ``build/coverage/<unit>/<top>/`` and shared by the tests that use it.
+* The build uses ``--binary --timing --assert --coverage-line`` and C++ at
+  ``-O1`` (``COV_OPT`` changes it). Toggle coverage is off.
+* Testbench, checker and model files (``.sv``, ``.svh``) are not instrumented.
+* A test from a random start state randomizes every variable of the
+  simulation, because Verilator cannot confine this to the design under test.
+* A testbench that does not build, or a test that fails, fails the target.
+
+The merged file, the per-unit files, the list of uncovered lines and branches
+(``uncovered.txt``) and the annotated sources (``annotated/``) are kept under
+``build/coverage/``.
+
+What is counted
+---------------
+
+Points from every instance and parameter set of one source location are
+merged into one point.
+
+============  =================================================================
+figure        counted points
+============  =================================================================
+lines         every source line that carries a statement point. A line is
+              covered when each of its points was reached at least once.
+branches      every arm of an ``if``, every ``case`` item including
+              ``default``, the implicit ``else`` of an ``if`` without one, and
+              both arms of a ``?:``
+============  =================================================================
+
+Exclusions
+----------
+
+Each line of ``dv/coverage/exclusions`` holds a file pattern, a line selector
+and the reason. The selector is ``all``, a line or a range (``11-35``), or a
+regular expression between slashes that is matched against the source text. A
+point is excluded when any line of its statement matches.
+
+Two reasons are accepted: the code cannot be reached by design (such as the
+``default`` arm of a full ``case``, or a constant function that runs during
+elaboration only), and the simulation models of the RAM macros. Code that no
+test reaches yet is never excluded. An exclusion that no longer matches any
+point is reported, and a line range must be checked again whenever its file
+changes.
+
+Results
+-------
+
+The figures below were measured by ``make coverage-run
+COV_TESTS='$(UNIT_TESTS)'``, that is, the unit tests only, because the
+top-level tests were not run (see below). Each unit row merges the test
+targets named in its own ``test.mk``.
+
+=============  =============================  ======  ========
+unit           test targets                   lines   branches
+=============  =============================  ======  ========
+axil_regs      ``test-axil_regs``             100.0%  100.0%
+checksum       ``test-checksum*``             100.0%  100.0%
+common         ``test-common``                100.0%  100.0%
+dec_fmt        ``test-dec_fmt*``              100.0%  100.0%
+frame_builder  ``test-frame_builder*``        99.5%   96.9%
+instr          ``test-instr*``                97.1%   95.2%
+mac_rx         ``test-mac_rx test-mac_loop``  100.0%  99.1%
+mac_tx         ``test-mac_tx``                100.0%  100.0%
+order_path     ``test-order_path*``           91.3%   89.2%
+rtt_est        ``test-rtt_est``               100.0%  100.0%
+rx_fifo        ``test-rx_fifo*``              100.0%  100.0%
+rx_parser      ``test-rx_parser*``            99.7%   99.7%
+seq_acct       ``test-seq_acct``              100.0%  93.8%
+session_table  ``test-session_table``         100.0%  100.0%
+timers         ``test-timers``                100.0%  100.0%
+tmpl_store     ``test-tmpl_store``            94.5%   92.2%
+top_smoke      ``test-top_smoke*``            69.3%   64.2%
+tuple_cam      ``test-tuple_cam*``            100.0%  100.0%
+tx_rate        ``test-tx_rate``               76.6%   70.5%
+tx_sched       ``test-tx_sched``              98.9%   96.7%
+all units      ``coverage-run``               82.3%   79.7%
+=============  =============================  ======  ========
+
+The total is below the requirement, so the target fails. Most of the gap is
+in files whose own test does not run under Verilator:
+
+=============================  ======  ===========  ============================================================
+file                           lines   branches     cause, or the test that would cover it
+=============================  ======  ===========  ============================================================
+rtl/tcp/mst_tcp_update.v       26.5%   23.4%        ``test-tcp_engine`` fails under Verilator
+rtl/tcp/mst_tcp_compare.v      100.0%  92.1%        the same
+rtl/tcp/mst_tcp_engine.v       97.7%   92.9%        the same
+rtl/host/mst_dma.v             50.9%   44.7%        ``test-dma`` fails under Verilator
+rtl/host/mst_dma_c2h.v         30.4%   29.5%        the same
+rtl/host/mst_dma_h2c.v         24.6%   22.7%        the same
+rtl/host/mst_axi_iso.v         61.9%   70.0%        the same
+rtl/rtx/mst_rtx_buf.v          39.4%   45.0%        ``test-rtx_buf`` does not build under Verilator
+rtl/rtx/mst_rtx_banks.v        51.2%   52.4%        the same
+rtl/rtx/mst_rtx_dma_in.v       37.5%   26.9%        the same
+rtl/rtx/mst_rtx_free.v         62.4%   62.5%        the same
+rtl/rtx/mst_rtx_copy.v         85.7%   91.3%        the same
+rtl/order/mst_order_ctrl.v     87.5%   84.1%        orders ended in a slot that is still arming (refused arm,
+                                                    abort, commit without its late fields), a session reset or a
+                                                    failed range check while a slot is open, and an abort beat
+                                                    on an active slot
+rtl/rtx/mst_seq_acct.v         85.7%   78.3%        the file changed between the builds of its own test and the
+                                                    top-level smoke test, so this figure merges two versions and
+                                                    is to be measured again
+rtl/rtx/mst_hdr_image.v        85.7%   87.5%        a session with window scale but no MSS option (lines 58 and
+                                                    59)
+rtl/template/mst_tmpl_rules.v  91.3%   88.2%        ASCII limits at scales 0, 4, 9 and 10, a bad ASCII width, a
+                                                    FIX trailer offset below 3
+rtl/checksum/mst_csum_func.vh  87.0%   no branches  a unit test of a block that calls ``mst_csum_update``
+=============================  ======  ===========  ============================================================
+
+What was not run
+----------------
+
+* The top-level tests were not measured, because ``mst_toe`` does not yet
+  contain the units. ``make coverage`` includes them by default.
+* ``test-tcp_engine`` fails under Verilator in ``test_event_rate``
+  ("decisions 10 cycles apart, expected 2"). It passes in the simulator. The
+  test drives the engine from several forked processes in the same cycle, so
+  the order in which they run decides the result.
+* ``test-dma`` fails under Verilator on the ``w_hold`` assertion of
+  ``mst_axi_iso_chk``. It passes in the simulator.
+* ``test-rtx_buf`` does not build, because Verilator does not support a task
+  with a ``ref`` argument that waits on ``clk`` (IMPURE).
+* ``test-top_smoke-noinstr`` failed under Verilator ("order: neither a frame
+  nor a status beat"). The sources changed while the run was in progress, and
+  the test passes in the simulator on the sources as they are now, so it is to
+  be run again.
+* The cover points of the test plan are not collected yet.
+
+The run took 28 minutes on 8 cores that other jobs were also using, and most
+of it went into the C++ builds of the largest testbenches (``top_smoke``,
+``tcp_engine`` and ``checksum``, 6 to 11 minutes each). The tests themselves
+take under 4 minutes.
