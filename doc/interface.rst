@@ -90,8 +90,10 @@ Strategy port
 The strategy sends ``ARM`` (session, template), then ``FIELD`` beats with
 late field values, then a commit or an abort. Each beat carries the order's
 tag. The strategy chooses a free tag for each ARM, and up to four orders can
-be open at once. A tag is busy from its ARM until the order's final status
-beat. The ``commit`` and ``abort`` flags can ride on any beat of the order,
+be open at once. A tag is busy from its ARM until the edge that queues the
+order's final status beat, and an ARM on any later edge finds it free. The
+beat leaves on the following edge or later, so a strategy that waits for it
+never finds the tag busy. The ``commit`` and ``abort`` flags can ride on any beat of the order,
 including its ARM and its FIELD beats. With both set, the abort wins.
 
 ``s_strat_ready`` is low in reset and while the status FIFO has fewer than

@@ -526,11 +526,18 @@ module mst_order_ctrl #(
     end
   end
 
+  // A PROTOCOL status on a tag unused since reset reports order id 0.
+  always @(posedge clk) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (rst) order_id_reg[i] <= {MST_ORDER_ID_W{1'b0}};
+      else if (beat_arm_new && tag == i[1:0]) order_id_reg[i] <= order_count_reg;
+    end
+  end
+
   always @(posedge clk) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (beat_arm_new && tag == i[1:0]) begin
         tmpl_reg[i]       <= s_strat_template;
-        order_id_reg[i]   <= order_count_reg;
         arm_commit_reg[i] <= s_strat_commit;
         arm_abort_reg[i]  <= s_strat_abort;
         spec_reg[i]       <= (SPEC_EN != 0) && stb_spec_mode[s_strat_session];
