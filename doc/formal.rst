@@ -3,8 +3,8 @@ Formal proofs of the units
 
 We prove four units with SymbiYosys, each at the smallest size that still
 shows the property: the common FIFO, order control, the receive payload FIFO
-and the AXI isolation stage. The sequence accounting proof is described with
-the transmit path and is not repeated here.
+and the AXI isolation stage. The sequence accounting proof runs under its own
+target and is not covered here.
 
 Each unit has a harness in ``dv/formal/<unit>`` that drives every input of the
 unit freely, constrains the neighbours with a few assumptions, and checks the
@@ -17,7 +17,7 @@ The proofs use three engines:
 * ``abc pdr`` for unbounded proofs of the smaller models,
 * ``smtbmc`` k-induction where we wrote the helper invariants that make the
   properties inductive,
-* ``abc bmc3`` for bounded proofs, which state their depth.
+* ``abc bmc3`` or ``smtbmc`` for bounded proofs, which state their depth.
 
 A proof that ends undecided or past its time limit fails the run, so it is
 never counted as a pass.
@@ -29,7 +29,8 @@ Running
 ``make formal-unit-<unit>.<task>`` (for example
 ``make formal-unit-fifo.ram4``), with its log in
 ``build/formal/<unit>_<task>.log``. The jobs are independent, so ``make -j``
-runs them side by side.
+runs them side by side. ``make formal-units-spec`` runs the two rule checks
+described under findings, which fail today.
 
 Common FIFO
 -----------
@@ -46,9 +47,9 @@ the number of entries ahead of it and checks that it leaves exactly when that
 number reaches zero, with its own data. Because the entry is chosen freely,
 this covers loss, duplication and reordering of every entry.
 
-===========================================  ==============================
+===========================================  ==========================================
 property                                     checker assertion
-===========================================  ==============================
+===========================================  ==========================================
 tracked entry leaves in order with its data  ``a_tracked_order``
 tracked entry is still counted               ``a_tracked_inside``
 ``count + free == DEPTH``, count in range    ``a_count_free``, ``a_count_range``
@@ -56,7 +57,7 @@ count steps by push minus pop                ``a_count_step``
 ready exactly when not full, low in reset    ``a_ready_full``, ``a_no_accept_in_reset``
 valid and data held until taken              ``a_valid_held``, ``a_data_held``
 valid follows a non-empty count              ``a_valid_follows``
-===========================================  ==============================
+===========================================  ==========================================
 
 Valid follows a non-empty count in the same cycle in the flop form and within
 three cycles in the RAM form. Three is exact, because two fails.
@@ -92,6 +93,18 @@ A tracked order, chosen freely at its ARM, adds the order id: its final beat
 is the first final beat on its tag after the older ones, it carries the id the
 ARM took, and no second final beat with that id follows.
 
+==============================================  =============================================================================
+property                                        checker assertion
+==============================================  =============================================================================
+ARM opens exactly a free tag                    ``a_arm_opens_free_tag``
+busy only after an ARM                          ``a_busy_from_arm``
+owed count covers the busy bit                  ``a_owed_range``
+no final beat while the order is open           ``a_final_after_free``
+final beat within 10 cycles                     ``a_final_in_time``
+tracked order: no early beat, its id, one beat  ``a_tracked_no_early_final``, ``a_tracked_final_id``, ``a_tracked_one_final``
+no status drop, ready rule                      ``a_no_status_overflow``, ``a_ready_rule``
+==============================================  =============================================================================
+
 Receive payload FIFO
 --------------------
 
@@ -105,7 +118,15 @@ whether the parser kept it, and the engine's decision (commit, trim, length,
 sequence). The parser and engine follow the rules that the checker already
 asserts: writes only into free rows, allocations only with a free slot and
 enough rows, a publish and a decision only for a live slot that is not yet
-decided, and a committed range inside the allocated rows.
+decided, and a committed range inside the allocated rows and no longer than
+a 1,460-byte segment.
+
+The length limit is needed. The unit adds trim and length in 11 bits to find
+the last row, so a committed range that ends past byte 2,047 wraps that sum.
+The proof found this with a range of 25 plus 2,031 bytes, which read two rows
+and moved on to the next segment. The receive MAC limits a frame to
+``MST_MAX_FRAME`` (1,518 bytes), which leaves at most 1,460 bytes of TCP
+payload, so the limit holds in the block. This proof does not check the MAC.
 
 The properties are:
 
@@ -115,6 +136,19 @@ The properties are:
 * every C2H beat belongs to the oldest delivering allocation that has not
   finished, with its session, sequence, length, keep mask and last flag,
 * the kept byte appears at its offset in that beat with its value.
+
+In simulation the checker keeps the same records against the real RAM, with
+the kept byte at row ``ROWS - 3``, lane 21.
+
+================================================  ======================================
+property                                          checker assertion
+================================================  ======================================
+free rows against the records                     ``a_rows_accounted``
+retire in order, after the decision               ``a_retire_decided``, ``a_slots_live``
+beat belongs to the oldest delivering allocation  ``a_beat_expected``
+session, sequence, length, keep and last          ``a_beat_fields``
+kept byte at its offset                           ``a_tracked_byte``
+================================================  ======================================
 
 AXI isolation stage
 -------------------
@@ -136,6 +170,17 @@ The properties are:
   (no AW shown, no W owed, no B or R due),
 * nothing is accepted from or sent to the DMA in reset or while not quiet.
 
+==========================================  =============================================================================
+property                                    checker assertion
+==========================================  =============================================================================
+W beat only after its AW                    ``w_after_aw``
+``awlen + 1`` beats, ``WLAST`` on the last  ``w_burst_length``
+one write burst open                        ``one_write_burst``
+filler beats without strobes                ``filler_no_strobe``
+nothing open when quiet rises               ``quiet_link_clean``
+DMA side closed in reset and until quiet    ``no_request_in_reset``, ``no_response_in_reset``, ``no_write_data_in_reset``
+==========================================  =============================================================================
+
 With at most one cycle of slave delay, the stage stays not quiet for at most
 ``2 * (L + 1) + 3`` cycles, where ``L`` is the longest ``awlen`` or ``arlen``
 of the cut bursts. We proved this bound at ``L`` = 3 (11 cycles) and
@@ -147,7 +192,54 @@ can stall longer.
 Results
 -------
 
-RESULTS_TABLE
+Run times are wall-clock times of single jobs while other jobs ran beside
+them. ``make -j8 formal-units`` takes about 12 minutes, set by
+``rx_fifo.bmc``. A job is named by its target, ``make formal-unit-<job>``.
+
+======================  ================================  ======================  ===========  ===========
+job                     properties                        size                    result       run time
+======================  ================================  ======================  ===========  ===========
+fifo.flop3              all FIFO properties               flops, depth 3          proved       4 s
+fifo.flop4              all FIFO properties               flops, depth 4          proved       7 s
+fifo.ram4               all FIFO properties               RAM form, depth 4       proved       36 s
+fifo.flop4_cover        pop when full, push and pop one   flops, depth 4          all reached  2 s
+                        below full, deepest entry out
+fifo.ram4_cover         the same                          RAM form, depth 4       all reached  3 s
+order_ctrl.prove        ARM opens only a free tag, busy   4 tags, 2 sessions      proved       15 s
+                        only after an ARM, no status
+                        drop, ready rule, queue plus
+                        busy tags at most 8
+order_ctrl.bmc          all order control properties,     4 tags, 2 sessions      bounded, 13  69 s
+                        with owed counts, 10-cycle
+                        latency and the tracked id
+order_ctrl.cover        tracked order done, queue at 5,   4 tags, 2 sessions      all reached  30 s
+                        four busy tags and a start
+rx_fifo.rows            rows freed once, retire order,    128 rows, 2 slots       proved       18 s
+                        retire after decision
+rx_fifo.bmc             all receive FIFO properties,      128 rows, 2 slots       bounded, 12  12 min
+                        with beats and the kept byte
+rx_fifo.cover           kept byte in a third beat, odd    128 rows, 2 slots       all reached  59 s
+                        trim on the fourth allocation
+axi_iso.prove           all stage properties except the   full burst length       proved       5 s
+                        quiet bound
+axi_iso.len3            the same, and quiet within 11     bursts up to 4 beats    proved       26 s
+axi_iso.len7            the same, and quiet within 19     bursts up to 8 beats    proved       40 s
+axi_iso.cover           quiet after open bursts, filler   bursts up to 4 beats    all reached  3 s
+                        WLAST, drained read
+======================  ================================  ======================  ===========  ===========
+
+The unbounded proofs use ``abc pdr`` (``fifo``, ``order_ctrl.prove``,
+``axi_iso.len3`` and ``len7``) or k-induction at depth 6 (``rx_fifo.rows``)
+and depth 4 (``axi_iso.prove``). The k-induction proofs carry helper
+invariants that tie the unit's pointers and counts to the harness records,
+and those are checked as well. A bounded result holds for every input
+sequence of that many cycles from reset.
+
+We checked that the proofs can fail by running them on edited copies of the
+RTL. A read pointer that does not wrap at depth 3 and a RAM-form buffer that
+takes a fourth read each gave a counterexample, and a filler ``WLAST`` one
+beat late left ``axi_iso.prove`` unproved. We also inverted several of the new
+concurrent assertions in their unit tests, and each one fired.
 
 Findings
 --------
@@ -156,9 +248,50 @@ Two rules of the interface document do not hold in the RTL. Both are checked
 by ``make formal-units-spec``, which fails until the RTL or the document is
 changed. Neither is in the simulation checker, so the unit tests still pass.
 
-FINDINGS
+**A tag is free before its final status beat.** The interface document says a
+tag is busy from its ARM until the order's final status beat. The RTL frees
+the slot on the edge that queues the final status, which is at least two
+edges before the beat leaves the status queue, and more behind a backlog. An
+ARM on that tag in between opens a new order instead of getting ``REJ_TAG``.
+A strategy that waits for the status beat, as the document asks, never sees
+this. The shortest counterexample (``make formal-unit-order_ctrl.spec_tag``)
+has sessions not sendable:
+
+=====  ==============================================  ==========================================
+cycle  strategy port                                   seen
+=====  ==============================================  ==========================================
+1      ARM tag 2 (order 0)                             order opened, tag 2 busy
+2      ARM tag 3                                       order 0 rejected at resolution, tag 2 freed
+3      ARM tag 2                                       new order 2 opened (expected ``REJ_TAG``)
+4      (none)                                          status beat tag 2, order 0, ``REJ_SESSION``
+=====  ==============================================  ==========================================
+
+Either the document should say the tag is free once its final status is
+queued, or the slot should stay busy until the beat leaves.
+
+**A PROTOCOL beat carries a stale order id.** The document gives ``PROTOCOL``
+status order id 0. The RTL sends ``order_id_reg`` of the beat's tag, which is
+the id of the tag's last order. That register has no reset, so after reset the
+id is whatever it held. The counterexample
+(``make formal-unit-order_ctrl.spec_protocol``) is one FIELD beat on tag 1
+right after reset: the ``PROTOCOL`` beat two cycles later carries order id
+0xFFFF. Expected 0.
 
 What is not proved
 ------------------
 
-NOT_PROVED
+* The owed-count properties of order control (no final beat before its tag
+  is free, a final beat within 10 cycles of the tag being freed) and the
+  tracked order's id are bounded at 13 cycles. Neither pdr nor k-induction
+  closed them within 15 minutes, even with the queue contents written out as
+  helper invariants.
+* The C2H beat properties of the receive FIFO are bounded at 12 cycles, which
+  reaches the first beats of the first segments only. Its row accounting is
+  unbounded.
+* The quiet bound of the isolation stage is proved only for bursts of up to 8
+  beats.
+* ``rst_bus`` in mid-traffic is not in the isolation stage proof. Every
+  harness does allow ``rst`` at any cycle.
+* Order ids wrap after 65,536 ARMs. An order kept open across that many ARMs
+  on other tags shares its id with a new one, so the tracked-order check is
+  only meaningful within a bounded run.

@@ -44,6 +44,44 @@ module mst_fifo_chk #(
       count == $past(count) + ($past(s_valid && s_ready) ? 1 : 0) - ($past(m_valid && m_ready) ? 1 : 0)
       || $past(rst));
 
+  // TRACKED ENTRY
+  // One entry at a time is followed from push to pop, which shows order, loss and duplication.
+  localparam integer TRACK_W = $clog2(DEPTH + 1);
+  localparam integer FILL_LIMIT = (WIDTH * DEPTH <= 4096) ? 1 : 3;
+
+  wire               track_push = s_valid && s_ready;
+  wire               track_pop = m_valid && m_ready;
+  reg                track_valid;
+  reg  [TRACK_W-1:0] track_ahead;
+  reg  [  WIDTH-1:0] track_data;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      track_valid <= 1'b0;
+    end else if (!track_valid) begin
+      if (track_push) begin
+        track_valid <= 1'b1;
+        track_data  <= s_data;
+        track_ahead <= count - track_pop;
+      end
+    end else if (track_pop) begin
+      if (track_ahead == 0) track_valid <= 1'b0;
+      else track_ahead <= track_ahead - 1'b1;
+    end
+  end
+
+  // Compared with === because entries can carry X from RAM rows that were never written.
+  a_tracked_order :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      track_valid && track_pop && track_ahead == 0 |-> m_data === track_data);
+  a_tracked_inside :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) track_valid |-> track_ahead < count);
+
+  // PROGRESS
+  a_valid_follows :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      count != 0 && !m_valid |-> ##[1:FILL_LIMIT] m_valid);
+
 endmodule
 
 bind mst_fifo mst_fifo_chk #(

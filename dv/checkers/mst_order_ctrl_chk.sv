@@ -23,7 +23,10 @@ module mst_order_ctrl_chk (
     input wire       pt_done_valid,
     input wire [1:0] pt_done_tag,
     input wire [3:0] status_count,
-    input wire       status_overflow
+    input wire       status_overflow,
+    input wire [1:0] s_strat_tag,
+    input wire [1:0] m_strat_status_tag,
+    input wire [15:0] m_strat_status_order_id
 );
 
   localparam [1:0] OP_ARM = 2'd0;
@@ -77,6 +80,96 @@ module mst_order_ctrl_chk (
   a_done_for_live_slot :
   assert property (@(posedge clk) disable iff (rst) pt_done_valid |-> ord_tmpl_busy[pt_done_tag]);
 
+  // TAG OWNERSHIP
+  localparam [3:0] ST_REJ_TAG = 4'd8;
+  localparam [3:0] ST_PROTOCOL = 4'd13;
+  localparam integer STATUS_LATENCY = 10;
+
+  wire arm_accept = s_strat_valid && s_strat_ready && s_strat_op == OP_ARM;
+  wire final_beat = m_strat_status_valid && m_strat_status_code != ST_PROTOCOL &&
+      m_strat_status_code != ST_REJ_TAG;
+
+  a_arm_opens_free_tag :
+  assert property (@(posedge clk) disable iff (rst)
+      ord_meta_rd_en == (arm_accept && !ord_tmpl_busy[s_strat_tag]));
+
+  // Final beats still owed per tag, counted so that an order is matched to its beat in tag order.
+  logic [3:0] owed_count[0:3];
+  logic [3:0] late_count[0:3];
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < 4; t++) begin
+      if (rst) begin
+        owed_count[t] <= 4'd0;
+        late_count[t] <= 4'd0;
+      end else begin
+        owed_count[t] <= owed_count[t] + (ord_meta_rd_en && s_strat_tag == t) -
+            (final_beat && m_strat_status_tag == t);
+        late_count[t] <= (owed_count[t] > {3'd0, ord_tmpl_busy[t]} &&
+            !(final_beat && m_strat_status_tag == t)) ? late_count[t] + 4'd1 : 4'd0;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < 4; g++) begin : g_tag
+    a_busy_from_arm :
+    assert property (@(posedge clk) disable iff (rst)
+        !ord_tmpl_busy[g] ##1 ord_tmpl_busy[g] |-> $past(ord_meta_rd_en && s_strat_tag == g));
+    a_owed_range :
+    assert property (@(posedge clk) disable iff (rst)
+        owed_count[g] <= 4'd9 && owed_count[g] >= {3'd0, ord_tmpl_busy[g]});
+    a_final_after_free :
+    assert property (@(posedge clk) disable iff (rst)
+        final_beat && m_strat_status_tag == g |-> owed_count[g] > {3'd0, ord_tmpl_busy[g]});
+    a_final_in_time :
+    assert property (@(posedge clk) disable iff (rst) late_count[g] < STATUS_LATENCY);
+  end
+
+  // TRACKED ORDER
+  // One order at a time is followed from its ARM to its final beat, which must carry its id.
+  logic [1:0] track_state;
+  logic [1:0] track_tag;
+  logic [15:0] track_id;
+  logic [15:0] arm_count;
+  logic [3:0] track_ahead;  // final beats of older orders on the same tag still to come
+  wire track_beat = final_beat && m_strat_status_tag == track_tag &&
+      m_strat_status_order_id == track_id;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      track_state <= 2'd0;
+      arm_count   <= 16'd0;
+    end else begin
+      if (arm_accept) arm_count <= arm_count + 16'd1;
+      case (track_state)
+        2'd0:
+        if (ord_meta_rd_en) begin
+          track_state <= 2'd1;
+          track_tag   <= s_strat_tag;
+          track_id    <= arm_count;
+          track_ahead <= owed_count[s_strat_tag] - (final_beat && m_strat_status_tag == s_strat_tag);
+        end
+        2'd1: begin
+          if (final_beat && m_strat_status_tag == track_tag) track_ahead <= track_ahead - 4'd1;
+          if (!ord_tmpl_busy[track_tag]) track_state <= 2'd2;
+        end
+        2'd2: begin
+          if (final_beat && m_strat_status_tag == track_tag) track_ahead <= track_ahead - 4'd1;
+          if (track_beat) track_state <= 2'd3;
+        end
+        default: if (ord_meta_rd_en && s_strat_tag == track_tag) track_state <= 2'd0;
+      endcase
+    end
+  end
+
+  a_tracked_no_early_final :
+  assert property (@(posedge clk) disable iff (rst) track_state == 2'd1 |-> !track_beat);
+  a_tracked_final_id :
+  assert property (@(posedge clk) disable iff (rst)
+      track_state == 2'd2 && final_beat && m_strat_status_tag == track_tag |->
+      track_beat == (track_ahead == 4'd0));
+  a_tracked_one_final :
+  assert property (@(posedge clk) disable iff (rst) track_state == 2'd3 |-> !track_beat);
+
 endmodule
 
 bind mst_order_ctrl mst_order_ctrl_chk u_chk (
@@ -103,5 +196,8 @@ bind mst_order_ctrl mst_order_ctrl_chk u_chk (
     .pt_done_valid        (pt_done_valid),
     .pt_done_tag          (pt_done_tag),
     .status_count         (status_count),
-    .status_overflow      (status_overflow)
+    .status_overflow      (status_overflow),
+    .s_strat_tag          (s_strat_tag),
+    .m_strat_status_tag   (m_strat_status_tag),
+    .m_strat_status_order_id(m_strat_status_order_id)
 );

@@ -29,7 +29,16 @@ module mst_rx_fifo_chk #(
     input wire                     inflight_reg,
     input wire                     row_queue_ready,
     input wire                     head_start,
-    input wire                     desc_ready
+    input wire                     desc_ready,
+    input wire [              6:0] prs_rxf_alloc_rows,
+    input wire [            255:0] prs_rxf_wr_data,
+    input wire                     prs_rxf_pub_keep,
+    input wire [              5:0] prs_rxf_pub_session,
+    input wire                     eng_rxc_commit,
+    input wire [             10:0] eng_rxc_trim_front,
+    input wire [             10:0] eng_rxc_len,
+    input wire [             31:0] eng_rxc_seq,
+    input wire [ $clog2(SLOTS) : 0] head_ptr_next
 );
 
   localparam integer SLOT_W = $clog2(SLOTS);
@@ -112,6 +121,154 @@ module mst_rx_fifo_chk #(
       rst
   )) rxf_c2h_valid |-> rxf_c2h_keep[0] && ((rxf_c2h_keep & (rxf_c2h_keep + 16'd1)) == 16'd0) &&
       (rxf_c2h_last || rxf_c2h_keep == 16'hffff));
+
+  // ALLOCATION RECORDS
+  // Every allocation is kept from its alloc to its last C2H beat, so delivery is checked in
+  // allocation order against what the engine decided. One RAM byte is followed into the output.
+  localparam integer ENTRIES = 2 * SLOTS;
+  localparam integer ENTRY_W = $clog2(ENTRIES);
+  localparam integer TRACK_ROW = ROWS - 3;
+  localparam integer TRACK_LANE = 21;
+
+  logic [ENTRY_W:0] alloc_n;
+  logic [ENTRY_W:0] retire_n;
+  logic [ENTRY_W:0] out_n;
+  logic [ ROW_W:0] wr_base;
+  logic [ ROW_W:0] used_rows;
+  logic [     7:0] out_beat;
+  logic [     7:0] track_value;
+  logic            track_known = 1'b0;  // RAM contents survive reset, so this is never cleared
+
+  logic [     6:0] e_rows       [ENTRIES];
+  logic            e_pub        [ENTRIES];
+  logic            e_decided    [ENTRIES];
+  logic            e_deliver    [ENTRIES];
+  logic [    10:0] e_trim       [ENTRIES];
+  logic [    10:0] e_len        [ENTRIES];
+  logic [    31:0] e_seq        [ENTRIES];
+  logic [     5:0] e_session    [ENTRIES];
+  logic            e_has_track  [ENTRIES];
+  logic [    11:0] e_track_index[ENTRIES];
+  logic [     7:0] e_track_byte [ENTRIES];
+
+  function automatic [ENTRY_W:0] latest(input [ENTRY_W:0] next, input [SLOT_W-1:0] slot);
+    logic [ENTRY_W:0] back;
+    back   = (next - 1'b1 - slot) & (SLOTS - 1);
+    latest = next - 1'b1 - back;
+  endfunction
+
+  wire [ENTRY_W-1:0] pub_e = latest(alloc_n, prs_rxf_pub_slot[SLOT_W-1:0]);
+  wire [ENTRY_W-1:0] dec_e = latest(alloc_n, eng_rxc_handle[SLOT_W-1:0]);
+  wire [ENTRY_W-1:0] alloc_e = alloc_n[ENTRY_W-1:0];
+  wire [ENTRY_W-1:0] retire_e = retire_n[ENTRY_W-1:0];
+  wire decide = eng_rxc_valid && !eng_rxc_handle[5];
+  wire retire = head_ptr_next != head_ptr_reg;
+  wire c2h_beat = rxf_c2h_valid && rxf_c2h_ready;
+  wire [ENTRY_W:0] live_count = alloc_n - retire_n;
+
+  // Discarded allocations ahead of the output are passed over, as the head does.
+  logic [ENTRY_W:0] exp_n;
+  always_comb begin
+    exp_n = out_n;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (exp_n != alloc_n && e_decided[exp_n[ENTRY_W-1:0]] && !e_deliver[exp_n[ENTRY_W-1:0]])
+        exp_n = exp_n + 1'b1;
+    end
+  end
+  wire [ENTRY_W-1:0] exp_e = exp_n[ENTRY_W-1:0];
+
+  wire [ROW_W-1:0] wr_row = wr_base[ROW_W-1:0] + prs_rxf_wr_offset;
+  wire track_write = prs_rxf_wr_valid && wr_row == TRACK_ROW;
+  wire [7:0] write_byte = prs_rxf_wr_data[TRACK_LANE*8+:8];
+  wire [ROW_W-1:0] track_rel = ROW_W'(TRACK_ROW) - wr_base[ROW_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (track_write) begin
+      track_value <= write_byte;
+      track_known <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      alloc_n   <= '0;
+      retire_n  <= '0;
+      out_n     <= '0;
+      wr_base   <= '0;
+      used_rows <= '0;
+      out_beat  <= '0;
+    end else begin
+      if (prs_rxf_alloc_valid) begin
+        e_rows[alloc_e]        <= prs_rxf_alloc_rows;
+        e_pub[alloc_e]         <= 1'b0;
+        e_decided[alloc_e]     <= 1'b0;
+        e_deliver[alloc_e]     <= 1'b0;
+        e_has_track[alloc_e]   <= track_rel < prs_rxf_alloc_rows && (track_known || track_write);
+        e_track_index[alloc_e] <= {track_rel[6:0], 5'(TRACK_LANE)};
+        e_track_byte[alloc_e]  <= track_write ? write_byte : track_value;
+        alloc_n                <= alloc_n + 1'b1;
+        wr_base                <= wr_base + prs_rxf_alloc_rows;
+      end
+      if (prs_rxf_pub_valid) begin
+        e_session[pub_e] <= prs_rxf_pub_session;
+        if (prs_rxf_pub_keep) begin
+          e_pub[pub_e] <= 1'b1;
+        end else begin
+          e_decided[pub_e] <= 1'b1;
+          e_deliver[pub_e] <= 1'b0;
+        end
+      end
+      if (decide) begin
+        e_decided[dec_e] <= 1'b1;
+        e_deliver[dec_e] <= eng_rxc_commit && eng_rxc_len != 0;
+        e_trim[dec_e]    <= eng_rxc_trim_front;
+        e_len[dec_e]     <= eng_rxc_len;
+        e_seq[dec_e]     <= eng_rxc_seq;
+      end
+      if (retire) retire_n <= retire_n + 1'b1;
+      used_rows <= used_rows + (prs_rxf_alloc_valid ? prs_rxf_alloc_rows : 0) -
+          (retire ? e_rows[retire_e] : 0);
+      if (c2h_beat && rxf_c2h_last) begin
+        out_n    <= exp_n + 1'b1;
+        out_beat <= '0;
+      end else begin
+        out_n <= exp_n;
+        if (c2h_beat) out_beat <= out_beat + 1'b1;
+      end
+    end
+  end
+
+  // EXPECTED BEAT
+  wire [10:0] exp_len = e_len[exp_e];
+  wire [10:0] exp_last_beat = (exp_len - 1'b1) >> 4;
+  wire exp_last = {3'd0, out_beat} == exp_last_beat;
+  wire [10:0] exp_rem = exp_len - {out_beat, 4'd0};
+  wire [15:0] exp_keep = exp_last ? ~(16'hffff << exp_rem[4:0]) : 16'hffff;
+  wire [11:0] track_offset = e_track_index[exp_e] - {1'b0, e_trim[exp_e]};
+  wire track_in_beat = e_has_track[exp_e] && e_track_index[exp_e] >= {1'b0, e_trim[exp_e]} &&
+      e_track_index[exp_e] < {1'b0, e_trim[exp_e]} + {1'b0, exp_len} &&
+      track_offset[11:4] == out_beat;
+
+  // ROWS FREED ONCE
+  a_rows_accounted :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) rxf_free_rows == ROWS - used_rows);
+  a_retire_decided :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      retire |-> retire_n != alloc_n && e_decided[retire_e]);
+  a_slots_live :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) live_count <= SLOTS);
+
+  // COMMITTED PAYLOAD IN ORDER
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      rxf_c2h_valid |-> exp_n != alloc_n && e_decided[exp_e] && e_deliver[exp_e]);
+  a_beat_fields :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      rxf_c2h_valid |-> rxf_c2h_session == e_session[exp_e] && rxf_c2h_seq == e_seq[exp_e] &&
+      rxf_c2h_len == exp_len && rxf_c2h_last == exp_last && rxf_c2h_keep == exp_keep);
+  a_tracked_byte :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      rxf_c2h_valid && track_in_beat |-> rxf_c2h_data[track_offset[3:0]*8+:8] == e_track_byte[exp_e]);
 
 endmodule
 

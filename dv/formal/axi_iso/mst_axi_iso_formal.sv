@@ -1,0 +1,287 @@
+// Formal harness of mst_axi_iso between a one-burst DMA and a fair AXI slave.
+module mst_axi_iso_formal #(
+    parameter integer STALL = 1,          // cycles a due ready or response may stay low
+    parameter integer MAX_LEN = 255,      // longest burst, beats minus one
+    parameter integer QUIET_LIMIT = 0     // most cycles spent not quiet, 0 for no check
+) (
+    input wire       clk,
+    input wire       rst,
+    input wire       rst_bus,
+    // DMA side
+    input wire       s_axi_awid,
+    input wire [3:0] s_axi_awaddr,
+    input wire [7:0] s_axi_awlen,
+    input wire       s_axi_awvalid,
+    input wire [7:0] s_axi_wdata,
+    input wire       s_axi_wstrb,
+    input wire       s_axi_wlast,
+    input wire       s_axi_wvalid,
+    input wire       s_axi_bready,
+    input wire       s_axi_arid,
+    input wire [3:0] s_axi_araddr,
+    input wire [7:0] s_axi_arlen,
+    input wire       s_axi_arvalid,
+    input wire       s_axi_rready,
+    // slave side
+    input wire       m_axi_awready,
+    input wire       m_axi_wready,
+    input wire [1:0] m_axi_bresp,
+    input wire       m_axi_bvalid,
+    input wire       m_axi_arready,
+    input wire [7:0] m_axi_rdata,
+    input wire [1:0] m_axi_rresp,
+    input wire       m_axi_rlast,
+    input wire       m_axi_rvalid
+);
+
+  wire       s_axi_awready;
+  wire       s_axi_wready;
+  wire [1:0] s_axi_bresp;
+  wire       s_axi_bvalid;
+  wire       s_axi_arready;
+  wire [7:0] s_axi_rdata;
+  wire [1:0] s_axi_rresp;
+  wire       s_axi_rlast;
+  wire       s_axi_rvalid;
+  wire       m_axi_awid;
+  wire [3:0] m_axi_awaddr;
+  wire [7:0] m_axi_awlen;
+  wire       m_axi_awvalid;
+  wire [7:0] m_axi_wdata;
+  wire       m_axi_wstrb;
+  wire       m_axi_wlast;
+  wire       m_axi_wvalid;
+  wire       m_axi_bready;
+  wire       m_axi_arid;
+  wire [3:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire       m_axi_arvalid;
+  wire       m_axi_rready;
+  wire       quiet;
+
+  mst_axi_iso #(
+      .ADDR_W(4),
+      .DATA_W(8),
+      .ID_W  (1)
+  ) dut (.*);
+
+  reg past_valid = 1'b0;
+  always @(posedge clk) past_valid <= 1'b1;
+
+  // DMA MODEL
+  // One write and one read burst at a time, W after its AW, and all of it forgotten in reset.
+  wire dma_aw = s_axi_awvalid && s_axi_awready;
+  wire dma_w = s_axi_wvalid && s_axi_wready;
+  wire dma_b = s_axi_bvalid && s_axi_bready;
+  wire dma_ar = s_axi_arvalid && s_axi_arready;
+  wire dma_r_last = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+  reg dma_write_open = 1'b0;
+  reg [8:0] dma_w_owed = 9'd0;
+  reg dma_read_open = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst || rst_bus) begin
+      dma_write_open <= 1'b0;
+      dma_w_owed     <= 9'd0;
+      dma_read_open  <= 1'b0;
+    end else begin
+      if (dma_aw) begin
+        dma_write_open <= 1'b1;
+        dma_w_owed     <= {1'b0, s_axi_awlen} + 9'd1;
+      end else if (dma_w) begin
+        dma_w_owed <= dma_w_owed - 9'd1;
+      end
+      if (dma_b) dma_write_open <= 1'b0;
+      if (dma_ar) dma_read_open <= 1'b1;
+      else if (dma_r_last) dma_read_open <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    if (!past_valid) assume (rst_bus && rst);
+    else assume (!rst_bus);
+    if (s_axi_awvalid) assume (!dma_write_open && s_axi_awlen <= MAX_LEN);
+    if (s_axi_arvalid) assume (!dma_read_open && s_axi_arlen <= MAX_LEN);
+    if (s_axi_wvalid) assume (dma_w_owed != 9'd0 && s_axi_wlast == (dma_w_owed == 9'd1));
+  end
+
+  // SLAVE MODEL
+  reg        aw_seen = 1'b0;  // the AW on the link was counted
+  reg  [1:0] w_queue_count = 2'd0;
+  reg  [7:0] w_queue_len         [0:1];
+  reg  [8:0] w_beat = 9'd0;
+  reg  [2:0] b_aw_count = 3'd0;
+  reg  [2:0] b_w_count = 3'd0;
+  reg  [1:0] r_queue_count = 2'd0;
+  reg  [7:0] r_queue_len         [0:1];
+  reg  [8:0] r_beat = 9'd0;
+
+  wire       aw_issue = m_axi_awvalid && !aw_seen;
+  wire       aw_fire = m_axi_awvalid && m_axi_awready;
+  wire       w_fire = m_axi_wvalid && m_axi_wready;
+  wire       w_fire_last = w_fire && m_axi_wlast;
+  wire       b_fire = m_axi_bvalid && m_axi_bready;
+  wire       ar_fire = m_axi_arvalid && m_axi_arready;
+  wire       r_fire = m_axi_rvalid && m_axi_rready;
+  wire       b_due = b_aw_count != 3'd0 && b_w_count != 3'd0;
+  wire       r_due = r_queue_count != 2'd0;
+
+  always @(posedge clk) begin
+    if (rst_bus) begin
+      aw_seen       <= 1'b0;
+      w_queue_count <= 2'd0;
+      w_beat        <= 9'd0;
+      b_aw_count    <= 3'd0;
+      b_w_count     <= 3'd0;
+      r_queue_count <= 2'd0;
+      r_beat        <= 9'd0;
+    end else begin
+      aw_seen <= m_axi_awvalid && !m_axi_awready;
+
+      // W bursts against AWs in issue order
+      if (w_fire_last) begin
+        w_beat <= 9'd0;
+        w_queue_len[0] <= w_queue_len[1];
+        if (aw_issue) begin
+          if (w_queue_count == 2'd1) w_queue_len[0] <= m_axi_awlen;
+          else w_queue_len[1] <= m_axi_awlen;
+        end else begin
+          w_queue_count <= w_queue_count - 2'd1;
+        end
+      end else begin
+        if (w_fire) w_beat <= w_beat + 9'd1;
+        if (aw_issue) begin
+          w_queue_len[w_queue_count[0]] <= m_axi_awlen;
+          w_queue_count <= w_queue_count + 2'd1;
+        end
+      end
+
+      b_aw_count <= b_aw_count + aw_fire - b_fire;
+      b_w_count  <= b_w_count + w_fire_last - b_fire;
+
+      // read bursts
+      if (r_fire && m_axi_rlast) begin
+        r_beat <= 9'd0;
+        r_queue_len[0] <= r_queue_len[1];
+        if (ar_fire) begin
+          if (r_queue_count == 2'd1) r_queue_len[0] <= m_axi_arlen;
+          else r_queue_len[1] <= m_axi_arlen;
+        end else begin
+          r_queue_count <= r_queue_count - 2'd1;
+        end
+      end else begin
+        if (r_fire) r_beat <= r_beat + 9'd1;
+        if (ar_fire) begin
+          r_queue_len[r_queue_count[0]] <= m_axi_arlen;
+          r_queue_count <= r_queue_count + 2'd1;
+        end
+      end
+    end
+  end
+
+  // Responses only when due, held until taken, and no ready or response late by more than STALL.
+  reg [3:0] aw_stall = 4'd0;
+  reg [3:0] w_stall = 4'd0;
+  reg [3:0] ar_stall = 4'd0;
+  reg [3:0] b_stall = 4'd0;
+  reg [3:0] r_stall = 4'd0;
+  always @(posedge clk) begin
+    aw_stall <= (m_axi_awvalid && !m_axi_awready) ? aw_stall + 4'd1 : 4'd0;
+    w_stall  <= (m_axi_wvalid && !m_axi_wready) ? w_stall + 4'd1 : 4'd0;
+    ar_stall <= (m_axi_arvalid && !m_axi_arready) ? ar_stall + 4'd1 : 4'd0;
+    b_stall  <= (b_due && !m_axi_bvalid) ? b_stall + 4'd1 : 4'd0;
+    r_stall  <= (r_due && !m_axi_rvalid) ? r_stall + 4'd1 : 4'd0;
+  end
+
+  always @(*) begin
+    if (aw_stall >= STALL) assume (m_axi_awready);
+    if (w_stall >= STALL) assume (m_axi_wready);
+    if (ar_stall >= STALL) assume (m_axi_arready);
+    if (b_due && b_stall >= STALL) assume (m_axi_bvalid);
+    if (r_due && r_stall >= STALL) assume (m_axi_rvalid);
+    if (m_axi_bvalid) assume (b_due);
+    if (m_axi_rvalid) assume (r_due && m_axi_rlast == (r_beat == {1'b0, r_queue_len[0]}));
+  end
+
+  always @(posedge clk) begin
+    if (past_valid && !rst_bus && !$past(rst_bus)) begin
+      if ($past(m_axi_bvalid && !m_axi_bready)) assume (m_axi_bvalid);
+      if ($past(m_axi_rvalid && !m_axi_rready)) assume (m_axi_rvalid);
+    end
+  end
+
+  // QUIET COUNT
+  reg [9:0] orphan_cycles = 10'd0;
+  always @(posedge clk) begin
+    if (quiet) orphan_cycles <= 10'd0;
+    else if (orphan_cycles != 10'h3ff) orphan_cycles <= orphan_cycles + 10'd1;
+  end
+
+  // PROPERTIES
+  always @(posedge clk) begin
+    if (past_valid && !rst_bus) begin
+      // W beats per AW, WLAST on the last
+      if (m_axi_wvalid) begin
+        assert (w_queue_count != 2'd0 || aw_issue);
+        if (w_queue_count != 2'd0)
+          assert (m_axi_wlast == (w_beat == {1'b0, w_queue_len[0]}));
+        else
+          assert (m_axi_wlast == (m_axi_awlen == 8'd0));
+      end
+      assert (w_queue_count <= 2'd1);
+      assert (r_queue_count <= 2'd1);
+
+      // work of an earlier DMA life
+      if (!quiet && m_axi_wvalid) assert (m_axi_wstrb == 1'b0);
+      if (QUIET_LIMIT != 0) assert (orphan_cycles <= QUIET_LIMIT);
+      if ($past(!quiet) && quiet) begin
+        assert (!m_axi_awvalid && !aw_seen && w_queue_count == 2'd0 && w_beat == 9'd0);
+        assert (b_aw_count == 3'd0 && b_w_count == 3'd0 && r_queue_count == 2'd0);
+      end
+
+      // the DMA side is closed in reset and until quiet
+      if (rst || !quiet) begin
+        assert (!s_axi_awready && !s_axi_arready && !s_axi_wready);
+        assert (!s_axi_bvalid && !s_axi_rvalid);
+      end
+    end
+  end
+
+  // COUNTS OF THE STAGE AGAINST BOTH MODELS
+  // These hold the unbounded proof together at full burst length.
+  wire [8:0] link_w_owed = ((w_queue_count != 2'd0) ? {1'b0, w_queue_len[0]} + 9'd1 - w_beat : 9'd0) +
+      (aw_issue ? {1'b0, m_axi_awlen} + 9'd1 : 9'd0);
+  always @(posedge clk) begin
+    if (past_valid && !rst_bus) begin
+      assert (dut.w_beats_reg == link_w_owed);
+      if (w_queue_count == 2'd0) assert (w_beat == 9'd0);
+      else assert (w_beat <= {1'b0, w_queue_len[0]});
+      if (r_queue_count == 2'd0) assert (r_beat == 9'd0);
+      else assert (r_beat <= {1'b0, r_queue_len[0]});
+      if (aw_seen) assert (m_axi_awvalid);
+      assert (dut.b_open_reg <= 3'd1 && dut.r_open_reg <= 3'd1 && b_w_count <= 3'd1);
+      if (dma_w_owed != 9'd0) assert (dma_write_open);
+      if (b_w_count != 3'd0) assert (dut.w_beats_reg == 9'd0 && dut.b_open_reg != 3'd0);
+      assert ({1'b0, dut.b_open_reg} == {1'b0, b_aw_count} + {3'b000, dut.aw_valid_reg});
+      assert ({1'b0, dut.r_open_reg} == {2'b00, r_queue_count} + {3'b000, dut.ar_valid_reg});
+      assert ({1'b0, w_queue_count} <= dut.b_open_reg);
+      if (dut.w_beats_reg != 9'd0) assert (dut.b_open_reg != 3'd0);
+      if (dut.orphan_reg) assert (dma_w_owed == 9'd0 && !dma_write_open && !dma_read_open);
+      if (!dut.orphan_reg) begin
+        assert (dma_w_owed == dut.w_beats_reg);
+        assert (dma_write_open == (dut.b_open_reg != 3'd0));
+        assert (dma_read_open == (dut.r_open_reg != 3'd0));
+      end
+    end
+  end
+
+  // COVER
+  always @(posedge clk) begin
+    if (past_valid && !rst_bus) begin
+      cover ($past(!quiet) && quiet && $past(w_queue_count != 2'd0, 2));
+      cover (!quiet && m_axi_wvalid && m_axi_wlast && w_beat == 9'd2);
+      cover (!quiet && m_axi_rvalid && m_axi_rlast);
+    end
+  end
+
+endmodule

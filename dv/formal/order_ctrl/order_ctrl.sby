@@ -1,0 +1,36 @@
+[tasks]
+prove
+bmc
+spec_tag spec
+spec_protocol spec
+cover
+
+[options]
+timeout 1800
+prove: mode prove
+bmc: mode bmc
+bmc: depth 13
+spec: mode bmc
+spec: depth 12
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+spec: smtbmc yices
+cover: smtbmc yices
+
+[script]
+spec_tag: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal -G SPEC_CHECKS=1
+spec_protocol: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal -G SPEC_CHECKS=2
+bmc: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal
+prove: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal -G TRACK_CHECKS=0 -G COUNT_CHECKS=0
+cover: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal
+prep -top mst_order_ctrl_formal
+
+[files]
+../../../rtl/include/mst_defs.vh
+../../../rtl/order/mst_order_mpq.v
+../../../rtl/order/mst_order_ctrl.v
+mst_order_ctrl_formal.sv
