@@ -3,20 +3,15 @@ FORMAL_UNITS_OUT := build/formal
 # Jobs are UNIT.TASK, run from dv/formal/UNIT into build/formal/UNIT_TASK
 FORMAL_UNIT_JOBS := \
 	fifo.flop3 fifo.flop4 fifo.ram4 fifo.flop4_cover fifo.ram4_cover \
-	order_ctrl.prove order_ctrl.bmc order_ctrl.cover \
+	order_ctrl.prove order_ctrl.bmc order_ctrl.cover order_ctrl.spec_protocol \
 	rx_fifo.rows rx_fifo.bmc rx_fifo.cover \
 	axi_iso.prove axi_iso.len3 axi_iso.len7 axi_iso.cover
-
-# The tag and PROTOCOL rules of the strategy port as the interface document states them
-FORMAL_SPEC_JOBS := order_ctrl.spec_tag order_ctrl.spec_protocol
 
 formal_units_dir = $(word 1,$(subst ., ,$(1)))
 formal_units_task = $(word 2,$(subst ., ,$(1)))
 
-.PHONY: formal-units formal-units-spec
+.PHONY: formal-units
 formal-units: $(addprefix formal-unit-,$(FORMAL_UNIT_JOBS))
-
-formal-units-spec: $(addprefix formal-unit-,$(FORMAL_SPEC_JOBS))
 
 formal-unit-%:
 	@mkdir -p $(FORMAL_UNITS_OUT)

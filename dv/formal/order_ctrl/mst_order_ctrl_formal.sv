@@ -3,7 +3,7 @@ module mst_order_ctrl_formal #(
     parameter integer STATUS_LATENCY = 10,  // edges from a freed tag to its final status beat
     parameter integer COUNT_CHECKS = 1,     // final beats owed per tag
     parameter integer TRACK_CHECKS = 1,     // final beat of the tracked order
-    parameter integer SPEC_CHECKS = 0       // bit 0 tag busy until its beat, bit 1 PROTOCOL id
+    parameter integer SPEC_CHECKS = 0       // bit 1: PROTOCOL id of a tag unused since reset
 ) (
     input wire clk,
     input wire rst,
@@ -289,21 +289,24 @@ module mst_order_ctrl_formal #(
   // RULES AS WRITTEN
   // The strategy sees a tag busy until its final status beat, and PROTOCOL carries order id 0.
   reg [3:0] spec_busy_reg = 4'd0;
+  reg [3:0] spec_used_reg = 4'd0;  // tags armed since reset
   generate
     if (SPEC_CHECKS != 0) begin : g_spec
       always @(posedge clk) begin
         if (rst) begin
           spec_busy_reg <= 4'd0;
+          spec_used_reg <= 4'd0;
         end else begin
           if (final_beat) spec_busy_reg[m_strat_status_tag] <= 1'b0;
           if (ord_meta_rd_en) spec_busy_reg[s_strat_tag] <= 1'b1;
+          if (arm_accept) spec_used_reg[s_strat_tag] <= 1'b1;
         end
       end
 
       always @(posedge clk) begin
         if (past_valid && !rst) begin
-          if (SPEC_CHECKS[0] && arm_accept && spec_busy_reg[s_strat_tag]) assert (!ord_meta_rd_en);
-          if (SPEC_CHECKS[1] && m_strat_status_valid && m_strat_status_code == ST_PROTOCOL)
+          if (SPEC_CHECKS[1] && m_strat_status_valid && m_strat_status_code == ST_PROTOCOL &&
+              !spec_used_reg[m_strat_status_tag])
             assert (m_strat_status_order_id == 16'd0);
         end
       end

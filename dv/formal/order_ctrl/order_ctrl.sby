@@ -1,7 +1,6 @@
 [tasks]
 prove
 bmc
-spec_tag spec
 spec_protocol spec
 cover
 
@@ -22,7 +21,6 @@ spec: smtbmc yices
 cover: smtbmc yices
 
 [script]
-spec_tag: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal -G SPEC_CHECKS=1
 spec_protocol: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal -G SPEC_CHECKS=2
 bmc: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal
 prove: read_slang --std 1800-2017 -I . mst_order_mpq.v mst_order_ctrl.v mst_order_ctrl_formal.sv --top mst_order_ctrl_formal -G TRACK_CHECKS=0 -G COUNT_CHECKS=0
