@@ -80,6 +80,18 @@ of each input is taken from the specification's table of last accepted edges
 the edge on which its order ends gets ``PROTOCOL`` unless it caused the end
 (an abort, or a commit that found a late field missing).
 
+A miss can take effect before the start word leaves. This happens on a FIX
+template without a slot, whose ASCII deadline t + C - 8 is edge t - 2 except
+with the VLAN tag on a lane-4 start (t - 1). A field missing on t - 2 ends
+the order ``LATE_MISS`` on its start decision edge t - 1, no frame is sent and
+no sequence space is used, and later beats of the order get ``PROTOCOL``. The
+start edge of such an order is not seen on the wire, so the scoreboard looks
+for the latest start edge and lane that end the order before its start with
+the reported code. The search runs from the status edge down to the earliest
+start the specification allows (three edges after the ARM for a speculative
+order, the edge after the commit for a conservative one). The order's field
+slips are then counted against that start.
+
 An ASCII field holds a digit in every position but the sign and the point,
 so a full field has no zero in front of the point (width 4 and scale 2 give
 ``-.24`` for -24). The model and the scapy case generator follow the same
@@ -144,10 +156,14 @@ abort-commit-same-beat          commit and abort on one beat in flight     ``ABO
                                 and ASCII values with commit
 field-deadline                  a field of every kind on its deadline      slip 0 and +1 for binary, ASCII  C, DR1.9,
                                 edge and one edge late, slot and no slot,  and FIX, lane                    DR1.10, DR2.1
-                                FIX, both start lanes. The lane planned by
-                                the MAC is not visible, so a case that
-                                starts on the other lane is tried again, up
-                                to four times
+                                FIX, both start lanes. The lane planned
+                                by the MAC is not visible, so a case that
+                                starts on the other lane is tried again,
+                                up to four times. The late FIX field ends
+                                its order at the start decision with no
+                                frame, and that case counts as hit when
+                                the model puts the end on the edge before
+                                the aimed start word
 csum-ffff                       a field value chosen so that the TCP sum   checksum 0x0000                  C, R1
                                 is 0xFFFF
 seq-wrap-retx                   ISS 0xFFFFFF00, the order that spans 2^32  retransmission across the wrap   C, R1
@@ -183,13 +199,13 @@ reset-core-random               the same from a random start state         rando
 reset-bus                       ``rst_bus`` alone while order records      AXI link quiet in reset          RST, DR2.6
                                 stream to the event ring and orders keep
                                 flowing. The DMA registers read their
-                                reset values afterwards, the event ring is
-                                programmed again, and two more orders
+                                reset values afterwards, the event ring
+                                is programmed again, and two more orders
                                 must reach it
 latency-targets                 arm to start word and commit to start      worst case of 16 each            T
-                                word on an idle link, on a speculative and
-                                a conservative session set up before the
-                                open
+                                word on an idle link, on a speculative
+                                and a conservative session set up before
+                                the open
 sustained-rate                  200 orders of 64-byte frames aimed at one  edges per order, arms taken on   T, DR1.11
                                 per 10.5 words on one session              their edge
 order-conservative-nospec       order-conservative in the build without    ``SPEC_EN`` = 0                  shipped builds
@@ -235,7 +251,8 @@ target                   checks
 test-model-selftest      RFC 1071 example, CRC-32 check value, sequence comparison across the
                          wrap, RTT vectors worked by hand, 64 frames against scapy, 218 ASCII
                          conversions against Python, FIX BodyLength and CheckSum, balance slot
-                         sum over 500 random templates, deadline and outcome rules
+                         sum over 500 random templates, deadline and outcome rules, a FIX
+                         field missed before the start
 test-bfm-selftest        two PCS models back to back (both lanes, /E/, bad FCS, missing /T/),
                          the peer against model-built frames (handshake across the wrap, ACKs,
                          retransmission compare, loss, window, duplication, RST), AXI memory
@@ -272,13 +289,7 @@ Status
 ------
 
 The model and BFM self-tests pass in the simulator and in Verilator, and the
-committed scapy cases are current. Of the top-level tests, 24 pass. Two fail
-on one case, and we read the specification there as the testbench does.
-
-* field-deadline and campaign-short: on a FIX template without a slot that
-  starts speculatively, a field's last accepted edge falls before the start
-  word. A FIELD accepted on the edge after it gets no ``PROTOCOL`` status,
-  and the frame is started and then error-terminated instead of not being
-  sent.
+committed scapy cases are current. All 26 top-level tests pass with seed 1,
+and so do the 41 unit tests.
 
 The 100,000-frame campaign has not been run.

@@ -609,6 +609,8 @@ package mst_model_pkg;
     longint    reset_edge  = -1;   // session reset while the order was open
     longint    start_edge  = -1;   // start word left, -1 while not started
     bit        lane4;
+    longint    planned_start = -1; // start word edge of an order that ended at its start decision
+    bit        planned_lane4;
     bit [31:0] seq;
     bit [15:0] order_id;
 
@@ -626,10 +628,10 @@ package mst_model_pkg;
   // outranks a miss, which outranks the good decision.
   function automatic bit [3:0] order_outcome(mst_session_cfg cfg, mst_template t, mst_order o,
                                              output longint final_edge);
-    longint best_edge, decide, deadline;
+    longint best_edge, decide, deadline, start;
     int best_rank;
     bit [3:0] best_code;
-    bit all_fields;
+    bit all_fields, lane4;
 
     best_edge = -1;
     best_rank = 4;
@@ -648,21 +650,46 @@ package mst_model_pkg;
       if (!all_fields) offer(best_edge, best_rank, best_code, o.commit_edge, 2, MST_ST_LATE_MISS);
     end
 
-    // Deadlines fixed at the start
-    if (o.start_edge >= 0) begin
+    // Deadlines fixed at the start, or at the start decision of an order that never left
+    start = (o.start_edge >= 0) ? o.start_edge : o.planned_start;
+    lane4 = (o.start_edge >= 0) ? o.lane4 : o.planned_lane4;
+    if (start >= 0) begin
       foreach (t.field[i]) begin
         if (!t.field[i].valid) continue;
-        deadline = o.start_edge + field_deadline(cfg, t, i, o.lane4);
+        deadline = start + field_deadline(cfg, t, i, lane4);
         if (!o.present[i] || o.field_edge[i] > deadline)
           offer(best_edge, best_rank, best_code, deadline + 1, 2, MST_ST_LATE_MISS);
       end
-      decide = o.start_edge + commit_deadline(cfg, t.length(), o.lane4);
+      decide = start + commit_deadline(cfg, t.length(), lane4);
       if (o.commit_edge < 0 || o.commit_edge > decide)
         offer(best_edge, best_rank, best_code, decide + 1, 2, MST_ST_LATE_MISS);
       else offer(best_edge, best_rank, best_code, decide, 3, MST_ST_SENT);
     end
     final_edge = best_edge;
     return best_code;
+  endfunction
+
+  // An order whose field deadline passed before its start word could leave on edge t ends on its
+  // start decision edge t - 1 and sends nothing. The start edge is not seen on the wire then, so
+  // this finds the latest start edge and lane, no later than the status edge, that end the order
+  // before its start with the given code. The order keeps them when one is found. A speculative
+  // start word leaves no earlier than three edges after the ARM, a conservative one after the commit.
+  function automatic bit ended_before_start(mst_session_cfg cfg, mst_template t, mst_order o,
+                                            longint status_edge, bit [3:0] code);
+    longint final_edge, earliest;
+    o.start_edge = -1;
+    o.planned_start = -1;
+    if (o.speculative) earliest = o.arm_edge + 3;
+    else if (o.commit_edge >= 0) earliest = o.commit_edge + 1;
+    else return 1'b0;
+    for (longint start = status_edge; start >= earliest; start--)
+      for (int lane = 0; lane < 2; lane++) begin
+        o.planned_start = start;
+        o.planned_lane4 = lane[0];
+        if (order_outcome(cfg, t, o, final_edge) == code && final_edge < start) return 1'b1;
+      end
+    o.planned_start = -1;
+    return 1'b0;
   endfunction
 
   function automatic void offer(ref longint best_edge, ref int best_rank, ref bit [3:0] best_code,

@@ -48,7 +48,7 @@ package mst_tb_pkg;
   typedef struct {
     bit [1:0] kind;
     int       width;
-    int       slip;          // acceptance edge minus deadline edge, -1000 when the order never started
+    int       slip;          // acceptance edge minus deadline edge, -1000 when no start edge is known
   } field_cover_t;
 
   // Latency figures of one run, reported against their targets
@@ -503,6 +503,10 @@ package mst_tb_pkg;
         if (o.start_edge < 0 && now < finals[i].status.at_edge + 64) continue;
         if (o.start_edge >= 0 && now < finals[i].status.at_edge + 8) continue;
         code = order_outcome(cfg[o.session], tmpl[o.session][o.tmpl], o, decided);
+        if (o.start_edge < 0 && (code == MST_ST_SENT || code != finals[i].status.code) &&
+            ended_before_start(cfg[o.session], tmpl[o.session][o.tmpl], o, finals[i].status.at_edge,
+                               finals[i].status.code))
+          code = order_outcome(cfg[o.session], tmpl[o.session][o.tmpl], o, decided);
         judge_beats(o, decided, code);
         cover_order(o, finals[i].status.code);
         if (o.start_edge < 0 && code == MST_ST_SENT)
@@ -567,7 +571,10 @@ package mst_tb_pkg;
         if (!t.field[i].valid || !o.present[i]) continue;
         f.kind = t.field[i].kind;
         f.width = t.field[i].width;
-        f.slip = c.started ? int'(o.field_edge[i] - o.start_edge) - field_deadline(k, t, i, o.lane4) : -1000;
+        if (c.started) f.slip = int'(o.field_edge[i] - o.start_edge) - field_deadline(k, t, i, o.lane4);
+        else if (o.planned_start >= 0)
+          f.slip = int'(o.field_edge[i] - o.planned_start) - field_deadline(k, t, i, o.planned_lane4);
+        else f.slip = -1000;
         field_samples.push_back(f);
       end
     endfunction

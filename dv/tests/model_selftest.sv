@@ -298,6 +298,28 @@ module mst_model_selftest;
     o = new();
     o.commit_edge = 101;
     check(order_outcome(cfg, t, o, decided) == MST_ST_LATE_MISS, "commit with a field missing");
+
+    // FIX ASCII field without a slot, due two edges before the start word
+    t = new();
+    for (int i = 0; i < 64; i++) t.payload.push_back(8'h30);
+    t.fix_en = 1'b1;
+    t.field[0] = '{1'b1, 20, MST_FK_ASCII, 8, 2, 1'b0, 64'd999999};
+    check(field_deadline(cfg, t, 0, 1'b0) == -2 && field_deadline(cfg, t, 0, 1'b1) == -2, "FIX field before the start");
+    o = new();
+    o.arm_edge = 100;
+    o.speculative = 1'b1;
+    o.present[0] = 1'b1;
+    o.field_edge[0] = 102;
+    o.commit_edge = 102;
+    check(ended_before_start(cfg, t, o, 103, MST_ST_LATE_MISS) && o.planned_start == 103 &&
+          order_outcome(cfg, t, o, decided) == MST_ST_LATE_MISS && decided == 102, "FIX field missed at the start decision");
+    o = new();
+    o.arm_edge = 100;
+    o.speculative = 1'b1;
+    o.present[0] = 1'b1;
+    o.field_edge[0] = 101;
+    o.commit_edge = 101;
+    check(!ended_before_start(cfg, t, o, 103, MST_ST_LATE_MISS) && o.planned_start < 0, "FIX field on its deadline");
   endtask
 
   initial begin

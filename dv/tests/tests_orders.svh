@@ -139,13 +139,18 @@ endtask
 // The MAC plans the start lane at the end of the previous frame, and the plan is not visible, so a
 // case that started elsewhere than aimed returns with hit low and is tried again, first on the other
 // lane than the one it saw and then on the same.
+// A late field whose deadline falls before the start decision ends the order there with no frame.
+// Such a case hits when the aimed start predicts it and the model ends the order on the edge before
+// the aimed start word.
 task automatic deadline_order(int s, int t, int index, int slip, int attempt, inout longint latency,
                               inout bit lane4, output bit hit);
   mst_template tp;
   mst_strat_beat a, b, target;
+  mst_order o;
   longint arm_edge, start_edge, deadline;
   mst_wire_frame w;
   int k;
+  bit unsent;
   tp = sb.tmpl[s][t];
   wait_tag_free(2'd1);
   drain(100);
@@ -160,16 +165,35 @@ task automatic deadline_order(int s, int t, int index, int slip, int attempt, in
   if (deadline + slip <= arm_edge + k) tb_error($sformatf("deadline edge %0d leaves no room for the other fields", deadline));
   target = field(2'd1, s, index, random_value(tp, index), deadline + slip, 1'b1);
   wait_beat(target);
-  wait_start(w);
-  hit = w != null && w.start_edge == start_edge && w.lane4 == lane4;
-  if (w != null && !hit) begin
-    $display("deadline case started on edge %0d lane4 %0b, aimed at %0d %0b", w.start_edge, w.lane4, start_edge, lane4);
-    latency = w.start_edge - a.accepted_edge;
-    lane4 = w.lane4 ^ !attempt[0];
+  o = sb.open_order[1];
+  unsent = slip > 0 && deadline + 1 < start_edge;
+
+  // first start word, or the order's end without one
+  w = null;
+  for (int n = 0; n < 2000 && w == null && sb.open_order[1] == o; n++) begin
+    if (pcs.tx_starts.size() > 0) w = pcs.tx_starts.pop_front();
+    else @(negedge clk);
   end
+  if (w == null && sb.open_order[1] == o) tb_error("no frame started and no status within 2000 edges");
   if (target.accepted_edge != deadline + slip)
     tb_error($sformatf("field accepted on edge %0d, aimed at %0d", target.accepted_edge, deadline + slip));
   wait_tag_free(2'd1);
+  if (w == null && pcs.tx_starts.size() > 0) w = pcs.tx_starts.pop_front();
+
+  if (w != null) begin
+    hit = !unsent && w.start_edge == start_edge && w.lane4 == lane4;
+    if (!hit) begin
+      $display("deadline case started on edge %0d lane4 %0b, aimed at %0d %0b", w.start_edge, w.lane4, start_edge, lane4);
+      latency = w.start_edge - a.accepted_edge;
+      lane4 = w.lane4 ^ !attempt[0];
+    end
+  end else begin
+    hit = unsent && o != null && o.planned_start == start_edge;
+    if (!hit) begin
+      $display("deadline case ended without a frame, aimed at %0d lane4 %0b", start_edge, lane4);
+      lane4 = !lane4;
+    end
+  end
 endtask
 
 task automatic test_field_deadline();
