@@ -31,7 +31,12 @@ module mst_frame_builder_chk (
     input wire       run_active_reg,
     input wire       loading,
     input wire       is_last,
-    input wire       drain_end
+    input wire       drain_end,
+    input wire [5:0] ord_start_session,
+    input wire [2:0] ord_start_tmpl,
+    input wire [8:0] ord_start_len,
+    input wire       bld_tpl_rd_en,
+    input wire [11:0] bld_tpl_rd_addr
 );
 
   // STARTS
@@ -65,6 +70,39 @@ module mst_frame_builder_chk (
   // PAYLOAD STREAM
   a_payload_latency :
   assert property (@(posedge clk) disable iff (rst) bld_pay_start |-> ##4 rtb_pay_valid);
+
+  // TEMPLATE ROWS
+  reg       order_open;
+  reg [8:0] order_template;
+  reg [8:0] order_len;
+  reg [7:0] rows_read;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      order_open <= 1'b0;
+    end else if (ord_start) begin
+      order_open     <= 1'b1;
+      order_template <= {ord_start_session, ord_start_tmpl};
+      order_len      <= ord_start_len;
+      rows_read      <= 8'd0;
+    end else if (pt_abort || bld_valid && bld_last) begin
+      order_open <= 1'b0;
+    end else if (bld_tpl_rd_en) begin
+      rows_read[bld_tpl_rd_addr[2:0]] <= 1'b1;
+    end
+  end
+
+  // Every read takes the row port from host writes, so rows that the frame does not carry
+  // must not be read.
+  a_row_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+      bld_tpl_rd_en |-> order_open && !pt_abort && bld_tpl_rd_addr[11:3] == order_template);
+  a_row_in_payload :
+  assert property (@(posedge clk) disable iff (rst)
+      bld_tpl_rd_en |-> {1'b0, bld_tpl_rd_addr[2:0], 5'd0} < order_len);
+  a_row_once :
+  assert property (@(posedge clk) disable iff (rst)
+      bld_tpl_rd_en |-> !rows_read[bld_tpl_rd_addr[2:0]]);
 
   // WORD STREAM
   a_first_only_when_valid :

@@ -862,6 +862,25 @@ module tb_mst_order_path #(
     end
   end
 
+  // ARM DECISIONS
+  int arm_beats = 0;
+  int arm_rejects = 0;
+  int open_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      arm_beats = 0;
+      arm_rejects = 0;
+      open_pulses = 0;
+    end else begin
+      if (s_strat_valid && s_strat_ready && s_strat_op == 2'(OP_ARM)) arm_beats++;
+      if (ord_open_valid) open_pulses++;
+      if (m_strat_status_valid && m_strat_status_code >= ST_REJ_TAG &&
+          m_strat_status_code <= ST_REJ_WAITING)
+        arm_rejects++;
+    end
+  end
+
   // A final decided on edge e is queued on e and its beat is sampled on e + 2.
   localparam int STATUS_DELAY = 2;
 
@@ -1038,6 +1057,7 @@ module tb_mst_order_path #(
       check("event order id", event_log[i].order_id, status_log[i].order_id);
       check("event code", event_log[i].code, status_log[i].code);
     end
+    check("one open per accepted ARM", open_pulses, arm_beats - arm_rejects);
     checks++;
     if (arm_events == 0 || commit_events == 0) begin
       errors++;
