@@ -16,7 +16,7 @@ run_one() {
   local id=$1
   local row
   row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
-  IFS=$'\t' read -r _ file line _ old new test <<<"$row"
+  IFS=$'\t' read -r _ file line _ old new test waiver <<<"$row"
   local copy=build/mutants/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -51,6 +51,15 @@ PY
     return
   fi
   if make -C "$copy" --no-print-directory "$test" >"$copy/test.log" 2>&1; then
+    # A row claimed equivalent is proved so here, on this copy.
+    if [[ "$waiver" == "equivalent (eqy)"* ]]; then
+      local module
+      module=$(basename "$file" .v)
+      if dv/mutants/eqy_check.sh "$file" "$copy/$file" "$module" "$copy/eqy" >/dev/null 2>&1; then
+        echo "$id EQUIVALENT $test"
+        return
+      fi
+    fi
     echo "$id SURVIVED $test"
   else
     echo "$id KILLED $test"
@@ -64,11 +73,16 @@ echo "$results"
 killed=$(grep -c ' KILLED ' <<<"$results" || true)
 survived=$(grep -c ' SURVIVED ' <<<"$results" || true)
 broken=$(grep -cE ' (NO-BUILD|LINE-GONE) ' <<<"$results" || true)
-waived=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && $8 != ""' | cut -f1)
+waived=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && $8 != "" && $8 !~ /^equivalent \(eqy\)/' | cut -f1)
+equivalent=$(grep -c ' EQUIVALENT ' <<<"$results" || true)
+if [ "$(echo "$waived" | grep -c .)" -gt 2 ]; then
+  echo "mutants: more than two rows are waived"
+  exit 1
+fi
 unwaived=0
 while read -r id verdict _; do
   [ "$verdict" = SURVIVED ] || continue
   grep -qx "$id" <<<"$waived" || unwaived=$((unwaived + 1))
 done <<<"$results"
-echo "mutants: $killed killed, $survived survived ($unwaived not waived), $broken not built or line gone"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived ($unwaived not waived), $broken not built or line gone"
 [ "$unwaived" -eq 0 ] && [ "$broken" -eq 0 ]

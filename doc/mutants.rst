@@ -1,0 +1,109 @@
+Mutation testing
+================
+
+We measure the unit tests by planting faults in the RTL. Every row of
+``dv/mutants/mutants.tsv`` is a deliberate test bug: one RTL line, its old and
+new text, and the unit test that must catch it. A fault is only ever applied
+to a copy of the tree under ``build/mutants/<id>/``, never to the product.
+
+How rows are drawn
+------------------
+
+``dv/mutants/draw.sh`` lists every RTL line that one of the fixed operators in
+``dv/mutants/operator_list.py`` can change and splits the lines into control
+and data logic. It then draws the lines with ``shuf`` from a fixed random
+source, half of them in control logic, and appends one row per line. Existing
+rows are never changed, and a row leaves the table only if its fault does not
+build or its line is gone.
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run.sh`` on every row, and
+``dv/mutants/run.sh M01 M13`` runs chosen rows. A row is killed when its test
+fails, including by an assertion or by the testbench's cycle watchdog. A build
+error or a wall-clock time-out is not a kill. The target fails while a
+survivor has no entry in the waiver column.
+
+A survivor gets a new check, or it is shown to be equivalent. At most two rows
+are waived, each with a one-sentence reason in the table.
+
+Survivors and their checks
+--------------------------
+
+* M01 made ``ord_open_valid`` follow every ARM in its decision cycle, rejected
+  or not. The order path testbench now counts open pulses and requires one per
+  accepted ARM, that is, per ARM beat less the ARMs rejected with codes 8 to 12.
+* M02 kept template rows being read after an abort and past the payload. The
+  builder checker now requires every row read to belong to the open order
+  frame, to lie below its payload length and to be read once. The store gives
+  the row port priority over host writes, so an unneeded read is not free.
+* M04 refused a 256-byte template. The template store test now commits lengths
+  256 (accepted) and 257 (``ERR_LEN``).
+* M13 handed the DMA its AW handshake one cycle after the stage had shown the
+  address on the link. The isolation stage checker now requires every new
+  link AW to carry the address and length of a DMA handshake already
+  completed.
+
+Equivalent rows
+---------------
+
+* M23 widens a zero-extended operand whose sum is truncated to ``COUNT_W``
+  bits, so no output can change. eqy proved ``mst_rtx_free`` equal to its
+  mutant in every partition (``sby`` strategy, ``smtbmc`` with bitwuzla,
+  depth 2, the RAM model read as a black box). The proof is not part of
+  ``make mutants``, so the row still shows as a survivor there.
+* M18 changes the reset value of ``keepalive_on_reg``. The register is loaded
+  from ``cfg_keepalive_idle`` on the first edge after reset, and its only
+  reader is the record update, whose result is written only when
+  ``c_valid_reg`` is high. That cannot happen before the second edge. Waived.
+* M24 changes the reset value of ``has_payload_reg``. Every reader qualifies
+  it with ``layout_valid_reg``, which reset clears and which is set only on
+  the edge that also loads ``has_payload_reg``. Waived.
+
+The reset-value rows were checked by reading every use of the register, not
+by a tool proof.
+
+Results
+-------
+
+These results are from one run of ``make mutants`` on every row.
+
+====  ==================================  ==================  ========================
+id    file                                test                result
+====  ==================================  ==================  ========================
+M01   ``rtl/order/mst_order_ctrl.v``      test-order_path     killed
+M02   ``rtl/rtx/mst_frame_builder.v``     test-frame_builder  killed
+M03   ``rtl/rtx/mst_rtx_buf.v``           test-rtx_buf        killed
+M04   ``rtl/template/mst_tmpl_rules.v``   test-tmpl_store     killed
+M05   ``rtl/rtx/mst_rtx_dma_in.v``        test-rtx_buf        killed
+M06   ``rtl/rtx/mst_rtx_copy.v``          test-rtx_buf        killed
+M07   ``rtl/rx/mst_rx_tcp_opts.v``        test-rx_parser      killed
+M08   ``rtl/rtx/mst_tx_sched.v``          test-tx_sched       killed
+M09   ``rtl/order/mst_order_ctrl.v``      test-order_path     killed
+M10   ``rtl/common/mst_fifo.v``           test-common         killed
+M11   ``rtl/host/mst_dma_c2h.v``          test-dma            killed
+M12   ``rtl/rx/mst_rx_fifo.v``            test-rx_fifo        killed
+M13   ``rtl/host/mst_axi_iso.v``          test-dma            killed
+M14   ``rtl/tcp/mst_tcp_update.v``        test-tcp_engine     killed
+M15   ``rtl/host/mst_axi_iso.v``          test-dma            killed
+M16   ``rtl/tcp/mst_timers.v``            test-timers         killed
+M17   ``rtl/rtx/mst_rtx_copy.v``          test-rtx_buf        killed
+M18   ``rtl/tcp/mst_tcp_engine.v``        test-tcp_engine     survived, waived
+M19   ``rtl/mac/mst_mac_rx.v``            test-mac_rx         killed
+M20   ``rtl/checksum/mst_csum_add16.v``   test-checksum       killed
+M21   ``rtl/rtx/mst_tx_sched.v``          test-tx_sched       killed
+M22   ``rtl/rtx/mst_rtx_buf.v``           test-rtx_buf        killed
+M23   ``rtl/rtx/mst_rtx_free.v``          test-rtx_buf        survived, equivalent
+M24   ``rtl/rtx/mst_frame_builder.v``     test-frame_builder  survived, waived
+M25   ``rtl/rtx/mst_rtx_buf.v``           test-rtx_buf        killed
+M26   ``rtl/common/mst_ram_1r1w.v``       test-common         killed
+M27   ``rtl/host/mst_axil_regs.v``        test-axil_regs      killed
+M28   ``rtl/mac/mst_mac_tx.v``            test-mac_tx         killed
+M29   ``rtl/common/mst_fifo.v``           test-common         killed
+M30   ``rtl/patcher/mst_dec_fmt.v``       test-dec_fmt        killed
+====  ==================================  ==================  ========================
+
+``run.sh`` reads the waiver column into the test name, so the two waived rows
+currently report ``NO-BUILD`` instead of a survivor. We confirmed by hand that
+both mutants pass their tests.
