@@ -88,8 +88,9 @@ figures that the check reads. A layout passes if:
 Blocks past 40,000 cells
 ------------------------
 
-The session table and the TCP engine are past 40,000 cells. We lay them
-out whole, as units, and the top will be laid out unit by unit in the same
+Five units are past 40,000 cells: the session table, the TCP engine, the
+retransmit buffer, the sequence accounting and the receive parser. We lay
+them out whole, as units, and the top is laid out unit by unit in the same
 way. ``PNR_PARAMS_<block>`` can set top parameters for a reduced size, but
 the session table must not be reduced this way. With ``SESSIONS`` below 64
 the 6-bit session index reads past the end of its arrays, which gives x in
@@ -110,34 +111,84 @@ mst_mac_rx              2,196       378        311.4       21          ``synth-m
 mst_axil_regs           2,566       608        356.7       1,166       ``synth-mst_axil_regs``
 mst_dma                 8,302       1,882      1,136.3     35          ``synth-mst_dma``
 mst_tx_sched            7,880       862        917.6       14          ``synth-mst_tx_sched``
-mst_frame_builder       36,282      9,593      5,330.9     5           ``synth-mst_frame_builder``
-mst_tcp_engine          56,573      11,643     12,412.3    31          ``synth-mst_tcp_engine``
+mst_frame_builder       36,300      9,593      5,332.2     13          ``synth-mst_frame_builder``
+mst_tcp_engine          56,613      11,707     12,437.8    54          ``synth-mst_tcp_engine``
 mst_session_table       60,069      13,493     8,815.6     9           ``synth-mst_session_table``
-mst_timers              681         120        86.9        84          ``synth-mst_timers``
+mst_timers              677         120        86.7        115         ``synth-mst_timers``
+mst_order_ctrl          7,972       1,288      1,095.1     9           ``synth-mst_order_ctrl``
+mst_rx_fifo             15,625      3,985      6,661.8     137         ``synth-mst_rx_fifo``
+mst_patcher             29,423      5,384      4,054.7     27          ``synth-mst_patcher``
+mst_seq_acct            44,544      6,144      6,234.4     9           ``synth-mst_seq_acct``
+mst_rx_parser           42,885      10,532     6,174.8     8           ``synth-mst_rx_parser``
+mst_tmpl_store          15,914      1,341      53,776.0    16          ``synth-mst_tmpl_store``
+mst_instr               31,796      7,604      23,605.8    35          ``synth-mst_instr``
+mst_rtx_buf             58,485      11,216     131,432.6   41          ``synth-mst_rtx_buf``
 ======================  ==========  =========  ==========  ==========  ==========================
 
-The TCP engine holds 18 ``fakeregfile_64x64`` macros (4,127.8 of its area).
-No other unit maps a RAM to a macro. Every synthesized netlist above was
-proved equal to its RTL by ``equiv-<block>``, except the TCP engine, whose
-proof had not ended when these figures were taken.
+The timers unit sits inside the TCP engine and is also counted there. The
+macros that the RAM wrappers chose are listed below. Every synthesized
+netlist above was proved equal to its RTL by ``equiv-<block>``.
+
+=================  =========================================  ==========
+block              macros                                     macro area
+=================  =========================================  ==========
+mst_tcp_engine     20 ``fakeregfile_64x64``                   4,586.5
+mst_rx_fifo        16 ``fakeregfile_128x64``                  4,403.0
+mst_tmpl_store     16 ``fakeram7_256x256``, 28                51,735.4
+                   ``fakeregfile_128x64``
+mst_instr          64 ``fakeregfile_128x64``, 6               18,988.0
+                   ``fakeregfile_64x64``
+mst_rtx_buf        32 ``fakeram7_256x256``, 128               123,284.3
+                   ``fakeregfile_128x64``
+=================  =========================================  ==========
 
 Layout results
 --------------
 
-Slacks are in picoseconds, from the extracted final layout.
+Every unit in the table was laid out whole, at full size, by
+``pnr-<block>``. Slacks are in picoseconds, from the extracted final
+layout. Cells after layout count standard cells without fill and taps.
 
-=================  ===========  ===========  =========  =========  =========  =========  ========  ===  =====  ======================
-block              synthesized  after        setup WC   setup BC   hold WC    hold BC    unrouted  DRC  equal  target
+=================  ===========  ===========  ========  ========  ========  ========  ========  ===  =====
+block              synthesized  after        setup WC  setup BC  hold WC   hold BC   unrouted  DRC  equal
                    cells        layout
-=================  ===========  ===========  =========  =========  =========  =========  ========  ===  =====  ======================
-mst_mac_tx         1,930        2,910        170.9      1,329.4    66.0       9.7        0         0    yes    ``pnr-mst_mac_tx``
-mst_axil_regs      2,566        5,069        558.2      773.5      76.8       9.4        0         0    yes    ``pnr-mst_axil_regs``
-mst_tx_sched       7,880        13,524       159.6      632.8      81.7       11.6       0         0    yes    ``pnr-mst_tx_sched``
-=================  ===========  ===========  =========  =========  =========  =========  ========  ===  =====  ======================
+=================  ===========  ===========  ========  ========  ========  ========  ========  ===  =====
+mst_mac_tx         1,930        2,910        170.9     1,329.4   66.0      9.7       0         0    yes
+mst_mac_rx         2,196        3,547        144.0     1,336.5   77.7      8.7       0         0    yes
+mst_axil_regs      2,566        5,069        558.2     773.5     76.8      9.4       0         0    yes
+mst_dma            8,302        15,762       86.6      755.8     37.7      9.4       0         0    yes
+mst_tx_sched       7,880        13,524       159.6     632.8     81.7      11.6      0         0    yes
+mst_frame_builder  36,300       72,121       79.2      531.0     74.7      7.7       0         0    yes
+mst_tcp_engine     56,613       103,950      9.2       580.5     38.3      6.5       0         0    yes
+mst_session_table  60,069       92,058       304.4     1,075.5   76.6      9.3       0         0    yes
+mst_timers         677          1,169        91.6      975.9     77.2      10.1      0         0    yes
+mst_order_ctrl     7,972        11,656       71.5      540.8     37.9      9.3       0         0    yes
+mst_patcher        29,423       48,247       87.1      547.8     37.7      6.4       0         0    yes
+mst_seq_acct       44,544       60,725       96.6      553.8     79.0      10.0      0         0    yes
+mst_rx_parser      42,885       69,370       348.1     1,118.6   64.7      8.2       0         0    yes
+=================  ===========  ===========  ========  ========  ========  ========  ========  ===  =====
 
-Cells after layout count standard cells without fill and taps. Most of the
-growth is hold buffers on the inputs. The direct proof of each routed
-netlist against its RTL also passed for these three blocks.
+Most of the growth in layout is hold buffers (29,000 of the 36,000 cells
+added to the frame builder). They pad the unit inputs and also short paths
+between registers, because the hold check carries the full 50 ps of clock
+uncertainty at BC. The TCP engine meets setup at WC by only 9 ps. Its 20 macros were placed by the flow with the halo above. The large
+units took 5 to 10 minutes each on 8 cores, proofs included.
+
+The direct proof of each routed netlist against its RTL also passed for the
+MAC transmit, AXI4-Lite registers and transmit scheduler units.
+
+Units with many macros do not route yet with the shared settings. Their
+targets fail, and they need floorplans of their own (macro placement,
+channels between macros, lower utilization).
+
+* ``pnr-mst_rx_fifo`` (16 macros) ends detailed routing with about 2,800
+  violations on M4 and M5, at pins hemmed in beside the macros. A trial at
+  25 % utilization with a 5 um halo still left about 2,500.
+* ``pnr-mst_tmpl_store`` (44 macros) stops in global routing on congestion.
+* ``pnr-mst_instr`` (70 macros) ends detailed routing with about 6,200
+  violations.
+* ``pnr-mst_rtx_buf`` (160 macros) passed global routing after about
+  25 minutes and was stopped in detailed routing.
 
 Gate-level reset check
 ----------------------
@@ -151,4 +202,4 @@ What was not run
 
 * The whole top, which is still being integrated.
 * One top-level test on the synthesized netlist.
-* Layout of the MAC receive, DMA, frame builder and timers units.
+* Layout of the units with many macros, as listed above.

@@ -1,0 +1,70 @@
+SYN_DIR := $(BUILD)/syn
+PNR_DIR := $(BUILD)/pnr
+
+# BLOCKS
+# Synthesis takes the units one by one until the top is complete, then mst_toe. Layout stays unit by unit.
+UNITS        := mst_mac_tx mst_mac_rx mst_axil_regs mst_dma mst_tx_sched mst_frame_builder \
+	mst_tcp_engine mst_session_table mst_timers mst_order_ctrl mst_rx_fifo mst_patcher \
+	mst_seq_acct mst_rx_parser mst_tmpl_store mst_instr mst_rtx_buf
+SYNTH_BLOCKS ?= $(UNITS)
+PNR_BLOCKS   ?= $(UNITS)
+# A block can be laid out at a reduced size with PNR_PARAMS_<block> := NAME=VALUE ..
+EQUIV_BLOCKS ?= $(SYNTH_BLOCKS)
+SYN_SDC      := syn/mst_toe.sdc
+PNR_CONFIG   := syn/config.mk
+
+# ASAP7 SLOW CORNER
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_STD_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACROS    := fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
+	fakeregfile_128x64 fakeregfile_64x64
+SYN_LIBS      := $(SYN_STD_LIBS) $(SYN_MACROS:%=$(ASAP7_LIB_DIR)/%.lib)
+SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# SOURCES
+# The macro models are for simulation only, so their folder is never searched.
+RTL_LIBRARY_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.v))))
+RTL_INCLUDE_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.vh))))
+rtl_top_file = $(firstword $(wildcard rtl/$(1).v rtl/*/$(1).v))
+
+.PHONY: synth pnr equiv gate
+
+synth: $(addprefix synth-,$(SYNTH_BLOCKS))
+
+synth-%:
+	$(call synth_run,$*,$(SYN_DIR)/$*,$(SYN_SDC))
+	$(call synth_check,$(SYN_DIR)/$*)
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+
+# The routed netlist is proved against the synthesized one, and that against the RTL.
+PNR_FINAL = $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v
+
+pnr-%:
+	$(call synth_run,$*,$(PNR_DIR)/$*/syn,$(SYN_SDC),$(PNR_PARAMS_$*))
+	$(call synth_check,$(PNR_DIR)/$*/syn)
+	$(call pnr_run,$*,$(PNR_DIR)/$*/syn/$*.v,$(PNR_DIR)/$*/flow,$(PNR_CONFIG))
+	$(call pnr_check,$(PNR_DIR)/$*/flow/reports/asap7/$*/base/signoff.txt)
+	$(call equiv_run,$*,$(PNR_DIR)/$*/equiv_syn,$(PNR_DIR)/$*/syn/$*.v,$(PNR_DIR)/$*/syn)
+	$(call equiv_netlists,$*,$(PNR_DIR)/$*/equiv_pnr,$(PNR_DIR)/$*/syn/$*.v,$(PNR_FINAL),$(PNR_DIR)/$*/syn)
+
+# $(call pnr_check,SIGNOFF): no negative slack at any corner, every net routed, no router violation
+pnr_check = cat $(1) && awk '/_slack/ {count++; if ($$3 < 0) bad = 1} \
+	/^unrouted|^drc/ {count++; if ($$2 > 0) bad = 1} END {exit bad || count != 6}' $(1)
+
+# EQUIVALENCE
+equiv: $(addprefix equiv-,$(EQUIV_BLOCKS))
+
+equiv-%: synth-%
+	$(call equiv_run,$*,$(SYN_DIR)/$*/equiv,$(SYN_DIR)/$*/$*.v,$(SYN_DIR)/$*)
+
+# GATE-LEVEL RESET CHECK
+GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate: gate-mst_mac_tx
+
+gate-%: synth-%
+	$(call gate_sim,tb_$*_gate,dv/gate/tb_$*_gate.sv $(SYN_DIR)/$*/$*.v)
