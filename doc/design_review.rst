@@ -82,7 +82,8 @@ First review
      - serious
      - The builder places words in wire lanes before the patch point, and the
        MAC keeps exactly two registers after it.
-     - ``test-order_path`` (unit), ``test-mac_tx`` (unit), ``test-top-field-deadline``
+     - ``test-order_path`` (unit, both lanes), ``test-mac_tx`` (unit).
+       ``test-top-field-deadline`` reaches lane-0 starts only
    * - With one open order at a time, a commit on its last legal edge delays
        the next ARM, giving 11 cycles per order instead of 10.5.
      - serious
@@ -124,7 +125,8 @@ Second review
      - The slot must start at least 16 payload bytes after the last byte of
        any late field, which gives two words in every alignment. Template
        commit refuses anything closer.
-     - ``test-order_path`` (unit), ``test-top-field-deadline``
+     - ``test-order_path`` (unit, both lanes and the commit rule).
+       ``test-top-field-deadline`` reaches lane-0 starts only
    * - Data that arrives while the peer window is already closed starts no
        persist timer, so a lost window update hangs the session.
      - serious

@@ -51,8 +51,11 @@ Known limits and weaknesses
 * Frames of 56 bytes or less are counted as runts and get no verdict.
 * Large 1R1W arrays are built from many register-file macros (64 for the
   trace buffer, 16 for the RX FIFO), and the template metadata RAM takes 28.
-* One FIX ASCII deadline corner is not exercised at the top level: a VLAN
-  session with a lane-4 start, where the deadline falls on the start edge.
+* ``test-top-field-deadline`` aims some cases at lane-4 starts, but with seed 1
+  every case started in lane 0, so late-field deadlines in lane-4 frames are
+  checked only by the unit test ``test-order_path``. The FIX ASCII corner of a
+  VLAN session with a lane-4 start, whose deadline falls on the start edge, is
+  not exercised at the top level.
 
 Unmet targets
 -------------
