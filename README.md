@@ -1,0 +1,95 @@
+# Masirah-TOE
+
+A 64-session TCP order-entry engine for one 25 Gb/s Ethernet port, written in
+Verilog-2005 for one 390.625 MHz clock in ASAP7. It sends triggered orders
+speculatively (the frame starts before the strategy has decided) or
+conservatively (after the commit), patches late fields at the last stage in
+front of the MAC with checksums kept exact by end-around-carry arithmetic,
+runs TCP in hardware and time-stamps every order at the wire.
+
+```
+ strategy port          AXI4-Lite                 AXI4 (host memory)
+      |                     |                            |
+ +----v-------+  +----------v---+  +-----------+  +------v------+
+ | order ctrl |<-| templates    |  | registers |  | DMA + AXI   |
+ +----+-------+  +------+-------+  +-----------+  | isolation   |
+      |                 |                         +--+-------^--+
+ +----v-----------------v----+   +--------------+    |       |
+ | scheduler, frame builder  |<--| retransmit   |<---+       |
+ +------------+--------------+   | buffer       |            |
+              |                  +------^-------+            |
+       +------v------+  tap            |                     |
+       |   patcher   |-----------------+                     |
+       +------+------+                                       |
+       +------v------+    +-----------+    +------------+    |
+       |   MAC tx    |    | session   |<---| RX parser, |----+
+       +------+------+    | engine,   |    | RX FIFO    |
+              |           | timers    |    +-----^------+
+         25GMII tx        +-----------+     MAC rx, 25GMII rx
+```
+
+## Features
+
+- Orders from a tagged strategy port (ARM, FIELD, CTRL with commit or abort),
+  four orders open at once, one final status beat each.
+- Speculative starts (build option `SPEC_EN`) and conservative starts.
+- Late fields: binary (1, 2, 4, 8 bytes, either byte order) and fixed-width
+  ASCII decimal, FIX BodyLength and CheckSum, an optional checksum balance slot.
+- IPv4 and TCP checksums from a template sum plus RFC 1624 updates, on
+  parallel-prefix end-around-carry adders.
+- TCP per RFC 9293 for 64 sessions: open, close, RST, persist, keepalive,
+  delayed ACK, MSS, window scale, timestamps with PAWS, RFC 6298 RTO, fast
+  retransmit, host segments beside orders.
+- Retransmit buffer of 256 KiB with an order reserve, so retransmitted orders
+  are copies of the wire.
+- Counters, wire timestamps and a 4,096-entry trace buffer (build option
+  `INSTR_EN`).
+- AXI4-Lite registers (`sw/mst_toe_regs.h`) and AXI4 DMA rings.
+
+## Using it
+
+The RTL is in `rtl/` with the file list `rtl/mst_toe.f`, and the top module is
+`mst_toe`. The ports and registers are specified in `doc/interface.rst`, the
+behaviour in `doc/specification.rst`, and the unit structure in
+`doc/microarchitecture.rst`. The tools that run each step are listed in
+`tools/README.rst`.
+
+```
+make lint      # Verilator and slang on the three builds
+make test      # unit and top-level tests
+make elab      # elaboration check: no latch, loop, undriven or multiply driven net
+make coverage  # line and branch coverage
+make formal    # SymbiYosys proofs
+make mutants   # planted-fault runs
+make model     # Murphi protocol models (not in CI)
+make synth     # synthesis at the ASAP7 slow corner
+make pnr       # place and route (not in CI)
+```
+
+CI runs `bash .ci/run`, which installs tshark and scapy and runs
+`make lint`, `make elab`, `make mutants` and `make test`. Synthesis and layout
+run unit by unit: the units of 40,000 cells or more (frame builder, session
+engine, session table, sequence accounting, RX parser, retransmit buffer) are
+laid out whole, one unit at a time, from one configuration and constraint file
+(`syn/config.mk`, `syn/mst_toe.sdc`). `doc/physical.rst` has the details.
+
+## Measured results
+
+Every figure names the make target that measured it.
+
+| figure | make target | measured | required |
+|---|---|---|---|
+| arm to start word, speculative, idle link | `test-top-latency-targets` | 3 edges | 3 or fewer |
+| commit to start word, conservative, idle link | `test-top-latency-targets` | 2 edges | 8 or fewer |
+| sustained 64-byte orders on one session | `test-top-sustained-rate` | 10.50 edges per order, no arm lost | one per minimum frame time (10.5) |
+| back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
+| checksum, length or decimal errors | `test-top-campaign-short` | 0 in 2,004 order frames | 0 in 100,000 (`make campaign`, not run yet) |
+| RTT estimator against the model | `test-top-rtt-estimator` | 4 of 4 samples bit-exact | bit-exact |
+| tests | `test` | 72 passed, 0 failed | all pass |
+| mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
+| line and branch coverage of unit tests | `coverage` | 82.3 % lines, 79.7 % branches | 90 % |
+| synthesis of each unit, slow corner | `synth` | 17 of 17 units meet 2.56 ns | meet 2.56 ns |
+| layout of each unit, WC and BC | `pnr` | 13 of 17 units routed with no DRC and no negative slack; the four macro-heavy units do not route yet | all units |
+| Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
+
+The gaps are listed in `doc/known_issues.rst`.
