@@ -358,6 +358,34 @@ waits for the peer's window while nothing is in flight, the scheduler reports
 it to the session engine, which starts the persist timer, for a short window
 as well as a zero window.
 
+Protocol model results
+~~~~~~~~~~~~~~~~~~~~~~
+
+The send-sequence accounting was model-checked in Murphi before its RTL was
+written (``make model``, the models and what they leave out are described
+beside them in ``dv/murphi``). Both models pass: the message model over
+448,224 states and the pipeline model over 422,656, with no deadlock. The
+models led to these rules, each now part of this specification and covered by
+the test named:
+
+* The persist request is raised whenever the head order or host segment waits
+  for the window with nothing in flight, not only when it is first refused,
+  or a lost window update leaves the session waiting for ever
+  (``test-top-persist-probe``).
+* The persist timer stops at every good transmission of new data or a FIN and
+  at an ACK that ends the blocking, or probes continue below the peer's
+  RCV.NXT (``test-tcp_engine``).
+* No frame samples SND.NXT or the usable window in the cycle in which its
+  session's previous transmit event is presented, or two frames carry one SEQ.
+  The builder holds a session's next frame for two cycles after its event
+  (``test-frame_builder``, ``test-top-sustained-rate``).
+* The release of acknowledged blocks yields to a pending retransmission
+  lookup of the same session, and a lookup waits while its list head is being
+  removed, or a freed block is streamed (``test-rtx_buf``).
+* Only the oldest undecided order of a session may start, and an abort is
+  honoured until the good decision even after the commit
+  (``test-top-order-spec-abort``, ``test-seq_acct``).
+
 Session engine
 --------------
 
