@@ -69,6 +69,11 @@ Unmet targets
 Unrun checks
 ------------
 
+* Two counterexamples of the protocol models have no directed top-level test:
+  the stale persist probe after a blocked order is aborted and the FIN is
+  sent, and a block release racing a retransmission lookup (the latter is
+  covered by an assertion in the retransmit buffer's unit test).
+
 * The 100,000-frame campaign (``make campaign``) has not been run. CI runs the
   2,000-frame slice ``test-top-campaign-short``.
 * ``make coverage`` does not collect the test plan's cover points yet.
