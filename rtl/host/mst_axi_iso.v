@@ -90,10 +90,41 @@ module mst_axi_iso #(
   wire aw_done = aw_valid_reg & m_axi_awready;
   wire ar_done = ar_valid_reg & m_axi_arready;
 
-  wire w_from_dma = admit & s_axi_wvalid;
-  wire w_filler = orphan_reg & (w_beats_reg != 9'd0);
-  wire w_fire = (w_from_dma | w_filler) & m_axi_wready;
-  wire w_last_out = w_filler ? (w_beats_reg == 9'd1) : s_axi_wlast;
+  // HELD WRITE BEAT
+  // A beat shown on the link and not yet taken is kept here, so a reset of the DMA
+  // under it cannot drop WVALID or change the beat before WREADY.
+  reg w_held_reg;
+  reg [DATA_W-1:0] w_held_data_reg;
+  reg [DATA_W/8-1:0] w_held_strb_reg;
+  reg w_held_last_reg;
+
+  wire w_from_dma = ~w_held_reg & admit & s_axi_wvalid;
+  wire w_filler = ~w_held_reg & orphan_reg & (w_beats_reg != 9'd0);
+  wire w_show = w_held_reg | w_from_dma | w_filler;
+  wire w_fire = w_show & m_axi_wready;
+  wire w_last_out = w_held_reg ? w_held_last_reg : w_filler ? (w_beats_reg == 9'd1) : s_axi_wlast;
+  wire [DATA_W-1:0] w_data_out = w_held_reg ? w_held_data_reg :
+                                 w_filler ? {DATA_W{1'b0}} : s_axi_wdata;
+  wire [DATA_W/8-1:0] w_strb_out = w_held_reg ? w_held_strb_reg :
+                                   w_filler ? {DATA_W / 8{1'b0}} : s_axi_wstrb;
+
+  always @(posedge clk) begin
+    if (rst_bus) begin
+      w_held_reg      <= 1'b0;
+      w_held_data_reg <= {DATA_W{1'b0}};
+      w_held_strb_reg <= {DATA_W / 8{1'b0}};
+      w_held_last_reg <= 1'b0;
+    end else if (w_held_reg) begin
+      if (m_axi_wready) begin
+        w_held_reg <= 1'b0;
+      end
+    end else if (w_show && !m_axi_wready) begin
+      w_held_reg      <= 1'b1;
+      w_held_data_reg <= w_data_out;
+      w_held_strb_reg <= w_strb_out;
+      w_held_last_reg <= w_last_out;
+    end
+  end
 
   wire b_fire = m_axi_bvalid & m_axi_bready;
   wire r_fire = m_axi_rvalid & m_axi_rready;
@@ -165,9 +196,9 @@ module mst_axi_iso #(
   assign m_axi_arlen   = ar_len_reg;
   assign m_axi_arvalid = ar_valid_reg;
 
-  assign m_axi_wvalid  = w_from_dma | w_filler;
-  assign m_axi_wdata   = w_filler ? {DATA_W{1'b0}} : s_axi_wdata;
-  assign m_axi_wstrb   = w_filler ? {DATA_W / 8{1'b0}} : s_axi_wstrb;
+  assign m_axi_wvalid  = w_show;
+  assign m_axi_wdata   = w_data_out;
+  assign m_axi_wstrb   = w_strb_out;
   assign m_axi_wlast   = w_last_out;
 
   assign m_axi_bready  = orphan_reg | (admit & s_axi_bready);

@@ -105,6 +105,13 @@ module mst_axi_iso_formal #(
     if (s_axi_wvalid) assume (dma_w_owed != 9'd0 && s_axi_wlast == (dma_w_owed == 9'd1));
   end
 
+  // an AXI master keeps a beat stable until it is taken, unless it is reset
+  always @(posedge clk) begin
+    if (past_valid && !rst && !$past(rst) && $past(s_axi_wvalid && !s_axi_wready))
+      assume (s_axi_wvalid && s_axi_wdata == $past(s_axi_wdata) && s_axi_wstrb == $past(s_axi_wstrb) &&
+              s_axi_wlast == $past(s_axi_wlast));
+  end
+
   // SLAVE MODEL
   reg        aw_seen = 1'b0;  // the AW on the link was counted
   reg  [1:0] w_queue_count = 2'd0;
@@ -232,7 +239,8 @@ module mst_axi_iso_formal #(
       assert (r_queue_count <= 2'd1);
 
       // work of an earlier DMA life
-      if (!quiet && m_axi_wvalid) assert (m_axi_wstrb == 1'b0);
+      // a beat already shown before the reset is finished as it was shown
+      if (!quiet && m_axi_wvalid && !dut.w_held_reg) assert (m_axi_wstrb == 1'b0);
       if (QUIET_LIMIT != 0) assert (orphan_cycles <= QUIET_LIMIT);
       if ($past(!quiet) && quiet) begin
         assert (!m_axi_awvalid && !aw_seen && w_queue_count == 2'd0 && w_beat == 9'd0);
@@ -267,6 +275,10 @@ module mst_axi_iso_formal #(
       assert ({1'b0, w_queue_count} <= dut.b_open_reg);
       if (dut.w_beats_reg != 9'd0) assert (dut.b_open_reg != 3'd0);
       if (dut.orphan_reg) assert (dma_w_owed == 9'd0 && !dma_write_open && !dma_read_open);
+      if (dut.w_held_reg) assert (dut.w_beats_reg != 9'd0);
+      if (dut.w_held_reg && w_queue_count != 2'd0)
+        assert (dut.w_held_last_reg == (w_beat == {1'b0, w_queue_len[0]}));
+      if (dut.w_held_reg && !dut.orphan_reg && !rst) assert (s_axi_wvalid);
       if (!dut.orphan_reg) begin
         assert (dma_w_owed == dut.w_beats_reg);
         assert (dma_write_open == (dut.b_open_reg != 3'd0));

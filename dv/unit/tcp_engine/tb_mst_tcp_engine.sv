@@ -716,7 +716,10 @@ module tb_mst_tcp_engine;
   // DRIVERS
   int handle_count = 0;
 
-  task automatic drive_seg(int s, bit [31:0] seq, bit [31:0] ack, bit [7:0] flags, int wnd, int len,
+  // The offer tasks model and drive one request without waiting for a clock edge. A loop
+  // of back-to-back requests offers each one and drops the valid once after the loop,
+  // because of two writes to it in one time step from a loop Verilator keeps the first.
+  task automatic offer_seg(int s, bit [31:0] seq, bit [31:0] ack, bit [7:0] flags, int wnd, int len,
                            bit mss_v = 0, int mss = 0, bit ws_v = 0, int ws = 0, bit ts_v = 0,
                            bit [31:0] tsval = 0);
     handle_count = (handle_count + 1) % 64;
@@ -736,6 +739,12 @@ module tb_mst_tcp_engine;
     prs_sum_tsval     <= tsval;
     prs_sum_tsecr     <= 0;
     prs_sum_handle    <= handle_count;
+  endtask
+
+  task automatic drive_seg(int s, bit [31:0] seq, bit [31:0] ack, bit [7:0] flags, int wnd, int len,
+                           bit mss_v = 0, int mss = 0, bit ws_v = 0, int ws = 0, bit ts_v = 0,
+                           bit [31:0] tsval = 0);
+    offer_seg(s, seq, ack, flags, wnd, len, mss_v, mss, ws_v, ws, ts_v, tsval);
     @(posedge clk);
     while (!prs_sum_ready) @(posedge clk);
     prs_sum_valid <= 1'b0;
@@ -743,7 +752,7 @@ module tb_mst_tcp_engine;
 
   localparam bit [31:0] CURRENT = 32'hdead_beef;
 
-  task automatic drive_txe(int s, int kind, int ctrl, bit [31:0] seq, int len, bit good = 1,
+  task automatic offer_txe(int s, int kind, int ctrl, bit [31:0] seq, int len, bit good = 1,
                            bit [31:0] ack = CURRENT, int wnd = -1, bit [7:0] flags = 8'h10);
     if (ack == CURRENT) ack = m[s].rcv_nxt;
     if (wnd < 0) wnd = wnd_field(s);
@@ -761,6 +770,11 @@ module tb_mst_tcp_engine;
     bld_txe_tsval   <= 0;
     bld_txe_good    <= good;
     bld_txe_psum    <= 0;
+  endtask
+
+  task automatic drive_txe(int s, int kind, int ctrl, bit [31:0] seq, int len, bit good = 1,
+                           bit [31:0] ack = CURRENT, int wnd = -1, bit [7:0] flags = 8'h10);
+    offer_txe(s, kind, ctrl, seq, len, good, ack, wnd, flags);
     @(posedge clk);
     bld_txe_valid <= 1'b0;
   endtask
@@ -956,8 +970,10 @@ module tb_mst_tcp_engine;
     // Send data across the send-side wrap and take its acknowledgements
     una = iss + 1;
     for (int i = 0; i < 4; i++) begin
-      drive_txe(s, MST_TXE_ORDER, 0, snd_nxt[s], 100);
+      offer_txe(s, MST_TXE_ORDER, 0, snd_nxt[s], 100);
+      @(posedge clk);
     end
+    bld_txe_valid <= 1'b0;
     check_session(s, "orders sent");
     drive_seg(s, peer_seq[s], una + 200, F_ACK, 300, 0, .ts_v(1), .tsval(1004));
     check_session(s, "half acknowledged");
@@ -1008,7 +1024,11 @@ module tb_mst_tcp_engine;
 
   task automatic test_fast_retransmit(int s);
     bit [31:0] una = m[s].snd_una;
-    for (int i = 0; i < 6; i++) drive_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 500);
+    for (int i = 0; i < 6; i++) begin
+      offer_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 500);
+      @(posedge clk);
+    end
+    bld_txe_valid <= 1'b0;
     check_session(s, "six segments in flight");
     for (int i = 0; i < 3; i++) begin
       drive_seg(s, peer_seq[s], una, F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
@@ -1066,7 +1086,11 @@ module tb_mst_tcp_engine;
 
     establish_active(s, 32'h0c00_0000, 32'h0d00_0000);
     una = snd_nxt[s];
-    for (int i = 0; i < 3; i++) drive_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 100);
+    for (int i = 0; i < 3; i++) begin
+      offer_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 100);
+      @(posedge clk);
+    end
+    bld_txe_valid <= 1'b0;
     check_session(s, "three segments in flight");
     retx_rise[s] = -1;
     drive_seg(s, peer_seq[s], una + 100, F_ACK, 8000, 0);
@@ -1323,7 +1347,11 @@ module tb_mst_tcp_engine;
     int old_before = old_acks;
     bit [31:0] una;
     establish_active(s, 32'hffff_fc00, 32'h0100_0000, 15, 0, 600);
-    for (int i = 0; i < 4; i++) drive_txe(s, MST_TXE_ORDER, 0, snd_nxt[s], 500);
+    for (int i = 0; i < 4; i++) begin
+      offer_txe(s, MST_TXE_ORDER, 0, snd_nxt[s], 500);
+      @(posedge clk);
+    end
+    bld_txe_valid <= 1'b0;
     check_session(s, "orders in flight");
     drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 900, 0);
     check_session(s, "window grew to 900, all acknowledged");
@@ -1486,6 +1514,7 @@ module tb_mst_tcp_engine;
   task automatic test_event_rate(int s);
     longint rto = RTO_INIT * TICK;
     longint start;
+    int summaries_offered;
     cfg_ts[s] = 0;
     establish_active(s, 32'h0, 32'hffff_ff80);
     drive_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 100);
@@ -1496,17 +1525,28 @@ module tb_mst_tcp_engine;
     start = cycle;
     // Rounds of four summaries on consecutive cycles, a transmit event and every
     // other round a credit return, leaving slots for the timer expiry.
+    // One process drives the summaries and the transmit event, and the credit waits for the
+    // first summary, so the model sees them in the same order in every simulator.
     for (int round = 0; round < 12; round++) begin
+      summaries_offered = 0;
       fork
-        for (int i = 0; i < 4; i++) begin
-          drive_seg(s, peer_seq[s], m[s].snd_una, F_ACK, m[s].snd_wnd >> m[s].snd_ws, 20);
-          peer_seq[s] += 20;
-        end
         begin
-          @(posedge clk);
-          drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0, 1, peer_seq[s] - 20);
+          for (int i = 0; i < 4; i++) begin
+            offer_seg(s, peer_seq[s], m[s].snd_una, F_ACK, m[s].snd_wnd >> m[s].snd_ws, 20);
+            summaries_offered++;
+            if (i == 1)
+              offer_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, snd_nxt[s], 0, 1, peer_seq[s] - 20);
+            @(posedge clk);
+            if (i == 1) bld_txe_valid <= 1'b0;
+            while (!prs_sum_ready) @(posedge clk);
+            peer_seq[s] += 20;
+          end
+          prs_sum_valid <= 1'b0;
         end
-        if (round % 2 == 1) host_cmd(s, MST_CMD_CREDIT, 10);
+        if (round % 2 == 1) begin
+          wait (summaries_offered > 0);
+          host_cmd(s, MST_CMD_CREDIT, 10);
+        end
       join
       repeat (6) @(posedge clk);
     end
