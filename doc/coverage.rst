@@ -28,6 +28,11 @@ measured this way, for example ``make COVERAGE=1 test-rx_parser``.
 * A test from a random start state randomizes every variable of the
   simulation, because Verilator cannot confine this to the design under test.
 * A testbench that does not build, or a test that fails, fails the target.
+* Verilator keeps the first of two non-blocking writes to one variable in one
+  time step when both come from a loop that waits on the clock, as when a
+  driver drops a valid at the end of one request and the next request raises
+  it again. A testbench loop that sends requests back to back must therefore
+  write each valid at most once a cycle and drop it after the loop.
 
 The merged file, the per-unit files, the list of uncovered lines and branches
 (``uncovered.txt``) and the annotated sources (``annotated/``) are kept under
@@ -70,7 +75,10 @@ Results
 The figures below were measured by ``make coverage-run
 COV_TESTS='$(UNIT_TESTS)'``, that is, the unit tests only, because the
 top-level tests were not run (see below). Each unit row merges the test
-targets named in its own ``test.mk``.
+targets named in its own ``test.mk``. The rows of ``rtx_buf`` and
+``tcp_engine`` were measured later by ``make coverage-run
+COV_TESTS='test-dma test-tcp_engine test-rtx_buf'``, once their testbenches ran
+under Verilator. The total was not measured again, so it does not include them.
 
 =============  =============================  ======  ========
 unit           test targets                   lines   branches
@@ -85,10 +93,12 @@ mac_rx         ``test-mac_rx test-mac_loop``  100.0%  99.1%
 mac_tx         ``test-mac_tx``                100.0%  100.0%
 order_path     ``test-order_path*``           91.3%   89.2%
 rtt_est        ``test-rtt_est``               100.0%  100.0%
+rtx_buf        ``test-rtx_buf``               96.6%   97.3%
 rx_fifo        ``test-rx_fifo*``              100.0%  100.0%
 rx_parser      ``test-rx_parser*``            99.7%   99.7%
 seq_acct       ``test-seq_acct``              100.0%  93.8%
 session_table  ``test-session_table``         100.0%  100.0%
+tcp_engine     ``test-tcp_engine``            96.4%   90.4%
 timers         ``test-timers``                100.0%  100.0%
 tmpl_store     ``test-tmpl_store``            94.5%   92.2%
 top_smoke      ``test-top_smoke*``            69.3%   64.2%
@@ -99,19 +109,20 @@ all units      ``coverage-run``               82.3%   79.7%
 =============  =============================  ======  ========
 
 The total is below the requirement, so the target fails. Most of the gap is
-in files whose own test does not run under Verilator:
+in files whose own test did not run under Verilator when the total was
+measured:
 
 =============================  ======  ===========  ============================================================
 file                           lines   branches     cause, or the test that would cover it
 =============================  ======  ===========  ============================================================
-rtl/tcp/mst_tcp_update.v       26.5%   23.4%        ``test-tcp_engine`` fails under Verilator
+rtl/tcp/mst_tcp_update.v       26.5%   23.4%        ``test-tcp_engine`` failed under Verilator
 rtl/tcp/mst_tcp_compare.v      100.0%  92.1%        the same
 rtl/tcp/mst_tcp_engine.v       97.7%   92.9%        the same
 rtl/host/mst_dma.v             50.9%   44.7%        ``test-dma`` fails under Verilator
 rtl/host/mst_dma_c2h.v         30.4%   29.5%        the same
 rtl/host/mst_dma_h2c.v         24.6%   22.7%        the same
 rtl/host/mst_axi_iso.v         61.9%   70.0%        the same
-rtl/rtx/mst_rtx_buf.v          39.4%   45.0%        ``test-rtx_buf`` does not build under Verilator
+rtl/rtx/mst_rtx_buf.v          39.4%   45.0%        ``test-rtx_buf`` did not build under Verilator
 rtl/rtx/mst_rtx_banks.v        51.2%   52.4%        the same
 rtl/rtx/mst_rtx_dma_in.v       37.5%   26.9%        the same
 rtl/rtx/mst_rtx_free.v         62.4%   62.5%        the same
@@ -135,14 +146,14 @@ What was not run
 
 * The top-level tests were not measured, because ``mst_toe`` does not yet
   contain the units. ``make coverage`` includes them by default.
-* ``test-tcp_engine`` fails under Verilator in ``test_event_rate``
-  ("decisions 10 cycles apart, expected 2"). It passes in the simulator. The
-  test drives the engine from several forked processes in the same cycle, so
-  the order in which they run decides the result.
 * ``test-dma`` fails under Verilator on the ``w_hold`` assertion of
-  ``mst_axi_iso_chk``. It passes in the simulator.
-* ``test-rtx_buf`` does not build, because Verilator does not support a task
-  with a ``ref`` argument that waits on ``clk`` (IMPURE).
+  ``mst_axi_iso_chk``, and the assertion is right. When the DMA is reset while
+  the link holds a W beat that it has not accepted, ``mst_axi_iso`` drops
+  WVALID for one cycle, because the reset gates the DMA beat and the filler
+  beats start a cycle later. The test passes in the simulator only because
+  WREADY happens to be high at that reset. The simulator fails the same
+  assertion when the reset is moved onto a waiting beat. No coverage is
+  recorded for ``dma`` until the RTL is fixed.
 * ``test-top_smoke-noinstr`` failed under Verilator ("order: neither a frame
   nor a status beat"). The sources changed while the run was in progress, and
   the test passes in the simulator on the sources as they are now, so it is to

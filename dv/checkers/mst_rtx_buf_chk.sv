@@ -168,3 +168,62 @@ bind mst_rtx_buf mst_rtx_buf_chk #(
     .copy_emit      (u_copy.emit),
     .copy_pend_free (u_copy.pend_free)
 );
+
+// Order copies: every block that a copy takes is accounted in the result of its frame.
+module mst_rtx_copy_chk #(
+    parameter integer COUNT_W = 12
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               copy_active,
+    input logic               copy_ending,
+    input logic               copy_abort_wait,
+    input logic               copy_row_full,
+    input logic               copy_pend_valid,
+    input logic               copy_emit,
+    input logic               copy_result_push,
+    input logic               copy_head_free,
+    input logic               copy_next_valid,
+    input logic               done_valid,
+    input logic               done_aborted,
+    input logic [        8:0] done_len,
+    input logic [        1:0] done_count,
+    input logic [COUNT_W-1:0] copy_held
+);
+
+  // An idle copy with no result waiting holds no block under a credit.
+  copy_blocks_accounted :
+  assert property (@(posedge clk) disable iff (rst)
+    !copy_active && !copy_ending && !copy_abort_wait && !copy_row_full && !copy_pend_valid
+        && !done_valid |-> copy_held == '0);
+  copy_good_count :
+  assert property (@(posedge clk) disable iff (rst)
+    done_valid && !done_aborted |-> done_count == ((done_len > 9'd128) ? 2'd2 : 2'd1));
+  // The rows of an ended frame are written before the next frame's first payload word.
+  copy_tail_drained :
+  assert property (@(posedge clk) disable iff (rst) copy_ending && copy_active |-> !copy_emit);
+  copy_result_room :
+  assert property (@(posedge clk) disable iff (rst) copy_result_push |-> copy_head_free || !copy_next_valid);
+
+endmodule
+
+bind mst_rtx_buf mst_rtx_copy_chk #(
+    .COUNT_W(COUNT_W)
+) u_copy_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .copy_active     (u_copy.active_reg),
+    .copy_ending     (u_copy.ending_reg),
+    .copy_abort_wait (u_copy.abort_wait_reg),
+    .copy_row_full   (u_copy.row_full_reg),
+    .copy_pend_valid (u_copy.pend_valid_reg),
+    .copy_emit       (u_copy.emit),
+    .copy_result_push(u_copy.result_push),
+    .copy_head_free  (u_copy.head_free),
+    .copy_next_valid (u_copy.next_valid_reg),
+    .done_valid      (copy_done),
+    .done_aborted    (copy_done_aborted),
+    .done_len        (copy_done_len),
+    .done_count      (copy_done_count),
+    .copy_held       (u_free.copy_held_reg)
+);

@@ -66,7 +66,26 @@ module mst_rtx_copy #(
   reg [BLOCK_W-1:0] block0_reg;
   reg [BLOCK_W-1:0] block1_reg;
   reg [1:0] taken_reg;
-  reg ending_reg;  // no more words will come
+  reg ending_reg;  // rows of an ended frame still to write
+
+  // ENDED FRAME
+  // A frame can start while the rows of the previous one are still being written, so the
+  // result of the previous frame is kept apart from the stream registers.
+  reg [5:0] end_session_reg;
+  reg [8:0] end_len_reg;
+  reg [15:0] end_psum_reg;
+  reg abort_wait_reg;  // abort result waits behind the ended frame
+  reg [5:0] abort_session_reg;
+  reg [8:0] abort_len_reg;
+
+  // second result behind the one on the outputs
+  reg next_valid_reg;
+  reg next_aborted_reg;
+  reg [5:0] next_session_reg;
+  reg [8:0] next_len_reg;
+  reg [15:0] next_psum_reg;
+  reg [BLOCK_W-1:0] next_first_reg;
+  reg [1:0] next_count_reg;
 
   // ALIGNMENT
   wire start = pt_valid && pt_first && pt_copy && !pt_abort;
@@ -110,6 +129,45 @@ module mst_rtx_copy #(
   wire pend_free = !pend_valid_reg || (pend_ready && row_wr_grant);
   wire move_row = row_full_reg && pend_free;
 
+  // RESULTS
+  // An abort of a frame that started behind an ended one has no rows or blocks yet. Its
+  // result follows that of the ended frame, so the sequencer sees them in frame order.
+  wire abort_behind = abort_now && ending_reg;
+  wire abort_alone = abort_now && !ending_reg;
+  wire end_ready = ending_reg && !flush_reg && !row_full_reg && !emit && pend_free;
+  wire abort_release = abort_wait_reg && !ending_reg;
+  wire result_push = abort_alone || end_ready || abort_release;
+  reg result_aborted;
+  reg [5:0] result_session;
+  reg [8:0] result_len;
+  reg [15:0] result_psum;
+  reg [BLOCK_W-1:0] result_first;
+  reg [1:0] result_count;
+  always @(*) begin
+    result_aborted = 1'b1;
+    result_session = abort_session_reg;
+    result_len     = abort_len_reg;
+    result_psum    = 16'd0;
+    result_first   = {BLOCK_W{1'b0}};
+    result_count   = 2'd0;
+    if (abort_alone) begin
+      result_session = session_reg;
+      result_len     = len_reg;
+      result_psum    = psum_reg;
+      result_first   = (copy_take && !pend_index_reg[2]) ? alloc_block : block0_reg;
+      result_count   = taken_reg + {1'b0, copy_take};
+    end else if (end_ready) begin
+      result_aborted = 1'b0;
+      result_session = end_session_reg;
+      result_len     = end_len_reg;
+      result_psum    = end_psum_reg;
+      result_first   = block0_reg;
+      result_count   = taken_reg;
+    end
+  end
+
+  wire head_free = !done_valid || (done_take && !next_valid_reg);
+
   always @(posedge clk) begin
     if (rst) begin
       active_reg     <= 1'b0;
@@ -133,13 +191,6 @@ module mst_rtx_copy #(
       block1_reg     <= {BLOCK_W{1'b0}};
       taken_reg      <= 2'd0;
       ending_reg     <= 1'b0;
-      done_valid     <= 1'b0;
-      done_aborted   <= 1'b0;
-      done_session   <= 6'd0;
-      done_len       <= 9'd0;
-      done_psum      <= 16'd0;
-      done_first     <= {BLOCK_W{1'b0}};
-      done_count     <= 2'd0;
     end else begin
       // frame tracking
       if (start) begin
@@ -148,10 +199,11 @@ module mst_rtx_copy #(
         start_word_reg <= pt_payload_pos[6:3];
         session_reg    <= pt_session;
         len_reg        <= pt_payload_len;
-        taken_reg      <= 2'd0;
-        ending_reg     <= pt_last;
         out_index_reg  <= 5'd0;
-      end else if (abort_now || frame_end) begin
+      end else if (abort_now) begin
+        active_reg <= 1'b0;
+      end
+      if (frame_end) begin
         active_reg <= 1'b0;
         ending_reg <= 1'b1;
       end
@@ -200,32 +252,86 @@ module mst_rtx_copy #(
         pend_valid_reg <= 1'b0;
       end
 
-      // result once every row is written, or at once after an abort
-      if (done_valid && done_take) begin
-        done_valid <= 1'b0;
-      end
-      if (abort_now) begin
-        done_valid     <= 1'b1;
-        done_aborted   <= 1'b1;
-        done_session   <= session_reg;
-        done_len       <= len_reg;
-        done_psum      <= psum_reg;
-        done_first     <= (copy_take && !pend_index_reg[2]) ? alloc_block : block0_reg;
-        done_count     <= taken_reg + {1'b0, copy_take};
+      // frame results
+      if (abort_alone) begin
         row_full_reg   <= 1'b0;
         pend_valid_reg <= 1'b0;
         flush_reg      <= 1'b0;
-        ending_reg     <= 1'b0;
-      end else if (ending_reg && !flush_reg && !row_full_reg && !emit
-                   && (!pend_valid_reg || (pend_ready && row_wr_grant))) begin
+        taken_reg      <= 2'd0;
+      end
+      if (end_ready) begin
+        ending_reg <= 1'b0;
+        taken_reg  <= 2'd0;
+      end
+    end
+  end
+
+  // RESULT QUEUE
+  always @(posedge clk) begin
+    if (rst) begin
+      end_session_reg   <= 6'd0;
+      end_len_reg       <= 9'd0;
+      end_psum_reg      <= 16'd0;
+      abort_wait_reg    <= 1'b0;
+      abort_session_reg <= 6'd0;
+      abort_len_reg     <= 9'd0;
+      next_valid_reg    <= 1'b0;
+      next_aborted_reg  <= 1'b0;
+      next_session_reg  <= 6'd0;
+      next_len_reg      <= 9'd0;
+      next_psum_reg     <= 16'd0;
+      next_first_reg    <= {BLOCK_W{1'b0}};
+      next_count_reg    <= 2'd0;
+      done_valid        <= 1'b0;
+      done_aborted      <= 1'b0;
+      done_session      <= 6'd0;
+      done_len          <= 9'd0;
+      done_psum         <= 16'd0;
+      done_first        <= {BLOCK_W{1'b0}};
+      done_count        <= 2'd0;
+    end else begin
+      if (frame_end) begin
+        end_session_reg <= start ? pt_session : session_reg;
+        end_len_reg     <= start ? pt_payload_len : len_reg;
+        end_psum_reg    <= pt_payload_sum;
+      end
+      if (abort_behind) begin
+        abort_wait_reg    <= 1'b1;
+        abort_session_reg <= session_reg;
+        abort_len_reg     <= len_reg;
+      end else if (abort_release) begin
+        abort_wait_reg <= 1'b0;
+      end
+
+      // two-entry queue, head on the outputs
+      if (done_valid && done_take) begin
+        done_valid <= next_valid_reg;
+        if (next_valid_reg) begin
+          done_aborted   <= next_aborted_reg;
+          done_session   <= next_session_reg;
+          done_len       <= next_len_reg;
+          done_psum      <= next_psum_reg;
+          done_first     <= next_first_reg;
+          done_count     <= next_count_reg;
+          next_valid_reg <= 1'b0;
+        end
+      end
+      if (result_push && head_free) begin
         done_valid   <= 1'b1;
-        done_aborted <= 1'b0;
-        done_session <= session_reg;
-        done_len     <= len_reg;
-        done_psum    <= psum_reg;
-        done_first   <= block0_reg;
-        done_count   <= taken_reg;
-        ending_reg   <= 1'b0;
+        done_aborted <= result_aborted;
+        done_session <= result_session;
+        done_len     <= result_len;
+        done_psum    <= result_psum;
+        done_first   <= result_first;
+        done_count   <= result_count;
+      end else if (result_push) begin
+        next_valid_reg   <= 1'b1;
+        next_aborted_reg <= result_aborted;
+        next_session_reg <= result_session;
+        next_len_reg     <= result_len;
+        next_psum_reg    <= result_psum;
+        next_first_reg   <= result_first;
+        next_count_reg   <= result_count;
       end
     end
   end

@@ -265,16 +265,20 @@ module tb_mst_rtx_buf;
           for (int i = 0; i < 16; i++)
           if (beat * 16 + i < len) word[i*8+:8] = job.seg.data[beat*16+i];
           else word[i*8+:8] = 8'($urandom());
-          while ($urandom_range(0, 5) == 0) @(negedge clk);
+          while ($urandom_range(0, 5) == 0) begin
+            dma_dat_valid <= 1'b0;
+            dma_dat_last  <= 1'b0;
+            @(negedge clk);
+          end
           dma_dat_valid <= 1'b1;
           dma_dat_data  <= word;
           dma_dat_last  <= (beat + 1) * 16 >= len;
           do @(posedge clk); while (!dma_dat_ready && !rst);
           @(negedge clk);
-          dma_dat_valid <= 1'b0;
-          dma_dat_last  <= 1'b0;
           if (rst) break;
         end
+        dma_dat_valid <= 1'b0;
+        dma_dat_last  <= 1'b0;
         if (!rst) begin
           void'(dma_jobs.pop_front());
           // a segment whose header was taken by the edge of a reset belongs to the old session
@@ -311,7 +315,7 @@ module tb_mst_rtx_buf;
   endtask
 
   // Streams a segment and compares every byte; una_at_word sends an ACK mid-stream.
-  task automatic stream_and_check(logic [10:0] handle, const ref byte unsigned data[$],
+  task automatic stream_and_check(logic [10:0] handle, input byte unsigned data[$],
                                   input int ack_session = -1, input logic [31:0] ack_value = '0,
                                   input int ack_word = 4, input int reset_session = -1);
     int words = (data.size() + 7) / 8;
@@ -391,11 +395,15 @@ module tb_mst_rtx_buf;
     bld_txe_valid <= 1'b0;
   endtask
 
-  task automatic ack(int s, logic [31:0] una);
+  task automatic offer_ack(int s, logic [31:0] una);
     eng_una_valid <= 1'b1;
     eng_una_session <= 6'(s);
     eng_una <= una;
     model_ack(s, una);
+  endtask
+
+  task automatic ack(int s, logic [31:0] una);
+    offer_ack(s, una);
     @(negedge clk);
     eng_una_valid <= 1'b0;
   endtask
@@ -535,7 +543,6 @@ module tb_mst_rtx_buf;
       eng_reset_stb <= w == reset_word;
       eng_reset_session <= 6'(s);
       @(negedge clk);
-      eng_reset_stb <= 1'b0;
       if (w == reset_word) model_session_reset(s, $realtime - 1.28);
       if (abort && w == abort_word) break;
     end
@@ -543,6 +550,7 @@ module tb_mst_rtx_buf;
     pt_first <= 1'b0;
     pt_last  <= 1'b0;
     pt_abort <= 1'b0;
+    eng_reset_stb <= 1'b0;
     seg.seq = snd_nxt[s];
     txe(s, TXE_ORDER, seg.seq, !abort);
     if (abort) begin
@@ -558,6 +566,79 @@ module tb_mst_rtx_buf;
       stat_order++;
     end
     repeat (4) @(negedge clk);
+  endtask
+
+  // Order frames two idle cycles apart, each event on the second cycle after its last word,
+  // so that a frame starts while the rows of the one before it are still being written.
+  // A frame of the pair with abort set ends on its second word.
+  task automatic back_to_back_orders(int s, int frames, bit abort_second);
+    int count[$];
+    for (int f = 0; f < frames; f++) begin
+      int len = $urandom_range(1, 256);
+      int pos = $urandom_range(54, 70);
+      int words = (pos + len + 7) / 8;
+      bit abort = abort_second && f % 2 == 1;
+      segment_t seg;
+      byte unsigned frame_bytes[];
+      seg.data.delete();
+      for (int i = 0; i < len; i++) seg.data.push_back(8'($urandom()));
+      seg.flags = 8'h18;
+      seg.psum = sum_of(seg.data);
+      seg.seq = snd_nxt[s];
+      frame_bytes = new[words * 8];
+      foreach (frame_bytes[i]) frame_bytes[i] = 8'($urandom());
+      for (int i = 0; i < len; i++) frame_bytes[pos+i] = seg.data[i];
+      count.push_back(blocks_of(len));
+
+      ord_rsv_req   <= 1'b1;
+      ord_rsv_count <= 2'(blocks_of(len));
+      @(posedge clk);
+      while (!rtb_rsv_ok) @(posedge clk);
+      @(negedge clk);
+      ord_rsv_req <= 1'b0;
+
+      for (int w = 0; w < words; w++) begin
+        pt_valid <= 1'b1;
+        pt_first <= w == 0;
+        pt_last <= w == words - 1;
+        pt_copy <= 1'b1;
+        pt_payload_pos <= 7'(pos);
+        pt_payload_len <= 9'(len);
+        pt_session <= 6'(s);
+        pt_payload_sum <= seg.psum;
+        pt_abort <= abort && w == 1;
+        for (int i = 0; i < 8; i++) pt_data[i*8+:8] <= frame_bytes[w*8+i];
+        @(negedge clk);
+        if (abort && w == 1) break;
+      end
+      pt_valid <= 1'b0;
+      pt_first <= 1'b0;
+      pt_last  <= 1'b0;
+      pt_abort <= 1'b0;
+      fork
+        begin
+          @(negedge clk);
+          txe(s, TXE_ORDER, seg.seq, !abort);
+        end
+      join_none
+      if (abort) begin
+        stat_abort++;
+      end else begin
+        sent[s].push_back(seg);
+        snd_nxt[s] += len;
+        stat_order++;
+      end
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+
+    // credits of the aborted frames go back
+    for (int f = 1; abort_second && f < frames; f += 2) begin
+      ord_rsv_release <= 1'b1;
+      ord_rsv_release_count <= 4'(count[f]);
+      @(negedge clk);
+      ord_rsv_release <= 1'b0;
+    end
   endtask
 
   // Waits until a DMA header has waited for ready for a while.
@@ -587,6 +668,26 @@ module tb_mst_rtx_buf;
 
   task automatic ack_all(int s);
     if (snd_una[s] != snd_nxt[s]) ack(s, snd_nxt[s]);
+  endtask
+
+  // Sends what the store offers and acknowledges every session, with ACKs of neighbouring
+  // sessions on consecutive cycles. The ACK valid is written at most once a cycle, because
+  // of two such writes from a loop Verilator keeps the first.
+  task automatic send_and_ack_all();
+    bit acked = 1'b0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      if (acked && pending[s].size() > 0 && rtb_host_pending[s]) begin
+        eng_una_valid <= 1'b0;
+        acked = 1'b0;
+      end
+      while (pending[s].size() > 0 && rtb_host_pending[s]) send_host(s);
+      if (snd_una[s] != snd_nxt[s]) begin
+        offer_ack(s, snd_nxt[s]);
+        @(negedge clk);
+        acked = 1'b1;
+      end
+    end
+    if (acked) eng_una_valid <= 1'b0;
   endtask
 
   // SCENARIOS
@@ -651,10 +752,7 @@ module tb_mst_rtx_buf;
     repeat (40) @(negedge clk);
     retransmit(pinned);
 
-    for (int s = 0; s < SESSIONS; s++) begin
-      while (pending[s].size() > 0 && rtb_host_pending[s]) send_host(s);
-      ack_all(s);
-    end
+    send_and_ack_all();
     cfg_order_reserve <= 12'(RESERVE);
     drain();
   endtask
@@ -816,10 +914,7 @@ module tb_mst_rtx_buf;
     int rounds = 0;
     dma_stop = 0;
     do begin
-      for (int s = 0; s < SESSIONS; s++) begin
-        while (pending[s].size() > 0 && rtb_host_pending[s]) send_host(s);
-        ack_all(s);
-      end
+      send_and_ack_all();
       repeat (100) @(negedge clk);
       rounds++;
       if (rounds > 200)
@@ -842,6 +937,13 @@ module tb_mst_rtx_buf;
     mixed_traffic(400);
     settle();
     check_blocks("after mixed traffic");
+
+    back_to_back_orders(9, 12, 1'b0);
+    back_to_back_orders(10, 12, 1'b1);
+    settle();
+    check_blocks("after back-to-back orders");
+    retransmit(9);
+    retransmit(10);
 
     wrap_case();
     pin_case();
