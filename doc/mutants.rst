@@ -107,3 +107,9 @@ M30   ``rtl/patcher/mst_dec_fmt.v``       test-dec_fmt        killed
 ``run.sh`` reads the waiver column into the test name, so the two waived rows
 currently report ``NO-BUILD`` instead of a survivor. We confirmed by hand that
 both mutants pass their tests.
+
+When an edit moves a drawn line, the runner finds it by its text. Where the
+text then appears more than once in the file, the row's line number is
+updated to the same statement, and its old and new text stay as drawn. Rows
+M06, M15 and M17 were updated so after fixes in the retransmit copy and the
+AXI isolation stage.
