@@ -64,7 +64,9 @@ Unmet targets
   unit tests, against the specification's 90 %. Three unit tests (``dma``,
   ``tcp_engine``, ``rtx_buf``) fail or do not build under Verilator, which
   measures coverage, so their units are under-counted. The run takes about 28
-  minutes, so it is not in CI.
+  minutes, so it is not in CI. The DMA unit test now also runs under
+  Verilator, and the retransmit buffer and session engine reach 96 % of lines
+  there, but the total has not been measured again.
 
 Unrun checks
 ------------
@@ -74,8 +76,9 @@ Unrun checks
   sent, and a block release racing a retransmission lookup (the latter is
   covered by an assertion in the retransmit buffer's unit test).
 
-* The 100,000-frame campaign (``make campaign``) has not been run. CI runs the
-  2,000-frame slice ``test-top-campaign-short``.
+* The 100,000-frame campaign (``make campaign``, about 4 minutes) is not in
+  CI. CI runs the 2,000-frame slice ``test-top-campaign-short``. The campaign
+  drives no host segments, so its frames are orders and control segments only.
 * ``make coverage`` does not collect the test plan's cover points yet.
 * Formal proofs: order control's owed-count, final-beat latency and tracked-id
   properties are bounded at depth 13, and the RX FIFO's delivery checks at

@@ -83,7 +83,7 @@ Every figure names the make target that measured it.
 | commit to start word, conservative, idle link | `test-top-latency-targets` | 2 edges | 8 or fewer |
 | sustained 64-byte orders on one session | `test-top-sustained-rate` | 10.50 edges per order, no arm lost | one per minimum frame time (10.5) |
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
-| checksum, length or decimal errors | `test-top-campaign-short` | 0 in 2,004 order frames | 0 in 100,000 (`make campaign`, not run yet) |
+| checksum, length or decimal errors | `campaign` | 0 in 100,003 order frames, every checksum also verified by tshark (CI runs the 2,000-frame slice `test-top-campaign-short`) | 0 in 100,000 |
 | RTT estimator against the model | `test-top-rtt-estimator` | 4 of 4 samples bit-exact | bit-exact |
 | tests | `test` | 72 passed, 0 failed | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
