@@ -75,6 +75,20 @@ equiv-nospec: $(addprefix equiv-nospec-,$(NOSPEC_BLOCKS))
 equiv-nospec-%: synth-nospec-%
 	$(call equiv_run,$*,$(SYN_DIR)/nospec/$*/equiv,$(SYN_DIR)/nospec/$*/$*.v,$(SYN_DIR)/nospec/$*)
 
+# SPLIT PROOFS
+# A unit that was split into modules is proved equal to the same unit at SPLIT_BASE. The netlist of the
+# old RTL is proved against the old RTL, then against the new one.
+SPLIT_DIR := $(BUILD)/split
+
+equiv-split-%:
+	@test -n "$(SPLIT_BASE)" || { echo "equiv-split: set SPLIT_BASE to the commit before the split"; exit 1; }
+	rm -rf $(SPLIT_DIR)/$* && mkdir -p $(SPLIT_DIR)/$*/base
+	git archive $(SPLIT_BASE) Makefile rtl syn tools | tar -x -C $(SPLIT_DIR)/$*/base
+	$(MAKE) --no-print-directory -C $(SPLIT_DIR)/$*/base BUILD=build synth-$*
+	$(call synth_run,$*,$(SPLIT_DIR)/$*/new,$(SYN_SDC))
+	$(call equiv_run,$*,$(SPLIT_DIR)/$*/equiv_base,$(SPLIT_DIR)/$*/base/build/syn/$*/$*.v,$(SPLIT_DIR)/$*/base/build/syn/$*)
+	$(call equiv_unhinted,$*,$(SPLIT_DIR)/$*/equiv_new,$(SPLIT_DIR)/$*/base/build/syn/$*/$*.v,$(SPLIT_DIR)/$*/new)
+
 # GATE-LEVEL RESET CHECK
 GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
