@@ -32,8 +32,8 @@ target                  what it does
 ``make pnr``            Synthesizes, places and routes each block, checks the
                         sign-off figures below, and proves the routed netlist
                         equal to the synthesized one and that to the RTL.
-``make equiv-split-``   Proves a unit that was split into modules equal to the
-``<unit>``              same unit at the commit ``SPLIT_BASE``. The netlist of
+``equiv-split-<unit>``  Proves a unit that was split into modules equal to the
+                        same unit at the commit ``SPLIT_BASE``. The netlist of
                         the old RTL is proved against the old RTL, then against
                         the new RTL.
 ``make gate``           Runs the synthesized ``mst_mac_tx`` and the synthesized
