@@ -10,6 +10,7 @@ module tb_mst_rx_fifo;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic rst_bus = 1'b0;
   always #(CLK_HALF) clk = ~clk;
 
   int unsigned cycle = 0;
@@ -38,7 +39,10 @@ module tb_mst_rx_fifo;
   logic [10:0] eng_len = '0;
   logic [31:0] eng_seq = '0;
   logic c2h_valid;
-  logic c2h_ready = 1'b0;
+  logic c2h_ready;
+  logic ready_draw = 1'b0;
+  logic answer_reg = 1'b0;
+  logic dma_release;
   logic [127:0] c2h_data;
   logic [15:0] c2h_keep;
   logic c2h_last;
@@ -52,6 +56,7 @@ module tb_mst_rx_fifo;
   ) u_dut (
       .clk                (clk),
       .rst                (rst),
+      .rst_bus            (rst_bus),
       .prs_rxf_wr_valid   (wr_valid),
       .prs_rxf_wr_offset  (wr_offset),
       .prs_rxf_wr_data    (wr_data),
@@ -77,7 +82,8 @@ module tb_mst_rx_fifo;
       .rxf_c2h_last       (c2h_last),
       .rxf_c2h_session    (c2h_session),
       .rxf_c2h_len        (c2h_len),
-      .rxf_c2h_seq        (c2h_seq)
+      .rxf_c2h_seq        (c2h_seq),
+      .dma_rxf_release    (dma_release)
   );
 
   int checks = 0;
@@ -90,6 +96,11 @@ module tb_mst_rx_fifo;
   int trimmed_away = 0;
   int delivered = 0;
   int stall_percent = 20;
+  int answer_min = 0;  // DMA round trip from an entry's last beat to its header answer
+  int answer_max = 30;
+  int answered = 0;
+  int redelivered = 0;
+  int bus_resets = 0;
   bit run = 1'b1;
   bit start_now = 1'b0;
 
@@ -227,39 +238,75 @@ module tb_mst_rx_fifo;
     end
   end
 
-  // HOST MODEL
+  // HOST AND DMA MODEL
+  // The DMA takes no beat and answers no header while rst_bus is high. It answers headers in
+  // entry order, a random round trip after the last beat. A bus reset forgets the entries not
+  // yet answered, and they are expected again, ahead of the rest and in their order.
+  class answer_t;
+    delivery_t entry;
+    int unsigned answer_at;
+  endclass
+
   byte unsigned received[$];
+  answer_t answer_queue[$];
 
   always @(negedge clk) begin
-    c2h_ready <= ($urandom_range(0, 99) >= stall_percent);
+    ready_draw <= ($urandom_range(0, 99) >= stall_percent);
   end
+
+  assign c2h_ready   = ready_draw && !rst_bus;
+  assign dma_release = answer_reg && !rst_bus;
 
   always @(posedge clk) begin
     if (rst) begin
       received.delete();
-    end else if (c2h_valid && c2h_ready) begin
-      for (int i = 0; i < 16; i++) begin
-        if (c2h_keep[i]) received.push_back(c2h_data[i*8+:8]);
+      answer_queue.delete();
+      answer_reg <= 1'b0;
+    end else if (rst_bus) begin
+      for (int i = answer_queue.size() - 1; i >= 0; i--) begin
+        delivery_queue.push_front(answer_queue[i].entry);
+        redelivered++;
       end
-      if (c2h_last) begin
-        if (delivery_queue.size() == 0) begin
-          check(0, "C2H segment with none expected");
-        end else begin
-          automatic delivery_t d = delivery_queue.pop_front();
-          check(c2h_session == d.session && c2h_seq == d.seq && c2h_len == d.data.size(), $sformatf(
-                "C2H header session %0d seq %h len %0d, expected %0d %h %0d",
-                c2h_session,
-                c2h_seq,
-                c2h_len,
-                d.session,
-                d.seq,
-                d.data.size()
-                ));
-          check(received == d.data, $sformatf(
-                "C2H payload of %0d bytes differs (%0d received)", d.data.size(), received.size()));
-          delivered++;
+      answer_queue.delete();
+      received.delete();
+      answer_reg <= 1'b0;
+    end else begin
+      if (dma_release) begin
+        void'(answer_queue.pop_front());
+        answered++;
+      end
+      answer_reg <= answer_queue.size() > (dma_release ? 1 : 0) &&
+          answer_queue[dma_release ? 1 : 0].answer_at <= cycle;
+      if (c2h_valid && c2h_ready) begin
+        for (int i = 0; i < 16; i++) begin
+          if (c2h_keep[i]) received.push_back(c2h_data[i*8+:8]);
         end
-        received.delete();
+        if (c2h_last) begin
+          if (delivery_queue.size() == 0) begin
+            check(0, "C2H segment with none expected");
+          end else begin
+            automatic delivery_t d = delivery_queue.pop_front();
+            automatic answer_t a = new;
+            check(c2h_session == d.session && c2h_seq == d.seq && c2h_len == d.data.size(),
+                  $sformatf(
+                  "C2H header session %0d seq %h len %0d, expected %0d %h %0d",
+                  c2h_session,
+                  c2h_seq,
+                  c2h_len,
+                  d.session,
+                  d.seq,
+                  d.data.size()
+                  ));
+            check(received == d.data, $sformatf(
+                  "C2H payload of %0d bytes differs (%0d received)", d.data.size(), received.size()
+                  ));
+            delivered++;
+            a.entry = d;
+            a.answer_at = cycle + $urandom_range(answer_min, answer_max);
+            answer_queue.push_back(a);
+          end
+          received.delete();
+        end
       end
     end
   end
@@ -283,11 +330,68 @@ module tb_mst_rx_fifo;
     while (quiet < 100) begin
       @(negedge clk);
       if (publish_queue.size() == 0 && decide_queue.size() == 0 &&
-          delivery_queue.size() == 0 && !c2h_valid && free_rows == ROWS)
+          delivery_queue.size() == 0 && answer_queue.size() == 0 && !c2h_valid &&
+          free_rows == ROWS)
         quiet++;
       else quiet = 0;
     end
   endtask
+
+  // BUS RESET IN ONE PHASE OF AN ENTRY
+  // Traffic runs with a long header round trip, and rst_bus comes once the phase is reached:
+  // 1 headers of four or more entries outstanding between entries, 2 beats of an entry taken
+  // with two or more entries outstanding, 3 on the edge of a header answer, 4 with an answer
+  // counted and its entry held behind a discarded one at the release position. Every entry not answered must come again, whole
+  // and in order, and none that was answered.
+  function automatic bit phase_reached(int phase);
+    case (phase)
+      1: return answer_queue.size() >= 4 && received.size() == 0;
+      2: return answer_queue.size() >= 2 && received.size() != 0;
+      3: return answer_reg && answer_queue.size() >= 2;
+      default: return u_dut.answered_reg != 0 && !u_dut.release_entry;
+    endcase
+  endfunction
+
+  task automatic bus_reset_in_phase(int phase);
+    int held;
+    int redelivered_before = redelivered;
+    int answered_before;
+    bit reached = 1'b0;
+    bit traffic_done = 1'b0;
+    answer_min = (phase == 4) ? 0 : 100;
+    answer_max = (phase == 4) ? 40 : 300;
+    stall_percent = 10;
+    fork
+      begin
+        traffic(200, (phase == 4) ? 200 : 1460);
+        traffic_done = 1'b1;
+      end
+      begin
+        do @(negedge clk); while (!phase_reached(phase) && !traffic_done);
+        if (!traffic_done) begin
+          reached = 1'b1;
+          held = answer_queue.size();
+          answered_before = answered;
+          rst_bus = 1'b1;
+          repeat ($urandom_range(1, 3)) @(negedge clk);
+          rst_bus = 1'b0;
+          bus_resets++;
+          check(answered == answered_before, $sformatf("phase %0d: header answered in rst_bus",
+                                                       phase));
+          check(redelivered - redelivered_before == held, $sformatf(
+                "phase %0d: %0d entries expected again, %0d outstanding", phase,
+                redelivered - redelivered_before, held));
+        end
+      end
+    join
+    check(reached, $sformatf("bus reset phase %0d not reached", phase));
+    answer_min = 0;
+    answer_max = 30;
+    drain();
+  endtask
+
+  int rewind_waits = 0;
+  always @(posedge clk) if (!rst && u_dut.rewind_wait_reg) rewind_waits++;
 
   initial begin
     repeat (4) @(negedge clk);
@@ -310,6 +414,19 @@ module tb_mst_rx_fifo;
     stall_percent = 0;
     traffic(SEGMENTS / 2, 64);
     drain();
+
+    // bus reset between entries with nothing outstanding, then in each phase of an entry
+    @(negedge clk);
+    rst_bus = 1'b1;
+    @(negedge clk);
+    rst_bus = 1'b0;
+    check(!c2h_valid && free_rows == ROWS, "bus reset of an empty FIFO");
+    traffic(100, 1460);
+    drain();
+    for (int round = 0; round < 3; round++) begin
+      for (int phase = 1; phase <= 4; phase++) bus_reset_in_phase(phase);
+    end
+    check(rewind_waits > 0, "no rewind waited for an answered entry");
 
     // reset in mid-traffic, with rows, decisions and beats in flight
     stall_percent = 50;
@@ -340,6 +457,7 @@ module tb_mst_rx_fifo;
              dropped, overflow_drops);
     $display("decisions: %0d committed, %0d trimmed away, %0d discarded; %0d delivered", committed,
              trimmed_away, discarded, delivered);
+    $display("bus resets: %0d, %0d entries delivered again", bus_resets, redelivered);
     check(delivered > 1000, "too few deliveries");
     if (errors != 0) $fatal(1, "FAIL: %0d of %0d checks failed", errors, checks);
     $display("PASS tb_mst_rx_fifo: %0d checks", checks);

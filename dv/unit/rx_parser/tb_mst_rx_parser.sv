@@ -126,6 +126,10 @@ module tb_mst_rx_parser;
   logic [5:0] rxf_c2h_session;
   logic [10:0] rxf_c2h_len;
   logic [31:0] rxf_c2h_seq;
+  logic rxf_release = 1'b0;
+
+  // The DMA answers every header on the edge after the entry's last beat.
+  always @(posedge clk) rxf_release <= !rst && rxf_c2h_valid && rxf_c2h_ready && rxf_c2h_last;
 
   logic [31:0] counts[VERDICTS+2];
 
@@ -219,6 +223,7 @@ module tb_mst_rx_parser;
   mst_rx_fifo u_fifo (
       .clk                (clk),
       .rst                (rst),
+      .rst_bus            (1'b0),
       .prs_rxf_wr_valid   (prs_rxf_wr_valid),
       .prs_rxf_wr_offset  (prs_rxf_wr_offset),
       .prs_rxf_wr_data    (prs_rxf_wr_data),
@@ -244,7 +249,8 @@ module tb_mst_rx_parser;
       .rxf_c2h_last       (rxf_c2h_last),
       .rxf_c2h_session    (rxf_c2h_session),
       .rxf_c2h_len        (rxf_c2h_len),
-      .rxf_c2h_seq        (rxf_c2h_seq)
+      .rxf_c2h_seq        (rxf_c2h_seq),
+      .dma_rxf_release    (rxf_release)
   );
 
   // BOOKKEEPING
