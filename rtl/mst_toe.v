@@ -217,6 +217,7 @@ module mst_toe #(
   wire [           5:0] rxf_c2h_session;
   wire [          10:0] rxf_c2h_len;
   wire [          31:0] rxf_c2h_seq;
+  wire                  dma_rxf_release;
 
   // SESSION ENGINE
   wire                  eng_rxc_valid;
@@ -893,6 +894,7 @@ module mst_toe #(
   mst_rx_fifo u_rx_fifo (
       .clk                (clk),
       .rst                (rst),
+      .rst_bus            (rst_bus),
       .prs_rxf_wr_valid   (prs_rxf_wr_valid),
       .prs_rxf_wr_offset  (prs_rxf_wr_offset),
       .prs_rxf_wr_data    (prs_rxf_wr_data),
@@ -918,7 +920,8 @@ module mst_toe #(
       .rxf_c2h_last       (rxf_c2h_last),
       .rxf_c2h_session    (rxf_c2h_session),
       .rxf_c2h_len        (rxf_c2h_len),
-      .rxf_c2h_seq        (rxf_c2h_seq)
+      .rxf_c2h_seq        (rxf_c2h_seq),
+      .dma_rxf_release    (dma_rxf_release)
   );
 
   // SESSION ENGINE
@@ -1660,6 +1663,7 @@ module mst_toe #(
       .rxf_c2h_session (rxf_c2h_session),
       .rxf_c2h_len     (rxf_c2h_len),
       .rxf_c2h_seq     (rxf_c2h_seq),
+      .dma_rxf_release (dma_rxf_release),
       .eng_evt_valid   (eng_evt_valid),
       .eng_evt_session (eng_evt_session),
       .eng_evt_state   (eng_evt_state),

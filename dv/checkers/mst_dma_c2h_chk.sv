@@ -13,6 +13,7 @@ module mst_dma_c2h_chk (
     input logic s_rx_ready,
     input logic s_rx_last,
     input logic [10:0] s_rx_len,
+    input logic rx_release,
     input logic s_evt_valid,
     input logic s_evt_ready,
     input logic [63:0] m_axi_awaddr,
@@ -124,6 +125,15 @@ module mst_dma_c2h_chk (
   assert property (@(posedge clk) disable iff (reset)
     open_count == 0 |-> records_answered == evt_prod && headers_answered == rx_prod);
 
+  // RX FIFO RELEASE
+  // The RX FIFO gives an entry back on the edge on which RX_PROD covers it, and never in reset.
+  release_on_header_answer :
+  assert property (@(posedge clk) disable iff (reset) rx_release == (b_fire && head_kind == HEADER));
+  release_with_index :
+  assert property (@(posedge clk) disable iff (reset) rx_release |=> rx_prod == $past(rx_prod) + 16'd1);
+  no_release_in_reset :
+  assert property (@(posedge clk) reset |-> !rx_release);
+
   // SOURCES
   record_there :
   assert property (@(posedge clk) disable iff (reset) s_evt_ready |-> s_evt_valid);
@@ -131,8 +141,8 @@ module mst_dma_c2h_chk (
   assert property (@(posedge clk) disable iff (reset) s_rx_valid |-> s_rx_len != 11'd0 && s_rx_len <= 11'd2032);
 
   // RECEIVED BEATS
-  // Counted on the RX FIFO's side, which rst_bus does not restart, and framed by the length
-  // that comes with the first beat of each entry.
+  // Framed by the length that comes with the first beat of each entry. Either reset restarts
+  // the RX FIFO's output at the first beat of an entry.
   logic [6:0] rx_taken_count;
   logic [6:0] rx_entry_beats;
   wire rx_taken = s_rx_valid && s_rx_ready;
@@ -141,7 +151,7 @@ module mst_dma_c2h_chk (
   wire rx_final_beat = rx_taken_count + 7'd1 == rx_beats_now;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (reset) begin
       rx_taken_count <= '0;
       rx_entry_beats <= '0;
     end else if (rx_taken) begin
@@ -151,7 +161,7 @@ module mst_dma_c2h_chk (
   end
 
   last_on_final_beat :
-  assert property (@(posedge clk) disable iff (rst) rx_taken |-> s_rx_last == rx_final_beat);
+  assert property (@(posedge clk) disable iff (reset) rx_taken |-> s_rx_last == rx_final_beat);
   no_beat_in_reset :
   assert property (@(posedge clk) reset |-> !s_rx_ready);
 

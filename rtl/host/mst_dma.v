@@ -66,6 +66,7 @@ module mst_dma #(
     input  wire [  5:0] rxf_c2h_session,
     input  wire [ 10:0] rxf_c2h_len,
     input  wire [ 31:0] rxf_c2h_seq,
+    output wire         dma_rxf_release,
 
     // EVENT SOURCES
     input  wire        eng_evt_valid,
@@ -113,6 +114,10 @@ module mst_dma #(
   localparam [7:0] EVT_STATE = 8'd1;
   localparam [7:0] EVT_H2C_DONE = 8'd2;
   localparam [7:0] EVT_ORDER = 8'd3;
+
+  localparam integer H2C_ENTRY_LOG2 = 4;  // 16-byte descriptors
+  localparam integer RX_ENTRY_LOG2 = 11;  // 2 KiB entries
+  localparam integer EVT_ENTRY_LOG2 = 5;  // 32-byte records
 
   localparam integer RECORD_W = 256;
   localparam integer SOURCE_DEPTH = 4;
@@ -228,8 +233,24 @@ module mst_dma #(
   // SLVERR and DECERR both have bit 1 set.
   wire bus_error_response = m_axi_bresp[1];
 
-  wire write_ok = write & offset_known & ~offset_locked;
   wire [31:0] merged = (read_value & ~wmask) | (reg_wdata & wmask);
+
+  // BASE ALIGNMENT
+  // Entries and records are moved as whole aligned beats, and the receive and event writers add
+  // the slot above the entry bits, so a write that leaves a base bit below the entry size set
+  // is refused.
+  reg base_misaligned;
+  always @(*) begin
+    case (offset)
+      R_H2C_BASE_LO: base_misaligned = merged[H2C_ENTRY_LOG2-1:0] != {H2C_ENTRY_LOG2{1'b0}};
+      R_RX_BASE_LO: base_misaligned = merged[RX_ENTRY_LOG2-1:0] != {RX_ENTRY_LOG2{1'b0}};
+      R_EVT_BASE_LO: base_misaligned = merged[EVT_ENTRY_LOG2-1:0] != {EVT_ENTRY_LOG2{1'b0}};
+      default: base_misaligned = 1'b0;
+    endcase
+  end
+
+  wire write_refused = offset_locked | base_misaligned;
+  wire write_ok = write & offset_known & ~write_refused;
 
   function [4:0] clamp_size;
     input [31:0] value;
@@ -261,7 +282,7 @@ module mst_dma #(
       rdata_reg            <= 32'd0;
     end else begin
       ack_reg <= access;
-      err_reg <= access & (~offset_known | (reg_we & offset_locked));
+      err_reg <= access & (~offset_known | (reg_we & write_refused));
       rdata_reg <= (access & ~reg_we) ? read_value : 32'd0;
 
       // The writer and the state source can drop a record on the same edge, so both are
@@ -495,6 +516,7 @@ module mst_dma #(
       .s_rx_session (rxf_c2h_session),
       .s_rx_len     (rxf_c2h_len),
       .s_rx_seq     (rxf_c2h_seq),
+      .rx_release   (dma_rxf_release),
       .s_evt_valid  (evt_valid),
       .s_evt_ready  (evt_ready),
       .s_evt_data   (evt_data),

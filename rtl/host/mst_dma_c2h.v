@@ -29,10 +29,14 @@ module mst_dma_c2h (
     output wire         s_rx_ready,
     input  wire [127:0] s_rx_data,
     input  wire [ 15:0] s_rx_keep,
+    // Entries are framed by their length, so the last flag is read by the bound checker only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire         s_rx_last,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  5:0] s_rx_session,
     input  wire [ 10:0] s_rx_len,
     input  wire [ 31:0] s_rx_seq,
+    output wire         rx_release,    // the header write of the oldest entry was answered
 
     // EVENT RECORDS
     input  wire         s_evt_valid,
@@ -120,16 +124,8 @@ module mst_dma_c2h (
   reg [5:0] pend_session_reg[0:(1<<PENDING_LOG2)-1];
   reg [31:0] pend_seq_reg[0:(1<<PENDING_LOG2)-1];
   reg pend_error_reg[0:(1<<PENDING_LOG2)-1];
-  reg [PENDING_LOG2:0] pend_wr_reg;  // entries started
   reg [PENDING_LOG2:0] pend_done_reg;  // entries whose payload is answered
-  reg [PENDING_LOG2:0] pend_rd_reg;  // entries whose header is issued
   reg payload_error_reg;  // error seen on the oldest unanswered entry
-
-  // RX FIFO POSITION
-  // A bus reset forgets the open entry, but the RX FIFO still holds the rest of its beats. Only
-  // rst clears these two flags, so after a bus reset those beats are dropped up to the last one.
-  reg rx_mid_reg;  // some beats of an entry taken, its last beat not yet
-  reg rx_cut_reg;  // dropping the rest of an entry cut by a bus reset
 
   reg [3:0] evt_room_reg;  // records that fit before a page end, the wrap or a full ring
   reg [6:0] evt_hold_reg;  // cycles that records have waited since the last event burst
@@ -204,10 +200,14 @@ module mst_dma_c2h (
   wire b_error = m_axi_bresp[1];  // SLVERR and DECERR
 
   // PENDING HEADERS
-  wire [PENDING_LOG2:0] pend_count = pend_wr_reg - pend_rd_reg;
+  // Entries are started at the tail index and their headers issued at the header index, so the
+  // low bits of those two index the pending fields.
+  wire [PENDING_LOG2:0] pend_wr = rx_tail_reg[PENDING_LOG2:0];
+  wire [PENDING_LOG2:0] pend_rd = rx_hdr_reg[PENDING_LOG2:0];
+  wire [PENDING_LOG2:0] pend_count = pend_wr - pend_rd;
   wire pend_full = pend_count[PENDING_LOG2];
-  wire hdr_ready = pend_rd_reg != pend_done_reg;
-  wire [PENDING_LOG2-1:0] pend_head = pend_rd_reg[PENDING_LOG2-1:0];
+  wire hdr_ready = pend_rd != pend_done_reg;
+  wire [PENDING_LOG2-1:0] pend_head = pend_rd[PENDING_LOG2-1:0];
   wire [127:0] hdr_next = {
     64'd0,
     pend_seq_reg[pend_head],
@@ -225,7 +225,7 @@ module mst_dma_c2h (
   wire [3:0] burst_records = ({1'b0, evt_room_reg} < evt_waiting) ? evt_room_reg : evt_waiting[3:0];
 
   wire [6:0] rx_beats = s_rx_len[10:4] + {6'd0, s_rx_len[3:0] != 4'd0};
-  wire rx_start = s_rx_valid & rx_enable & ~rx_full_reg & ~pend_full & ~rx_cut_reg;
+  wire rx_start = s_rx_valid & rx_enable & ~rx_full_reg & ~pend_full;
   wire rx_go = slot_free & (entry_open_reg | rx_start);
   wire hdr_go = slot_free & hdr_ready;
   wire evt_cons_moved = evt_cons != evt_cons_seen_reg;
@@ -257,25 +257,6 @@ module mst_dma_c2h (
   wire evt_record_done = (state_reg == S_EVT_DATA) & w_fire & evt_half_reg;
   wire evt_next = evt_record_done & (records_left_reg != 4'd1);
 
-  // CUT ENTRY
-  wire rx_drop = rx_cut_reg & ~writer_rst;
-  wire rx_taken = s_rx_valid & s_rx_ready;
-  wire rx_mid_next = rx_taken ? ~s_rx_last : rx_mid_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rx_mid_reg <= 1'b0;
-      rx_cut_reg <= 1'b0;
-    end else begin
-      rx_mid_reg <= rx_mid_next;
-      if (rst_bus) begin
-        rx_cut_reg <= rx_mid_next;
-      end else if (rx_taken && s_rx_last) begin
-        rx_cut_reg <= 1'b0;
-      end
-    end
-  end
-
   // BURST SEQUENCE
   always @(posedge clk) begin
     if (writer_rst) begin
@@ -296,8 +277,6 @@ module mst_dma_c2h (
       entry_open_reg     <= 1'b0;
       entry_addr_reg     <= 64'd0;
       entry_beats_reg    <= 7'd0;
-      pend_wr_reg        <= {(PENDING_LOG2 + 1) {1'b0}};
-      pend_rd_reg        <= {(PENDING_LOG2 + 1) {1'b0}};
       evt_room_reg       <= 4'd0;
       evt_hold_reg       <= 7'd0;
       rx_full_reg        <= 1'b1;
@@ -335,7 +314,6 @@ module mst_dma_c2h (
             aw_kind_reg  <= K_HEADER;
             hdr_data_reg <= hdr_next;
             rx_hdr_reg   <= rx_hdr_reg + 16'd1;
-            pend_rd_reg  <= pend_rd_reg + 1'b1;
             state_reg    <= S_HDR_ADDR;
           end else if (pick_rx) begin
             aw_addr_reg     <= payload_addr;
@@ -348,7 +326,6 @@ module mst_dma_c2h (
             rx_turn_reg     <= 1'b0;
             if (!entry_open_reg) begin
               rx_tail_reg <= rx_tail_reg + 16'd1;
-              pend_wr_reg <= pend_wr_reg + 1'b1;
             end
             state_reg <= S_RX_ADDR;
           end else if (pick_evt) begin
@@ -420,9 +397,9 @@ module mst_dma_c2h (
   // PENDING HEADER FIELDS
   always @(posedge clk) begin
     if (pick_rx && !entry_open_reg) begin
-      pend_len_reg[pend_wr_reg[PENDING_LOG2-1:0]]     <= s_rx_len;
-      pend_session_reg[pend_wr_reg[PENDING_LOG2-1:0]] <= s_rx_session;
-      pend_seq_reg[pend_wr_reg[PENDING_LOG2-1:0]]     <= s_rx_seq;
+      pend_len_reg[pend_wr[PENDING_LOG2-1:0]]     <= s_rx_len;
+      pend_session_reg[pend_wr[PENDING_LOG2-1:0]] <= s_rx_session;
+      pend_seq_reg[pend_wr[PENDING_LOG2-1:0]]     <= s_rx_seq;
     end
     if (b_fire && answered_kind == K_PAYLOAD_LAST) begin
       pend_error_reg[pend_done_reg[PENDING_LOG2-1:0]] <= payload_error_reg | b_error;
@@ -485,9 +462,12 @@ module mst_dma_c2h (
   assign m_axi_bready = open_count != {(OPEN_LOG2 + 1) {1'b0}};
 
   // SOURCES
-  assign s_rx_ready = (rx_data_state & m_axi_wready) | rx_drop;
+  assign s_rx_ready = rx_data_state & m_axi_wready;
   assign s_evt_ready = pick_evt | evt_next;
   assign evt_drop_stb = pick_evt & ~evt_go;
+
+  // The RX FIFO releases an entry on the edge that RX_PROD covers it.
+  assign rx_release = b_fire & (answered_kind == K_HEADER) & ~writer_rst;
 
   assign rx_prod = rx_prod_reg;
   assign evt_prod = evt_prod_reg;

@@ -69,6 +69,7 @@ module tb_mst_dma;
   logic [5:0] rx_session = 0;
   logic [10:0] rx_len = 0;
   logic [31:0] rx_seq = 0;
+  logic rx_release;
 
   // EVENTS
   logic eng_evt_valid = 0;
@@ -136,6 +137,7 @@ module tb_mst_dma;
       .rxf_c2h_session (rx_session),
       .rxf_c2h_len     (rx_len),
       .rxf_c2h_seq     (rx_seq),
+      .dma_rxf_release (rx_release),
       .eng_evt_valid   (eng_evt_valid),
       .eng_evt_session (eng_evt_session),
       .eng_evt_state   (eng_evt_state),
@@ -281,13 +283,14 @@ module tb_mst_dma;
   end
 
   // REGISTER TASKS
-  task automatic reg_write(input logic [11:0] offset, input logic [31:0] value, input bit expect_err = 0);
+  task automatic reg_write(input logic [11:0] offset, input logic [31:0] value, input bit expect_err = 0,
+                          input logic [3:0] strobes = 4'hf);
     @(posedge clk);
     reg_req   <= 1;
     reg_we    <= 1;
     reg_addr  <= 20'h80000 | offset;
     reg_wdata <= value;
-    reg_wstrb <= 4'hf;
+    reg_wstrb <= strobes;
     @(posedge clk);
     reg_req <= 0;
     do @(posedge clk); while (!dma_reg_ack);
@@ -395,6 +398,47 @@ module tb_mst_dma;
     check(mem_read(entry + 16 + i) == 8'(seq + i), $sformatf("rx entry byte %0d", i));
   endtask
 
+  // RING BASE ALIGNMENT
+  // A base write whose value new_value its strobes has a bit below the entry size set gets SLVERR
+  // and leaves the register as it was: bits 3:0 of the transmit base (16-byte descriptors),
+  // 10:0 of the receive base (2 KiB entries) and 4:0 of the event base (32-byte records).
+  logic [31:0] base_model[logic [11:0]];  // bits 31:0 of each base, 0 after reset
+  int base_refusals = 0;
+
+  task automatic base_write(input logic [11:0] offset, input logic [31:0] value,
+                            input logic [3:0] strobes, input int entry_log2);
+    logic [31:0] old_value = base_model.exists(offset) ? base_model[offset] : 32'd0;
+    logic [31:0] new_value;
+    logic [31:0] mask = {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
+    logic [31:0] merged;
+    bit refused;
+    merged = (old_value & ~mask) | (value & mask);
+    refused = (merged & ((32'd1 << entry_log2) - 1)) != 0;
+    reg_write(offset, value, refused, strobes);
+    reg_read(offset, new_value);
+    check(new_value == (refused ? old_value : merged), $sformatf(
+          "base %h after %h with strobes %b: %h, expected %h", offset, value, strobes, new_value,
+          refused ? old_value : merged));
+    if (refused) base_refusals++;
+    else base_model[offset] = merged;
+  endtask
+
+  task automatic base_alignment(input logic [11:0] offset, input int entry_log2);
+    base_write(offset, 32'h1234_5000 & ~((32'd1 << entry_log2) - 1), 4'hf, entry_log2);
+    for (int bit_index = 0; bit_index < 16; bit_index++)
+    base_write(offset, 32'h0000_0000 | (32'd1 << bit_index), 4'hf, entry_log2);
+    base_write(offset, 32'h0000_0000, 4'hf, entry_log2);
+    for (int strobes = 0; strobes < 16; strobes++) begin
+      base_write(offset, 32'hffff_ffff, 4'(strobes), entry_log2);
+      base_write(offset, 32'h0000_0000, 4'(strobes), entry_log2);
+      base_write(offset, 32'h0000_ff00, 4'(strobes), entry_log2);
+    end
+    base_write(offset, 32'h0000_0000, 4'hf, entry_log2);
+  endtask
+
+  int releases = 0;
+  always @(posedge clk) if (rx_release) releases++;
+
   initial begin
     logic [31:0] value;
     repeat (5) @(posedge clk);
@@ -406,8 +450,17 @@ module tb_mst_dma;
     check(value == 1, "ring size reset value");
     reg_write(12'h0ff, 32'd0, 1);
 
+    // RING BASE ALIGNMENT
+    base_alignment(12'h010, 4);
+    base_alignment(12'h030, 11);
+    base_alignment(12'h050, 5);
+    reg_write(12'h034, 32'hffff_ffff);
+    reg_write(12'h034, 32'h0000_0000);
+    check(base_refusals >= 4 + 11 + 5, $sformatf("%0d base writes refused", base_refusals));
+
     setup_rings();
     reg_write(12'h010, 32'd0, 1);  // base locked while enabled
+    reg_write(12'h030, 32'h0000_0400, 1);  // locked and misaligned
 
     // TRANSMIT RING
     put_descriptor(0, 64'h5000_0000, 100, 3);
@@ -435,6 +488,7 @@ module tb_mst_dma;
     check_rx_entry(1, 8, 17, 32'h2000);
     check_rx_entry(2, 9, 1460, 32'h3000);
     check(irq_rx, "receive interrupt");
+    check(releases == 3, $sformatf("%0d RX FIFO releases for three entries", releases));
 
     // EVENTS, RING OF FOUR ENTRIES
     // Four H2C completions are already waiting, so only one more record fits.

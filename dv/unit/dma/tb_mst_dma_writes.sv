@@ -71,6 +71,7 @@ module tb_mst_dma_writes;
 
   // RECEIVED PAYLOAD SOURCE
   logic rx_valid = 0, rx_ready, rx_last = 0;
+  logic rx_release;
   logic [127:0] rx_data = 0;
   logic [15:0] rx_keep = 0;
   logic [5:0] rx_session = 0;
@@ -155,6 +156,7 @@ module tb_mst_dma_writes;
       .rxf_c2h_session (rx_session),
       .rxf_c2h_len     (rx_len),
       .rxf_c2h_seq     (rx_seq),
+      .dma_rxf_release (rx_release),
       .eng_evt_valid   (eng_evt_valid),
       .eng_evt_session (eng_evt_session),
       .eng_evt_state   (eng_evt_state),
@@ -385,6 +387,7 @@ module tb_mst_dma_writes;
     int length;
     int unsigned seq;
     int tag;  // payload byte i is byte_of(tag, i)
+    bit again;  // offered again after a bus reset
   } entry_t;
 
   entry_t rx_sent[$];  // entries the source has handed over in full, oldest first
@@ -512,24 +515,40 @@ module tb_mst_dma_writes;
   endtask
 
   // RECEIVED PAYLOAD SOURCE
-  // Entries wait in a queue and leave beat by beat with random gaps, as from the RX FIFO. A
-  // bus reset leaves the queue as it is, so a cut entry goes on offering the beats it has left,
-  // and rst empties it. An entry is expected in the ring once its last beat is taken, unless a
-  // bus reset came after its first beat was taken, which makes it one of the entries lost.
+  // Entries wait in a queue and leave beat by beat with random gaps, as from the RX FIFO. An
+  // entry taken whole is held until the DMA releases it. A bus reset withdraws the beat on
+  // offer and puts the held entries back at the head of the queue, in order, so the entry cut
+  // and every held one are offered again from their first beat. rst empties both.
   int rx_tag = 0;
   int unsigned rx_gap_percent = 20;
   entry_t rx_queue[$];
+  entry_t rx_held[$];  // taken whole, not yet released
   int rx_taken = 0;  // beats of the queue head taken
-  bit rx_head_cut = 0;
-  int rx_retired = 0;  // entries that left the queue, taken or emptied by rst
-  int rx_cut_count = 0;
+  int rx_retired = 0;  // entries taken whole the first time or emptied by rst
+  int rx_requeued = 0;  // held entries put back by a bus reset
+  int rx_last_released = -1;  // tag of the entry released last
+  bit rx_room_limit = 0;  // entries enter the queue only while the RX FIFO has room
+
+  localparam int FIFO_ROWS = 512;
+  localparam int FIFO_SLOTS = 32;
+
+  function automatic int rows_of(entry_t entry);
+    return (entry.length + 31) / 32;
+  endfunction
+
+  function automatic bit fifo_room(int length);
+    int rows = (length + 31) / 32;
+    foreach (rx_queue[i]) rows += rows_of(rx_queue[i]);
+    foreach (rx_held[i]) rows += rows_of(rx_held[i]);
+    return rows <= FIFO_ROWS && rx_queue.size() + rx_held.size() < FIFO_SLOTS;
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
-      rx_retired += rx_queue.size();
+      foreach (rx_queue[i]) if (!rx_queue[i].again) rx_retired++;
       rx_queue.delete();
+      rx_held.delete();
       rx_taken = 0;
-      rx_head_cut = 0;
       rx_valid <= 0;
       rx_last <= 0;
     end else begin
@@ -537,20 +556,34 @@ module tb_mst_dma_writes;
         if (rst_bus) $error("receive beat taken in a bus reset");
         rx_taken++;
         if (rx_taken == (rx_queue[0].length + 15) / 16) begin
-          if (!rx_head_cut) rx_sent.push_back(rx_queue[0]);
+          rx_sent.push_back(rx_queue[0]);
+          rx_held.push_back(rx_queue[0]);
+          if (!rx_queue[0].again) rx_retired++;
           void'(rx_queue.pop_front());
-          rx_retired++;
           rx_taken = 0;
-          rx_head_cut = 0;
         end
       end
-      if (rst_bus && rx_taken > 0 && !rx_head_cut) begin
-        rx_head_cut = 1;
-        rx_cut_count++;
+      if (rx_release) begin
+        if (rx_held.size() == 0) $error("release with no entry held");
+        else begin
+          rx_last_released = rx_held[0].tag;
+          void'(rx_held.pop_front());
+        end
       end
 
-      // A beat on offer stays until it is taken.
-      if (!rx_valid || rx_ready) begin
+      if (rst_bus) begin
+        for (int i = rx_held.size() - 1; i >= 0; i--) begin
+          automatic entry_t back = rx_held[i];
+          back.again = 1;
+          rx_queue.push_front(back);
+          rx_requeued++;
+        end
+        rx_held.delete();
+        rx_taken = 0;
+        rx_valid <= 0;
+        rx_last  <= 0;
+      end else if (!rx_valid || rx_ready) begin
+        // A beat on offer stays until it is taken.
         if (rx_queue.size() > 0 && $urandom_range(99) >= rx_gap_percent) begin
           automatic entry_t head = rx_queue[0];
           automatic int beats = (head.length + 15) / 16;
@@ -574,8 +607,10 @@ module tb_mst_dma_writes;
 
   // Returns once the entry's last beat is taken.
   task automatic send_rx(input int session, input int length, input int unsigned seq);
-    int tag = rx_tag++;
-    rx_queue.push_back('{session, length, seq, tag});
+    int tag;
+    while (rx_room_limit && !fifo_room(length)) @(posedge clk);
+    tag = rx_tag++;
+    rx_queue.push_back('{session, length, seq, tag, 1'b0});
     while (rx_retired <= tag) @(posedge clk);
   endtask
 
@@ -814,70 +849,99 @@ module tb_mst_dma_writes;
   // RECEIVE RATE AGAINST THE WRITE ROUND TRIP
   // Entries of 1,460 bytes back to back, with memory that answers every burst a fixed number
   // of cycles after its address. The rate counts from the first beat of the 9th entry to the
-  // last beat of the 40th, so the ring's start is left out.
+  // last beat of the 40th, so the ring's start is left out. The first column has a source of
+  // any depth. The second takes an entry only while the RX FIFO's 512 rows and 32 slots have
+  // room for it, with every entry held there until its header write is answered.
   int rate_latency[] = '{0, 100, 200, 250, 300, 500, 1000};
   localparam int RATE_ENTRIES = 40;
   localparam int RATE_WARMUP = 8;
   localparam int RATE_BYTES = 1460;
   localparam real LINE_GBPS = 25.0;
 
+  task automatic rx_rate_point(input int latency, input bit room, output real gbps);
+    longint start = 0;
+    latency_min = latency;
+    latency_max = latency;
+    rx_room_limit = room;
+    fork
+      for (int i = 0; i < RATE_ENTRIES; i++) begin
+        if (i == RATE_WARMUP) start = cycle;
+        send_rx(i % 64, RATE_BYTES, 32'(i * RATE_BYTES));
+      end
+      forever begin
+        repeat (100) @(posedge clk);
+        consume_rx();
+      end
+    join_any
+    disable fork;
+    reg_busy = 0;
+    reg_req <= 0;
+    gbps = real'(RATE_BYTES * (RATE_ENTRIES - RATE_WARMUP) * 8) / (real'(cycle - start) * CLK_PERIOD);
+    drain_and_check($sformatf("receive rate %0d%s", latency, room ? " with FIFO room" : ""));
+    rx_room_limit = 0;
+  endtask
+
   task automatic rx_rate();
     $display("receive payload rate against the write round trip, %0d-byte entries", RATE_BYTES);
-    $display("  round trip  Gb/s");
+    $display("  round trip  Gb/s  Gb/s within the RX FIFO");
     rx_gap_percent = 0;
     foreach (rate_latency[point]) begin
-      longint start = 0;
-      real gbps;
-      latency_min = rate_latency[point];
-      latency_max = rate_latency[point];
-      fork
-        for (int i = 0; i < RATE_ENTRIES; i++) begin
-          if (i == RATE_WARMUP) start = cycle;
-          send_rx(i % 64, RATE_BYTES, 32'(i * RATE_BYTES));
-        end
-        forever begin
-          repeat (100) @(posedge clk);
-          consume_rx();
-        end
-      join_any
-      disable fork;
-      reg_busy = 0;
-      reg_req <= 0;
-      gbps = real'(RATE_BYTES * (RATE_ENTRIES - RATE_WARMUP) * 8) / (real'(cycle - start) * CLK_PERIOD);
-      $display("  %10d  %4.1f", rate_latency[point], gbps);
-      drain_and_check($sformatf("receive rate %0d", rate_latency[point]));
+      real free_gbps;
+      real room_gbps;
+      rx_rate_point(rate_latency[point], 0, free_gbps);
+      rx_rate_point(rate_latency[point], 1, room_gbps);
+      $display("  %10d  %4.1f  %4.1f", rate_latency[point], free_gbps, room_gbps);
       if (rate_latency[point] <= 100)
-        check(gbps >= LINE_GBPS, $sformatf("%0.1f Gb/s at a %0d-cycle round trip", gbps, rate_latency[point]));
+        check(free_gbps >= LINE_GBPS, $sformatf("%0.1f Gb/s at a %0d-cycle round trip", free_gbps,
+                                                rate_latency[point]));
     end
   endtask
 
-  // BUS RESET IN THE MIDDLE OF A RECEIVE ENTRY
+  // BUS RESET IN ONE PHASE OF A RECEIVE ENTRY
   // A 600-byte entry of 38 beats is cut by rst_bus once the given number of its beats are taken,
-  // and with on_offer set, while the next one is on offer. The source keeps offering the beats
-  // left, and the three entries queued behind them must be published whole.
+  // and with on_offer set, while the next one is on offer. CUT_HEADER waits for the address of
+  // its header write and CUT_RELEASED for its release. The source offers again every entry that
+  // is not released, so the new ring must hold it, whole and first, unless it was released,
+  // followed by the three entries queued behind it.
   localparam int CUT_LENGTH = 600;
   localparam int CUT_BEATS = 38;
+  localparam int CUT_HEADER = 39;
+  localparam int CUT_RELEASED = 40;
+
+  function automatic bit rx_header_at(longint address);
+    longint offset = address - rx_base;
+    return offset >= 0 && offset < (longint'(2048) << rx_size_log2) && offset % 2048 == 0;
+  endfunction
 
   task automatic bus_reset_in_entry(input int cut, input bit on_offer);
-    string phase = $sformatf("cut after %0d beats%s", cut, on_offer ? ", next beat on offer" : "");
-    int cuts_before = rx_cut_count;
+    string phase = (cut == CUT_HEADER) ? "header issued, not answered" :
+        (cut == CUT_RELEASED) ? "entry released" :
+        $sformatf("cut after %0d beats%s", cut, on_offer ? ", next beat on offer" : "");
+    int requeued_before = rx_requeued;
     int tag = rx_tag;
+    bit released;
     int expected;
     logic [31:0] value;
     fork
       send_rx(1, CUT_LENGTH, 32'h1000);
     join_none
-    if (cut == CUT_BEATS) begin
+    if (cut == CUT_HEADER) begin
+      do @(negedge clk); while (rx_retired <= tag);
+      do @(negedge clk); while (!(awvalid && awready && rx_header_at(awaddr)));
+    end else if (cut == CUT_RELEASED) begin
+      do @(negedge clk); while (rx_last_released != tag);
+    end else if (cut == CUT_BEATS) begin
       do @(negedge clk); while (rx_retired <= tag);
     end else begin
       do @(negedge clk); while (rx_retired != tag || rx_taken != cut || (on_offer && !rx_valid));
     end
+    released = rx_last_released == tag;
     rst_bus <= 1;
     repeat (3) @(posedge clk);
     rst_bus <= 0;
     disable fork;
 
-    // Entries whose last beat was taken before the reset are lost with the ring.
+    // The old ring is gone, and the new one starts with the entries offered again.
     @(posedge clk);
     rx_sent.delete();
     fork
@@ -889,12 +953,15 @@ module tb_mst_dma_writes;
     join_none
     program_rings(64'h8_0000_0000, 2, 64'h9_0000_0fc0, 2);
     drain_and_check(phase);
-    expected = (cut == 0) ? 4 : 3;
+    expected = released ? 3 : 4;
     reg_read(R_RX_PROD, value);
     check(value == expected, $sformatf("%s: RX_PROD %0d, %0d expected", phase, value, expected));
-    check(rx_queue.size() == 0, $sformatf("%s: %0d entries left at the source", phase, rx_queue.size()));
-    check(rx_cut_count - cuts_before == (cut > 0 && cut < CUT_BEATS),
-          $sformatf("%s: the reset came where planned", phase));
+    check(rx_queue.size() == 0 && rx_held.size() == 0,
+          $sformatf("%s: %0d entries left at the source", phase, rx_queue.size() + rx_held.size()));
+    check(released == (cut == CUT_RELEASED), $sformatf("%s: entry released before the reset %0d",
+                                                       phase, released));
+    check(rx_requeued - requeued_before == (cut >= CUT_BEATS && !released),
+          $sformatf("%s: %0d entries held at the reset", phase, rx_requeued - requeued_before));
   endtask
 
   // CONSUMER WRITE THAT FREES A FULL EVENT RING
@@ -1077,6 +1144,10 @@ module tb_mst_dma_writes;
     bus_reset_in_entry(CUT_BEATS - 1, 0);
     bus_reset_in_entry(CUT_BEATS - 1, 1);
     bus_reset_in_entry(CUT_BEATS, 0);
+    latency_min = 100;
+    bus_reset_in_entry(CUT_HEADER, 0);
+    latency_min = 0;
+    bus_reset_in_entry(CUT_RELEASED, 0);
 
     // CONSUMER WRITE THAT FREES A FULL EVENT RING
     aw_stall_percent = 0;
