@@ -50,6 +50,7 @@ rtx/mst_rtx_buf.v
 host/mst_axil_regs.v
 host/mst_axi_iso.v
 host/mst_send_mss.v
+host/mst_host_count.v
 host/mst_dma_h2c.v
 host/mst_dma_c2h.v
 host/mst_dma.v

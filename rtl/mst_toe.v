@@ -504,6 +504,8 @@ module mst_toe #(
   wire [           5:0] dma_mss_session;
   wire [          15:0] dma_mss_value;
   wire [          15:0] sms_st_mss;
+  wire [          31:0] hsc_st_segments;
+  wire [          31:0] hsc_st_bytes;
   wire                  eng_mss_wr_valid;
   wire [           5:0] eng_mss_wr_session;
   wire [          15:0] eng_mss_wr_mss;
@@ -1081,6 +1083,8 @@ module mst_toe #(
       .eng_st_srtt          (eng_st_srtt),
       .eng_st_rto           (eng_st_rto),
       .sms_st_mss           (sms_st_mss),
+      .hsc_st_segments      (hsc_st_segments),
+      .hsc_st_bytes         (hsc_st_bytes),
       .eng_stb_session      (eng_stb_session),
       .stb_eng_quota        (stb_eng_quota),
       .stb_eng_mss          (stb_eng_mss),
@@ -1601,6 +1605,32 @@ module mst_toe #(
       .dma_mss_value     (dma_mss_value),
       .stb_status_session(stb_status_session),
       .sms_st_mss        (sms_st_mss)
+  );
+
+  // HOST SEGMENT COUNTS
+  mst_host_count #(
+      .SESSIONS(SESSIONS)
+  ) u_host_count (
+      .clk               (clk),
+      .rst               (rst),
+      .dma_seg_valid     (dma_seg_valid),
+      .dma_seg_ready     (dma_seg_ready),
+      .dma_seg_session   (dma_seg_session),
+      .dma_seg_len       (dma_seg_len),
+      .dma_dat_valid     (dma_dat_valid),
+      .dma_dat_ready     (dma_dat_ready),
+      .dma_dat_last      (dma_dat_last),
+      .dma_dat_error     (dma_dat_error),
+      .reg_req           (reg_req),
+      .reg_we            (reg_we),
+      .reg_addr          (reg_addr),
+      .reg_wdata         (reg_wdata),
+      .reg_sel_command   (reg_sel_command),
+      .command_reg_ack   (command_reg_ack),
+      .command_reg_err   (command_reg_err),
+      .stb_status_session(stb_status_session),
+      .hsc_st_segments   (hsc_st_segments),
+      .hsc_st_bytes      (hsc_st_bytes)
   );
 
   // DMA

@@ -28,6 +28,7 @@ module tb_mst_session_table;
   logic [  3:0] eng_st_state;
   logic [31:0] eng_st_snd_una, eng_st_rcv_nxt, eng_st_snd_wnd, eng_st_cwnd, eng_st_srtt, eng_st_rto;
   logic [15:0] sms_st_mss;
+  logic [31:0] hsc_st_segments, hsc_st_bytes;
   logic [5:0] eng_stb_session = 0;
   logic [23:0] stb_eng_quota;
   logic [15:0] stb_eng_mss;
@@ -83,6 +84,8 @@ module tb_mst_session_table;
       .eng_st_srtt          (eng_st_srtt),
       .eng_st_rto           (eng_st_rto),
       .sms_st_mss           (sms_st_mss),
+      .hsc_st_segments      (hsc_st_segments),
+      .hsc_st_bytes         (hsc_st_bytes),
       .eng_stb_session      (eng_stb_session),
       .stb_eng_quota        (stb_eng_quota),
       .stb_eng_mss          (stb_eng_mss),
@@ -120,7 +123,39 @@ module tb_mst_session_table;
       .stb_ts_offer         (stb_ts_offer)
   );
 
+  // HOST SEGMENT COUNTS
+  logic dma_seg_valid = 0, dma_seg_ready = 0, dma_dat_valid = 0, dma_dat_ready = 0;
+  logic dma_dat_last = 0, dma_dat_error = 0;
+  logic [5:0] dma_seg_session = 0;
+  logic [10:0] dma_seg_len = 0;
+  logic reg_sel_command = 0, command_reg_ack = 0, command_reg_err = 0;
+
+  mst_host_count u_host_count (
+      .clk               (clk),
+      .rst               (rst),
+      .dma_seg_valid     (dma_seg_valid),
+      .dma_seg_ready     (dma_seg_ready),
+      .dma_seg_session   (dma_seg_session),
+      .dma_seg_len       (dma_seg_len),
+      .dma_dat_valid     (dma_dat_valid),
+      .dma_dat_ready     (dma_dat_ready),
+      .dma_dat_last      (dma_dat_last),
+      .dma_dat_error     (dma_dat_error),
+      .reg_req           (reg_req),
+      .reg_we            (reg_we),
+      .reg_addr          (reg_addr),
+      .reg_wdata         (reg_wdata),
+      .reg_sel_command   (reg_sel_command),
+      .command_reg_ack   (command_reg_ack),
+      .command_reg_err   (command_reg_err),
+      .stb_status_session(stb_status_session),
+      .hsc_st_segments   (hsc_st_segments),
+      .hsc_st_bytes      (hsc_st_bytes)
+  );
+
   // ENGINE STATUS MODEL
+  bit [31:0] host_segments[S];  // expected HOST_SEGMENTS and HOST_BYTES
+  bit [31:0] host_bytes[S];
   logic [31:0] status_word[S][7];
   logic [15:0] send_mss[S];
   always @(posedge clk) begin
@@ -425,10 +460,85 @@ module tb_mst_session_table;
         exp   = {16'd0, send_mss[s]};
         known = 1;
       end
+      'h68: begin
+        exp   = host_segments[s];
+        known = 1;
+      end
+      'h6c: begin
+        exp   = host_bytes[s];
+        known = 1;
+      end
       default: ;
     endcase
     expect_eq($sformatf("read error s%0d +%0h", s, offset), err, !known);
     if (known) expect_eq($sformatf("read s%0d +%0h", s, offset), rdata, exp);
+  endtask
+
+  // HOST SEGMENTS AND COMMANDS
+  // A segment counts when its last beat is taken with no read error on any of its beats. An
+  // accepted active or passive open clears the session's counts, and nothing else does but rst.
+
+  task automatic host_segment(int s, int length, int error_beat = -1, int cut_after = -1);
+    int beats = (length + 15) / 16;
+    @(negedge clk);
+    dma_seg_valid   = 1;
+    dma_seg_session = 6'(s);
+    dma_seg_len     = 11'(length);
+    dma_seg_ready   = $urandom_range(0, 1);
+    while (!dma_seg_ready) begin
+      @(negedge clk);
+      dma_seg_ready = $urandom_range(0, 1);
+    end
+    @(negedge clk);
+    dma_seg_valid   = 0;
+    dma_seg_ready   = 0;
+    dma_seg_session = $urandom;
+    for (int beat = 0; beat < beats && beat != cut_after; beat++) begin
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+      dma_dat_valid = 1;
+      dma_dat_ready = 1;
+      dma_dat_last  = beat == beats - 1;
+      dma_dat_error = beat == error_beat;
+      @(negedge clk);
+      dma_dat_valid = 0;
+      dma_dat_ready = 0;
+      dma_dat_last  = 0;
+      dma_dat_error = 0;
+    end
+    if (error_beat < 0 && cut_after < 0) begin
+      host_segments[s] += 1;
+      host_bytes[s] += length;
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic command(int code, int s, bit refused);
+    @(negedge clk);
+    reg_req         = 1;
+    reg_we          = 1;
+    reg_sel_command = 1;
+    reg_addr        = MST_REG_COMMAND;
+    reg_wdata       = (s << 8) | code;
+    @(negedge clk);
+    reg_req         = 0;
+    reg_sel_command = 0;
+    reg_addr        = $urandom;
+    repeat ($urandom_range(1, 20)) @(negedge clk);
+    command_reg_ack = 1;
+    command_reg_err = refused;
+    @(negedge clk);
+    command_reg_ack = 0;
+    command_reg_err = 0;
+    if (!refused && (code == 1 || code == 2)) begin
+      host_segments[s] = 0;
+      host_bytes[s] = 0;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic host_counts_check(int s);
+    session_read_check(s, 'h68);
+    session_read_check(s, 'h6c);
   endtask
 
   task automatic arp_write(int entry, int offset, bit [31:0] wdata);
@@ -612,6 +722,45 @@ module tb_mst_session_table;
     session_write(9, 'h14, 32'h10);
     session_read_check(9, 'h14);
 
+    // Host segment counts: kept segments, read errors on a middle and the last beat, a segment
+    // cut before its last beat, opens that clear and commands that do not, and the wrap
+    for (int i = 0; i < 4; i++) host_counts_check(i);
+    host_segment(4, 100);
+    host_segment(4, 1460);
+    host_segment(4, 1);
+    host_counts_check(4);
+    host_segment(4, 600, 10);
+    host_segment(4, 600, 37);
+    host_segment(4, 600, -1, 20);
+    host_segment(4, 33);
+    host_counts_check(4);
+    host_segment(5, 16);
+    command(1, 4, 1);
+    host_counts_check(4);
+    command(3, 4, 0);
+    command(4, 4, 0);
+    command(5, 4, 0);
+    host_counts_check(4);
+    command(1, 4, 0);
+    host_counts_check(4);
+    host_counts_check(5);
+    host_segment(4, 200);
+    command(2, 5, 0);
+    host_counts_check(4);
+    host_counts_check(5);
+    u_host_count.segments_reg[6] = 32'hffff_fffe;
+    u_host_count.bytes_reg[6] = 32'hffff_ff00;
+    host_segments[6] = 32'hffff_fffe;
+    host_bytes[6] = 32'hffff_ff00;
+    for (int i = 0; i < 3; i++) host_segment(6, 200);
+    host_counts_check(6);
+    for (int i = 0; i < 40; i++) begin
+      automatic int t = $urandom_range(0, S - 1);
+      if ($urandom_range(0, 5) == 0) command($urandom_range(1, 5), t, $urandom_range(0, 1));
+      else host_segment(t, $urandom_range(1, 1460), $urandom_range(0, 3) == 0 ? 0 : -1);
+      host_counts_check(t);
+    end
+
     // Status words and unmapped offsets
     session_write(3, 'h40, 1);
     session_write(3, 'h80, 1);
@@ -779,6 +928,10 @@ module tb_mst_session_table;
     disable fork;
     repeat (4) @(posedge clk);
     for (s = 0; s < S; s++) sh[s] = '{default: 0};
+    for (s = 0; s < S; s++) host_segments[s] = 0;
+    for (s = 0; s < S; s++) host_bytes[s] = 0;
+    host_counts_check(4);
+    host_counts_check(6);
     sh[2].spec = 1;
     // A low word staged before a reset is gone
     arp_write(3, 8, 32'h0000_4444);

@@ -1,0 +1,147 @@
+// Per-session counts of the host segments and bytes that the retransmit buffer took.
+module mst_host_count #(
+    parameter integer SESSIONS = 64
+) (
+    input wire clk,
+    input wire rst,
+
+    // DMA TO RETRANSMIT BUFFER
+    input wire        dma_seg_valid,
+    input wire        dma_seg_ready,
+    input wire [ 5:0] dma_seg_session,
+    input wire [10:0] dma_seg_len,
+    input wire        dma_dat_valid,
+    input wire        dma_dat_ready,
+    input wire        dma_dat_last,
+    input wire        dma_dat_error,
+
+    // SESSION COMMANDS
+    input wire        reg_req,
+    input wire        reg_we,
+    // Only the command offset, code and session are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [19:0] reg_addr,
+    input wire [31:0] reg_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire        reg_sel_command,
+    input wire        command_reg_ack,
+    input wire        command_reg_err,
+
+    // STATUS READ PORT, ONE CYCLE LIKE THE ENGINE'S
+    input  wire [ 5:0] stb_status_session,
+    output reg  [31:0] hsc_st_segments,
+    output reg  [31:0] hsc_st_bytes
+);
+
+  `include "mst_defs.vh"
+
+  localparam [11:0] CMD_OFFSET = 12'h000;
+
+  // SEGMENT IN PROGRESS
+  // The buffer takes a segment whole when its last beat arrives with no read error on any beat.
+  // Both handshakes are gated by either reset inside the buffer, so a segment cut by rst_bus
+  // never shows its last beat and is not counted.
+  reg seg_session_valid_reg;
+  reg [MST_SESSION_W-1:0] seg_session_reg;
+  reg [10:0] seg_len_reg;
+  reg seg_error_reg;
+
+  wire header_taken = dma_seg_valid && dma_seg_ready;
+  wire beat_taken = dma_dat_valid && dma_dat_ready;
+  wire                    segment_kept = beat_taken && dma_dat_last && !seg_error_reg &&
+      !dma_dat_error && seg_session_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seg_session_valid_reg <= 1'b0;
+      seg_error_reg         <= 1'b0;
+    end else if (header_taken) begin
+      seg_session_valid_reg <= 1'b1;
+      seg_error_reg         <= 1'b0;
+    end else if (beat_taken) begin
+      seg_error_reg <= seg_error_reg || dma_dat_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (header_taken) begin
+      seg_session_reg <= dma_seg_session[MST_SESSION_W-1:0];
+      seg_len_reg     <= dma_seg_len;
+    end
+  end
+
+  // OPEN COMMANDS
+  // An accepted active or passive open clears the session's counts on the edge of its answer.
+  // The command word stays on the register bus until the answer.
+  reg open_pending_reg;
+  reg [MST_SESSION_W-1:0] open_session_reg;
+
+  wire command_write = reg_req && reg_sel_command && reg_we && (reg_addr[11:0] == CMD_OFFSET);
+  wire open_code = (reg_wdata[2:0] == MST_CMD_OPEN) || (reg_wdata[2:0] == MST_CMD_LISTEN);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_pending_reg <= 1'b0;
+    end else if (command_write) begin
+      open_pending_reg <= open_code;
+    end else if (command_reg_ack) begin
+      open_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (command_write) begin
+      open_session_reg <= reg_wdata[8+:MST_SESSION_W];
+    end
+  end
+
+  // COUNT STAGE
+  reg                     count_valid_reg;
+  reg [MST_SESSION_W-1:0] count_session_reg;
+  reg [             10:0] count_len_reg;
+  reg                     clear_valid_reg;
+  reg [MST_SESSION_W-1:0] clear_session_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count_valid_reg <= 1'b0;
+      clear_valid_reg <= 1'b0;
+    end else begin
+      count_valid_reg <= segment_kept;
+      clear_valid_reg <= open_pending_reg && command_reg_ack && !command_reg_err;
+    end
+    count_session_reg <= seg_session_reg;
+    count_len_reg     <= seg_len_reg;
+    clear_session_reg <= open_session_reg;
+  end
+
+  // COUNTERS
+  // A clear of the session being counted on the same edge wins, because the segment belongs to
+  // the connection before the open.
+  reg [31:0] segments_reg[0:SESSIONS-1];
+  reg [31:0] bytes_reg[0:SESSIONS-1];
+  wire [31:0] segments_next = segments_reg[count_session_reg] + 32'd1;
+  wire [31:0] bytes_next = bytes_reg[count_session_reg] + {21'd0, count_len_reg};
+  integer s;
+
+  always @(posedge clk) begin
+    for (s = 0; s < SESSIONS; s = s + 1) begin
+      if (rst) begin
+        segments_reg[s] <= 32'd0;
+        bytes_reg[s]    <= 32'd0;
+      end else if (clear_valid_reg && clear_session_reg == s[MST_SESSION_W-1:0]) begin
+        segments_reg[s] <= 32'd0;
+        bytes_reg[s]    <= 32'd0;
+      end else if (count_valid_reg && count_session_reg == s[MST_SESSION_W-1:0]) begin
+        segments_reg[s] <= segments_next;
+        bytes_reg[s]    <= bytes_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    hsc_st_segments <= segments_reg[stb_status_session];
+    hsc_st_bytes    <= bytes_reg[stb_status_session];
+  end
+
+endmodule
