@@ -446,14 +446,17 @@ passes. These collisions were worked through and found safe:
        The testbench hides this because its source drops a cut entry, which
        the RX FIFO does not do.
      - high
-     - After its reset the writer drops beats up to ``s_rx_last`` before it
-       starts an entry, under a flag that ``rst_bus`` does not clear. The
-       specification counts the cut entry among the entries lost, so at most
-       nine. The testbench source keeps offering a cut entry's beats as the
-       RX FIFO does.
-     - ``test-dma-writes`` (cuts after 0, 1, 16, 20, 37 and 38 of 38 beats
-       and with the last beat on offer, then three entries checked whole),
-       ``test-dma-writes-random``
+     - The RX FIFO keeps every entry until the writer reports its header
+       write answered and returns its read position to the oldest entry it
+       keeps on ``rst_bus``, so the cut entry is offered again from its first
+       beat and nothing is lost. This replaced a first fix in which the writer
+       dropped the beats left and the entry was lost. The testbench source
+       rewinds as the RX FIFO does.
+     - ``test-dma-writes`` (cuts after 0, 1, 16, 20, 37 and 38 of 38 beats,
+       with the last beat on offer, with the header issued and after the
+       release, then the cut entry and three more checked whole),
+       ``test-dma-writes-random``, ``test-rx_fifo`` (bus reset in four phases
+       of an entry)
    * - The C2H writer ignores ``s_rx_last`` and its comment says that the
        bound checker checks it, but the checker has no such assertion. The run
        above cut an entry and raised no assertion.

@@ -124,9 +124,10 @@ no event drop                                   ``a_no_event_overflow``
 Receive payload FIFO
 --------------------
 
-``mst_rx_fifo`` is proved at 128 rows and 2 slots. 128 is the least row count
-that elaborates, because the write offset and allocation ports are seven bits
-wide. The RAM wrapper is replaced by a registered-read model that keeps one
+``mst_rx_fifo`` is proved at 128 rows and 2 slots, with the default longest
+segment of 2,047 bytes. The widths of the ports now follow the row count, the
+slot count and ``SEGMENT_MAX``, so a smaller FIFO elaborates, but the jobs
+below still run at the sizes of their first runs. The RAM wrapper is replaced by a registered-read model that keeps one
 byte at a freely chosen row, in lane 5 or lane 21, and reads every other byte
 as zero. One lane in each half of the row is enough, because the trim is free
 and moves the byte to every position of a beat. With the low lane bits fixed,
@@ -139,7 +140,17 @@ sequence). The parser and engine follow the rules that the checker already
 asserts: writes only into free rows, allocations only with a free slot and
 enough rows, a publish and a decision only for a live slot that is not yet
 decided, and a committed range inside the allocated rows and no longer than
-a 1,460-byte segment.
+a 1,460-byte segment. The DMA answers a header only for the oldest delivered
+entry that has left the FIFO whole since the last bus reset and is not yet
+answered, and never while ``rst_bus`` is high. ``rst_bus`` is free in every
+cycle, and the C2H side takes no beat while it is high.
+
+Beside the records, the harness follows the read position and asserts that
+the release position never passes it, that a delivered entry is released
+only after its answer, that the unit's count of answers equals the answered
+entries it keeps, that a rewind happens only with that count at 0 and
+leaves the read position on the release position, and that after a rewind
+the beats start again with the oldest entry kept.
 
 The length limit is needed. The unit adds trim and length in 11 bits to find
 the last row, so a committed range that ends past byte 2,047 wraps that sum.
@@ -260,11 +271,13 @@ order_ctrl.cover          tracked order done, queue at 5,   4 tags, 2 sessions  
                           four busy tags and a start
 order_ctrl.spec_protocol  ``PROTOCOL`` id of a tag unused   4 tags, 2 sessions      smtbmc           proved       64 s
                           since reset is 0                                          k-induction, 6
-rx_fifo.rows              rows freed once, retire order,    128 rows, 2 slots       smtbmc           proved       13 s
-                          retire after decision                                     k-induction, 6
-rx_fifo.bmc               all receive FIFO properties,      128 rows, 2 slots,      ``abc bmc3``,    bounded      359 s
-                          with beats and the kept byte      lanes 5 and 21          13
-rx_fifo.cover             kept byte in a third beat, odd    128 rows, 2 slots,      smtbmc, 24       all reached  42 s
+rx_fifo.rows              rows freed once, retire order,    128 rows, 2 slots       smtbmc           proved       7 s
+                          retire after decision, release                            k-induction, 6
+                          behind read and after answer
+rx_fifo.bmc               all receive FIFO properties,      128 rows, 2 slots,      ``abc bmc3``,    bounded      152 s
+                          with beats, the kept byte and     lanes 5 and 21          13
+                          rewinds
+rx_fifo.cover             kept byte in a third beat, odd    128 rows, 2 slots,      smtbmc, 24       all reached  40 s
                           trim on the fourth allocation     lanes 5 and 21
 axi_iso.prove             all stage properties except the   full burst length       smtbmc           proved       2 s
                           quiet bound, ``rst_bus`` in any                           k-induction, 4

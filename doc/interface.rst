@@ -381,7 +381,15 @@ offset  access  meaning
 0x60    RO      resolved peer MAC bits 47:32
 0x64    RO      effective send MSS, the longest host segment that is sent, 0 while
                 the session is not ESTABLISHED or CLOSE-WAIT
+0x68    RO      ``HOST_SEGMENTS``: host segments taken for sending (completion
+                status ``OK``), 32 bits, wraps
+0x6C    RO      ``HOST_BYTES``: payload bytes of those segments, 32 bits, wraps
 ======  ======  ===============================================================
+
+``HOST_SEGMENTS`` and ``HOST_BYTES`` are cleared by ``rst`` and on the edge
+after an active or passive open of the session is answered without error.
+``rst_bus`` does not change them. A segment counts from the edge after the
+one on which the retransmit buffer takes its last payload beat.
 
 Frame headers after a write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -569,7 +577,7 @@ offset  access  meaning
 0x004   RW1C    ``STATUS``: bit 0 event record dropped, bit 1 transmit descriptor
                 error, bit 2 (RO) AXI link quiet, bit 3 AXI write error
 0x008   RO      event records dropped
-0x010   RW      transmit ring base bits 31:0
+0x010   RW      transmit ring base bits 31:0, 16-byte aligned
 0x014   RW      transmit ring base bits 63:32
 0x018   RW      transmit ring size as log2 of entries (1 to 15)
 0x01C   RW      transmit producer index (host)
@@ -588,7 +596,12 @@ offset  access  meaning
 
 Indices are free-running 16-bit counts, and entry i of a ring of 2^n entries
 is at index i modulo 2^n. A ring's base and size can be written only while
-that ring is disabled, and a write at any other time gets ``SLVERR``. The
+that ring is disabled, and a write at any other time gets ``SLVERR``. A base
+must be aligned to its entry, because the DMA reads a descriptor and writes a
+header or record as whole aligned beats. A write of base bits 31:0 whose
+value after its byte strobes has a bit set below the entry size gets
+``SLVERR`` and leaves the register unchanged. These are bits 3:0 of the
+transmit base, 10:0 of the receive base and 4:0 of the event base. The
 producer and consumer index of a ring have one writer each, so the host's
 doorbell write and the DMA's update never meet on one register.
 
@@ -601,9 +614,12 @@ doorbell write and the DMA's update never meet on one register.
 * A receive entry is 2 KiB. Its first 16 bytes hold the length (bytes 0 and
   1), the session (byte 2), flags (byte 3) and the sequence number of the
   first byte (bytes 4 to 7). Flag bit 0 is set when a write of the entry's
-  payload got an error response, and the other bits are 0. The payload follows at byte 16. The DMA writes the payload, then the
-  header, then advances ``RX_PROD``. A full ring holds the payload in the RX
-  FIFO, and nothing is dropped.
+  payload got an error response, and the other bits are 0. The payload
+  follows at byte 16. The DMA writes the payload, then the header, then
+  advances ``RX_PROD``. A full ring holds the payload in the RX FIFO, and
+  nothing is dropped. An entry that ``RX_PROD`` did not cover when
+  ``rst_bus`` rose is written again to the reprogrammed ring, as the
+  specification describes.
 * An event record is 32 bytes: type (byte 0), session (byte 1), state or status
   (byte 2), template (byte 3), order id or ring index (bytes 4 and 5), and for
   order records the arm, first-word and last-word timestamps (bytes 8, 16 and

@@ -58,25 +58,21 @@ Known limits and weaknesses
   lost 129 of 400 at 1,000 edges, each counted.
 * With eight bursts of at most 256 bytes open, received payload reaches host
   memory at 39.7 Gb/s up to a write round trip of 100 cycles, 25.6 Gb/s at
-  200, 20.5 Gb/s at 250 and 5.2 Gb/s at 1,000 (``test-dma-rx-rate``, entries
-  of 1,460 bytes). A longer round trip than about 200 cycles under a line-rate
+  200, 20.5 Gb/s at 250, 17.2 Gb/s at 300, 10.3 Gb/s at 500 and 5.2 Gb/s at
+  1,000 (``test-dma-rx-rate``, entries of 1,460 bytes). The same test with a
+  source that takes an entry only while the RX FIFO's 512 rows and 32 slots
+  have room, each entry held until its header write is answered, gives the
+  same figures. A longer round trip than about 200 cycles under a line-rate
   receive stream fills the RX FIFO, which then drops segments that find it
   full, and the peer sends them again.
 * A record burst that is not full waits up to 96 cycles while other write
   bursts are open, so a lone record can reach ``EVT_PROD`` that much later
   than with an idle link.
-* ``rst_bus`` loses the receive entries whose payload has left the RX FIFO
-  and whose header has not been answered, up to nine with eight write
-  bursts open and one entry being read. ``test-top-host-rx-bus-reset`` lost
-  exactly one entry at each of its eight cuts, with 200-edge write responses
-  and segments of 999 bytes or more. Their payload is committed,
-  so the peer does not send it again, and no register names them.
-* The DMA takes bits 10:0 of the receive ring base and bits 4:0 of the event
-  ring base as 0, so a misaligned base is aligned down without an error
-  response.
-* After ``rst_bus`` software cannot tell which host segments were kept,
-  because their completion records are dropped with the DMA reset, and no
-  register counts the host bytes a session accepted.
+* ``HOST_SEGMENTS`` and ``HOST_BYTES`` are counted from the handshakes
+  between the DMA and the retransmit buffer, because the buffer has no port
+  that marks a segment queued for sending. They count a segment whose
+  session the engine resets while it is read, which the buffer then drops.
+  The session is CLOSED then, and the next open clears the counts.
 * A receive entry whose payload write got an AXI error response is still
   published, with flag bit 0 set in its header. The peer does not resend the
   payload, so software must reset the session.

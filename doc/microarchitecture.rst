@@ -695,8 +695,6 @@ register                 width  meaning
                                 full ring, at most 8
 ``evt_hold_reg``         7      cycles that records have waited since the last event burst
 ``evt_cons_seen_reg``    16     ``EVT_CONS`` as it was when ``evt_full_reg`` was computed
-``rx_mid_reg``           1      beats of an entry taken from the RX FIFO, its last beat not yet
-``rx_cut_reg``           1      the rest of an entry cut by ``rst_bus`` is being dropped
 =======================  =====  ===============================================================
 
 Producer indices
@@ -714,6 +712,10 @@ A header is written only after its payload responses, because it carries the
 error flag. The payload of the following entries goes on meanwhile, so up to
 eight entries can wait for their headers. The entry fields wait in the
 ``pend_*`` registers, and a new entry starts only while one of them is free.
+They are written at the low bits of ``rx_tail_reg`` and read at the low bits
+of ``rx_hdr_reg``, which step exactly as the pending queue does. A header
+response is reported to the RX FIFO on the edge on which it advances
+``RX_PROD`` (``dma_rxf_release``), and the FIFO then frees that entry.
 
 Record bursts
 ~~~~~~~~~~~~~
@@ -750,8 +752,9 @@ edge old. The writer therefore compares ``EVT_CONS`` with the value that the
 flag was computed from, and while they differ it drops no record. The record
 waits one cycle, which keeps the 16-bit subtract off the drop decision. The
 receive side needs no such guard, because a full receive ring only holds the
-payload back. The bases are aligned to their entry size, so their low bits are taken as 0 and
-the slot is added to the next 16 bits. The carry out of that add selects
+payload back. A base write that leaves a bit below the entry size set is
+refused with ``SLVERR``, so the low bits of a base are 0 and the slot is added
+to the next 16 bits. The carry out of that add selects
 either the upper base bits or their increment, which is registered, so no
 64-bit carry chain follows the ring size decode. A payload burst stays inside
 its 2 KiB entry, so the step to the next burst adds 1 to address bits 10:8
@@ -761,23 +764,16 @@ Resets
 ~~~~~~
 
 ``rst_bus`` resets the writer, the isolation stage and the link together, so
-open bursts are abandoned with the host interconnect. The RX FIFO is not reset
-with them, so it still offers the rest of an entry whose first beats the
-writer had taken. The writer forgets that entry, and it must not start a new
-one on those beats. Two of its flags are therefore cleared by ``rst`` only:
-
-* ``rx_mid_reg`` follows the RX FIFO's position. It is set by a beat taken
-  without ``s_rx_last`` and cleared by a beat with it.
-* ``rx_cut_reg`` takes the value of ``rx_mid_reg`` on every edge of
-  ``rst_bus``. Once the reset has ended and while it is set, the writer takes
-  beats without writing them and starts no entry, and the beat with
-  ``s_rx_last`` clears it.
-
-The writer frames its own bursts by the entry length, so only this drop reads
-``s_rx_last``. The writer's checker asserts that the flag comes exactly on the
-final beat that the length gives, and that no beat is taken in either reset.
-The drop starts before software enables the receive ring again, so the entries
-behind the cut one wait for the ring in the RX FIFO as usual.
+open bursts are abandoned with the host interconnect. The writer forgets the
+entry it was writing and every entry whose header it had not seen answered.
+The RX FIFO keeps all of these, because it frees an entry only on the
+writer's report of its header response, and ``rst_bus`` returns its read
+position to the oldest entry it keeps. The cut entry and those behind it are
+therefore offered again from their first beat, and the writer frames them
+by their length as usual. The writer reads no ``s_rx_last``. Its checker
+asserts that the flag comes exactly on the final beat that the length gives,
+that no beat is taken in either reset, and that a report comes exactly with
+each header response.
 
 ``rst`` alone resets the writer with bursts open, and the isolation stage owes their beats and
 responses. Its counts are four bits wide, enough for eight bursts and the
@@ -977,7 +973,47 @@ The 512 rows of 256 bits sit in two one-port banks of 256 rows (one
 The C2H stream needs one row every two cycles. Reads are lost only on edges
 where the parser writes the same bank, at most one in four, so the FIFO
 still issues at least three reads in four cycles and the C2H rate is kept.
-A row is freed when the read of the last row of its segment is issued, so a
-write never meets a read of the same row. ``test-rx_fifo`` runs with an
+Rows are freed only after they have been read, so a write never meets a read
+of the same row.
+
+The FIFO keeps three positions around its ring of slots and rows. The parser
+allocates at the write position, the reader issues rows or passes over a
+discarded segment at the read position, and slots and rows go back at the
+release position. A discarded segment is released as soon as the read
+position has passed it and every older one is released. A delivered segment
+is released when the DMA reports that its header write was answered. The
+reports come in entry order and are counted in ``answered_reg``, so a report
+that arrives while a discarded segment sits at the release position waits
+one edge for it.
+
+On ``rst_bus`` the read issue, the row and segment queues, the beat
+alignment and the output register are emptied, and the reader stops. Once
+``answered_reg`` is 0, which takes at most one edge per slot, the read
+position and its row are set to the release position, and reading starts
+again with the oldest entry kept. The wait keeps an entry that ``RX_PROD``
+already covers from being read again.
+
+Holding a delivered segment until its header is answered costs occupancy.
+A segment now keeps its rows and slot for the time its beats take, the
+payload write's round trip, the header write's round trip and one edge,
+where before it gave them back when its last row read was issued. A
+1,460-byte segment takes 46 rows and 92 beats, and the FIFO holds eleven of
+them. At line rate one arrives every 192 cycles (1,538 bytes on the wire), so
+with a write round trip of 200 cycles about three are held for the DMA, and
+the rest of the FIFO still absorbs a burst. Where the round trip is so long
+that the DMA writes more slowly than the line rate (250 cycles and more for
+such segments), the FIFO fills as it did before, a little earlier. With
+64-byte segments the 32 slots are the limit. ``test-dma-rx-rate`` measures
+the payload rate also with a source that takes an entry only while the
+FIFO's rows and slots have room, and finds the same rate as with an
+unlimited source at every round trip it tries (the known issues list gives
+the figures).
+
+The row count, the slot count and the longest segment (``SEGMENT_MAX``,
+2,047 bytes of trim and length) are parameters, and every width of the
+ports and positions follows from them, so a smaller FIFO can be built for a
+proof. ``ROWS`` and ``SLOTS`` are powers of two, and ``ROWS`` is at least four
+times the rows of the longest segment. The bound checker asserts these
+limits. ``test-rx_fifo`` runs with an
 assertion that no bank is read and written on one edge, and ``test-common``
 checks the banked RAM against an array model.

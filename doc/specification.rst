@@ -77,20 +77,29 @@ isolation stage, ``rst_bus``. Both are active high and both act on the edge.
   its own whenever the host interconnect is reset. While it is high every AXI
   valid and ready output is low, and the DMA's ring registers return to their
   reset values, so software programs the rings again afterwards. Event
-  records produced while it is high are dropped. Received payload that has
-  not left the RX FIFO is not dropped: it waits there until the receive ring
-  is enabled again. The entries whose payload has left the RX FIFO but whose
-  header write has not been answered when ``rst_bus`` rises, at most nine
-  (eight with bursts open and one being read), are lost. The beats of a cut
-  entry that the RX FIFO still holds are dropped up to its last beat. The
-  payload of these entries was committed, so the peer does not send it
-  again. Software finds the gap from the sequence number in the next entry
-  of each session and resets those sessions.
-  A host segment whose payload was still being read when ``rst_bus`` rose is
+  records produced while it is high are dropped.
+* Received payload is never lost to ``rst_bus``. The RX FIFO keeps every
+  entry until the DMA reports that the entry's header write was answered,
+  which is the event that lets ``RX_PROD`` cover it. On ``rst_bus`` the
+  FIFO's read position returns to the oldest entry that it still keeps, and
+  those entries are written again, whole and in their order, once software
+  has programmed and enabled the receive ring again. An entry that
+  ``RX_PROD`` covered before ``rst_bus`` is never written again. Every entry
+  that it did not cover is written again, whole, to the new ring and ahead of
+  any newer entry. Its header may also stand in the old ring's memory,
+  because the write was issued but not answered. Software that takes entries
+  only up to ``RX_PROD`` therefore sees every received byte exactly once,
+  while software that polls headers in memory may see such an entry twice,
+  with the same sequence number.
+* A host segment whose payload was still being read when ``rst_bus`` rose is
   discarded by the retransmit buffer on the first edge of the reset. Its
   blocks return to the free list, it is not sent and it moves no sequence
-  number, so software submits it again. A host segment whose payload was
-  complete before that edge is kept and sent.
+  number. A host segment whose payload was complete before that edge is kept
+  and sent. The segments of a session are taken in ring order and never
+  split, and ``HOST_SEGMENTS`` counts those taken since the session was
+  opened. After ``rst_bus`` software keeps the first ``HOST_SEGMENTS`` of the
+  descriptors it submitted for the session since the open, and submits the
+  rest again.
 * The cycle counter is 0 while ``rst`` is high. It counts the edges since
   ``rst`` fell, so it reads n in the cycle after the n-th edge, and the
   timestamp of an edge is the count that the edge loads.
@@ -646,11 +655,13 @@ the interface document.
   payload is never dropped, and waits until the receive ring takes it.
 * In front of the receive ring the FIFO has an output queue of four rows.
   Committed segments are read into it in order as it has room, whether or
-  not the ring is enabled, and a segment's slot and rows are freed when its
-  last row has been read. So up to four rows of the oldest committed
-  segments can wait outside the 16 KiB (a 5-byte segment, for example, frees
-  its row while the ring is off). The rows and slot of a dropped segment are
-  freed at once.
+  not the ring is enabled. A segment keeps its slot and rows after it has
+  been read, until the DMA reports that the header write of its entry was
+  answered, so that ``rst_bus`` can have it read again. Slots and rows are
+  freed in segment order, so those of a segment that is not delivered are
+  freed once every older segment has been freed and the read has passed it.
+  A segment that finds too few rows or no slot is dropped before it takes
+  any.
 
 A good TCP segment gets the first of these verdicts that applies, in this
 order:
@@ -733,6 +744,18 @@ A host segment any of whose payload reads returns an AXI error is dropped by
 the retransmit buffer when its last beat arrives, so it is never sent and
 moves no sequence number. The interface document gives the outcome of every
 AXI error response.
+
+Every host segment that the retransmit buffer takes for sending is counted
+in its session's ``HOST_SEGMENTS``, and its length in ``HOST_BYTES``. These
+are exactly the segments whose transmit completion has the status ``OK``.
+The counts belong to the block's core, so ``rst_bus`` leaves them, and they
+are cleared by ``rst`` and when an active or passive open of the session is
+accepted. A segment is counted on the edge after the one on which the buffer
+takes its last payload beat, which comes before the segment's completion
+record. A segment of a session that the engine resets while the segment is
+read is counted like any other, although the buffer drops it, because the
+session is CLOSED from then on and the counts matter again only after the next
+open, which clears them.
 
 Send MSS
 ~~~~~~~~

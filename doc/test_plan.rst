@@ -678,29 +678,34 @@ with its length, session, sequence, payload and flag bit 0 (set when a
 payload burst inside that entry got an error response), and each event
 record in the order of its source, with every record missing from the ring
 counted in ``EVT_DROPS``. The receive source queues entries as the RX FIFO
-does. ``rst`` empties it, and ``rst_bus`` does not, so a cut entry goes on
-offering its remaining beats. An entry of which a beat was taken before
-``rst_bus`` rose is expected to be lost, and the entries behind it whole.
+does and holds an entry taken whole until the DMA reports its header
+answered. ``rst`` empties it. ``rst_bus`` puts the held entries back ahead of
+the rest and offers the cut entry again from its first beat, so every entry
+not covered by ``RX_PROD`` is expected whole in the new ring.
 
 ==============================  =========================================  ==========================================
 target                          stimulus                                   checks
 ==============================  =========================================  ==========================================
 test-dma                        transmit descriptors, receive entries      segments, completions, entries, drops,
                                 and records, a read error, ``rst`` in      the cut bursts finished by the isolation
-                                read and write bursts                      stage
+                                read and write bursts, ring base writes    stage, one RX FIFO release per entry,
+                                with each of bits 15:0 set and with every  ``SLVERR`` and an unchanged base for
+                                strobe pattern                             every low bit below the entry size
 test-dma-writes                 receive entries of 1 to 2,032 bytes        ring images against the reference, flag
                                 interleaved with state and order records.  bit 0, ``STATUS`` bit 3 and the error
                                 Write responses after 0 to 1,000 cycles,   interrupt, drops, eight bursts open, the
                                 random ready on AW and W, 15 % error       link closed in ``rst_bus``, old bursts
                                 responses, rings that wrap and an event    answered before the link is quiet, rings
                                 ring across a 4 KiB page, ``rst_bus`` and  programmed again after each reset,
-                                ``rst`` with eight bursts open, and a      ``RX_PROD`` and the three entries after a
-                                state record every cycle with the event    cut entry, every beat of it taken, the
-                                ring off, so that the writer and the       record written or dropped as the
-                                source drop on the same edge. A 600-byte   consumer index at the writer allows, and
-                                entry cut by ``rst_bus`` after 0 (first    the checker's ``s_rx_last`` assertion
-                                beat on offer), 1, 16, 20, 37 and 38
-                                beats and with its last beat on offer. A
+                                ``rst`` with eight bursts open, and a      ``RX_PROD`` with the cut entry written
+                                state record every cycle with the event    again whole unless it was released, the
+                                ring off, so that the writer and the       three entries behind it, the record
+                                source drop on the same edge. A 600-byte   written or dropped as the consumer index
+                                entry cut by ``rst_bus`` after 0 (first    at the writer allows, and the checker's
+                                beat on offer), 1, 16, 20, 37 and 38       ``s_rx_last`` and release assertions
+                                beats, with its last beat on offer, with
+                                its header issued and not answered, and
+                                after its release. A
                                 state record at offsets of -3 to 3
                                 cycles from an ``EVT_CONS`` write that
                                 frees a full ring of four
@@ -712,8 +717,9 @@ test-dma-order-rate             one order record per 10.5 cycles through   no re
                                 to 1,000 cycles
 test-dma-rx-rate                receive entries of 1,460 bytes back to     ring images against the reference, at
                                 back, write round trips of 0 to 1,000      least 25 Gb/s of payload up to a round
-                                cycles                                     trip of 100 cycles, and a table of the
-                                                                           rate per round trip
+                                cycles, from an unlimited source and from  trip of 100 cycles, and a table of the
+                                one limited to the RX FIFO's rows and      rate per round trip for both sources
+                                slots
 ==============================  =========================================  ==========================================
 
 The bound checker of the writer asserts at most eight open bursts, no burst
@@ -837,7 +843,16 @@ test-session_table      the same staging for the ARP entries, a reply that keeps
                         an edge-by-edge reference of the ARP cache with replies beside random
                         writes, the tuple port against the shadow registers, and a monitor that
                         lets an entry's MAC change only with a high-word write of that entry or
-                        a reply
+                        a reply. ``HOST_SEGMENTS`` and ``HOST_BYTES`` against a model of the
+                        counting rule: kept segments, a read error on a middle and on the last
+                        beat, a segment cut before its last beat, refused and accepted active
+                        and passive opens, other commands, the 32-bit wrap and ``rst``
+test-rx_fifo            a bus reset of the empty FIFO and, three times each, in four phases of
+                        an entry: four or more entries awaiting their header answers between
+                        entries, beats of an entry taken with two or more awaiting, on the edge
+                        of an answer, and an answer counted behind a discarded segment. Every
+                        entry not answered must come again whole and in order, and none that
+                        was answered, against the testbench's model of the DMA
 test-tcp_engine         The session engine against a TCP state model in the testbench. The window
                         cases are an unscaled session (window kept at R.adv until a credit brings R
                         - R.adv to the MSS, one byte short and exactly on it, order frames moving

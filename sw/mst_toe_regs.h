@@ -109,6 +109,8 @@
 #define MST_SES_PEER_MAC_LO    0x5Cu
 #define MST_SES_PEER_MAC_HI    0x60u
 #define MST_SES_SEND_MSS       0x64u
+#define MST_SES_HOST_SEGMENTS  0x68u /* host segments taken for sending since the open */
+#define MST_SES_HOST_BYTES     0x6Cu /* their payload bytes */
 
 /* TCP STATES */
 #define MST_STATE_CLOSED       0u
@@ -220,6 +222,11 @@
 
 #define MST_DMA_RX_ENTRY_BYTES 2048u
 #define MST_DMA_EVT_ENTRY_BYTES 32u
+#define MST_DMA_H2C_DESC_BYTES 16u
+/* base bits 31:0 that must be 0, else the write gets SLVERR */
+#define MST_DMA_H2C_BASE_ALIGN_MASK 0x0000000Fu
+#define MST_DMA_RX_BASE_ALIGN_MASK  0x000007FFu
+#define MST_DMA_EVT_BASE_ALIGN_MASK 0x0000001Fu
 #define MST_RX_FLAG_WRITE_ERROR (1u << 0) /* a payload write of the entry got an error response */
 
 struct mst_h2c_descriptor {
