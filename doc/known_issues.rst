@@ -211,5 +211,8 @@ Unrun checks
   and its netlist has not been proved equal to its RTL. Each layout row of
   the physical design note names the RTL it ran on: nine units on
   ``7e51d10``, five on ``ccea95d``, the retransmit buffer on ``f787115``, the
-  session table on ``875f864`` and the DMA on ``9b961c4``. The RTL of each
-  unit is unchanged since its run.
+  session table on ``875f864`` and the DMA on ``9b961c4``. The RX FIFO, the
+  DMA and the session table have changed since their runs (read and release
+  positions, the header answer report, base alignment and the host segment
+  counts), and their synthesis and layout have not been run again. The RTL
+  of every other unit is unchanged since its run.
