@@ -36,11 +36,13 @@ synth_check = sed -n 's/^Note: \[FLOW-04[02]\] //p' $(1)/synth.log >$(1)/summary
 	grep -q 'FLOW-040\] .* is met with ' $(1)/synth.log && ! grep -q 'FLOW-042' $(1)/synth.log
 
 # LAYOUT
+PNR_THREADS ?= $(shell nproc)
+
 # $(call pnr_run,TOP,NETLIST,WORK_DIR,CONFIG): the stock OpenROAD-flow-scripts on a synthesized netlist
 # The flow's own Makefile runs serially, as some of its files have no rule and appear only as a stage ends.
 pnr_run = rm -rf $(3) && mkdir -p $(3) && cd $(3) && \
 	MAKEFLAGS= $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(4)) PNR_TOP=$(1) \
-	SYNTH_NETLIST_FILES=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(shell nproc) \
+	SYNTH_NETLIST_FILES=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_THREADS) \
 	>pnr.log 2>&1 || { tail -30 pnr.log; exit 1; }
 
 # EQUIVALENCE
