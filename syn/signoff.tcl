@@ -34,4 +34,34 @@ foreach line [split [read $drc_report] "\n"] {
 }
 close $drc_report
 puts $signoff "drc $drc_count"
+
+# Clock latency at the registers
+# The earliest arrival is taken at BC and the latest at WC, as the port clock of mst_toe.sdc uses them.
+set latency_early ""
+set latency_late ""
+foreach pin [get_pins -hierarchical -filter "is_clock" *] {
+  if {![get_property [get_cells -of_objects $pin] is_sequential]} {
+    continue
+  }
+  set early [get_property $pin arrival_min_rise]
+  set late [get_property $pin arrival_max_rise]
+  if {$latency_early eq "" || $early < $latency_early} {
+    set latency_early $early
+  }
+  if {$latency_late eq "" || $late > $latency_late} {
+    set latency_late $late
+  }
+}
+puts $signoff "latency_early $latency_early"
+puts $signoff "latency_late $latency_late"
 close $signoff
+
+# Port paths
+# These show the latency of the port clock as the final timing applies it.
+set port_paths $::env(REPORTS_DIR)/6_port_paths.rpt
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay min -from [all_inputs -no_clocks] -format full_clock -corner $corner >> $port_paths
+  report_checks -path_delay min -to [all_outputs] -format full_clock -corner $corner >> $port_paths
+}
+report_checks -path_delay max -from [all_inputs -no_clocks] -format full_clock >> $port_paths
+report_checks -path_delay max -to [all_outputs] -format full_clock >> $port_paths

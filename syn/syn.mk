@@ -29,7 +29,7 @@ RTL_LIBRARY_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.v))))
 RTL_INCLUDE_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.vh))))
 rtl_top_file = $(firstword $(wildcard rtl/$(1).v rtl/*/$(1).v))
 
-.PHONY: synth synth-nospec pnr equiv equiv-nospec gate
+.PHONY: synth synth-nospec pnr pnr-nospec equiv equiv-nospec gate
 
 synth: $(addprefix synth-,$(SYNTH_BLOCKS))
 
@@ -48,16 +48,26 @@ synth-nospec-%:
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 
-# The routed netlist is proved against the synthesized one, and that against the RTL.
-PNR_FINAL = $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v
+# $(call pnr_block,TOP,OUT_DIR,PARAMETERS): synthesis, layout, sign-off figures and both proofs
+# The routed netlist is proved against the synthesized one, and that against the RTL read with the
+# same parameters.
+define pnr_block
+	$(call synth_run,$(1),$(2)/syn,$(SYN_SDC),$(3))
+	$(call synth_check,$(2)/syn)
+	$(call pnr_run,$(1),$(2)/syn/$(1).v,$(2)/flow,$(PNR_CONFIG))
+	$(call pnr_check,$(2)/flow/reports/asap7/$(1)/base/signoff.txt)
+	$(call equiv_run,$(1),$(2)/equiv_syn,$(2)/syn/$(1).v,$(2)/syn)
+	$(call equiv_netlists,$(1),$(2)/equiv_pnr,$(2)/syn/$(1).v,$(2)/flow/results/asap7/$(1)/base/6_final.v,$(2)/syn)
+endef
 
 pnr-%:
-	$(call synth_run,$*,$(PNR_DIR)/$*/syn,$(SYN_SDC),$(PNR_PARAMS_$*))
-	$(call synth_check,$(PNR_DIR)/$*/syn)
-	$(call pnr_run,$*,$(PNR_DIR)/$*/syn/$*.v,$(PNR_DIR)/$*/flow,$(PNR_CONFIG))
-	$(call pnr_check,$(PNR_DIR)/$*/flow/reports/asap7/$*/base/signoff.txt)
-	$(call equiv_run,$*,$(PNR_DIR)/$*/equiv_syn,$(PNR_DIR)/$*/syn/$*.v,$(PNR_DIR)/$*/syn)
-	$(call equiv_netlists,$*,$(PNR_DIR)/$*/equiv_pnr,$(PNR_DIR)/$*/syn/$*.v,$(PNR_FINAL),$(PNR_DIR)/$*/syn)
+	$(call pnr_block,$*,$(PNR_DIR)/$*,$(PNR_PARAMS_$*))
+
+# The no-speculation build of the units whose logic depends on SPEC_EN
+pnr-nospec: $(addprefix pnr-nospec-,$(NOSPEC_BLOCKS))
+
+pnr-nospec-%:
+	$(call pnr_block,$*,$(PNR_DIR)/nospec/$*,SPEC_EN=0)
 
 # $(call pnr_check,SIGNOFF): no negative slack at any corner, every net routed, no router violation
 pnr_check = cat $(1) && awk '/_slack/ {count++; if ($$3 < 0) bad = 1} \
