@@ -1,6 +1,12 @@
 # Second hold pass
-# Every input bit of a unit arrives 20 ps after the ideal edge against a propagated clock, so hold
-# padding runs past the flow's default budget of buffers on blocks with wide ports.
+# The port clock launches inputs at the tree's BC latency, which is early against the registers at WC,
+# and captures outputs at its WC latency, which is late at BC. Padding for that can run past the flow's
+# default budget of buffers on blocks with wide ports.
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60
 detailed_placement
 check_placement -verbose
+
+# Port paths
+# These show the latency of the port clock as timing after the clock tree applies it.
+report_checks -path_delay min -from [all_inputs -no_clocks] -format full_clock > $::env(REPORTS_DIR)/4_port_paths.rpt
+report_checks -path_delay min -to [all_outputs] -format full_clock >> $::env(REPORTS_DIR)/4_port_paths.rpt
