@@ -415,28 +415,99 @@ host-reset-bus                  rst_bus alone during a receive write       paylo
                                 reaches a new ring, unsent host segments
                                 are submitted again, a DMA register read
                                 on the first edge after it
-host-rx-bus-reset               peer segments of 1,460, 1,201 and 999      cut entry lost whole, gap seen   RST
-                                bytes to one session while host write      from SEQ, at most nine lost, no
-                                responses come 200 edges late, and         hang, AXI outputs low in reset,
-                                rst_bus raised on the edge after a chosen  no RX FIFO drop, order path
-                                write beat of a receive entry: its second
-                                payload beat, the beat before its last,
-                                its last payload beat, and its header
-                                beat. After each reset the rings are
+host-rx-bus-reset               peer segments of 1,460, 1,201 and 999      no received byte lost or         RST
+                                bytes to one session, 250 edges apart,     doubled at any cut, no hang,
+                                while host write responses come 200        AXI outputs low in reset, no
+                                edges late, so two or three entries are    RX FIFO drop, order path
+                                in flight. rst_bus is raised on the edge
+                                after a chosen point of a receive entry:
+                                its second payload beat, the beat before
+                                its last, its last payload beat, its
+                                header beat, and the response to its
+                                header. After each reset the rings are
                                 programmed again on a new base and the
-                                peer keeps sending. Entries answered
-                                before the reset are taken from the old
-                                ring, the first entry afterwards must
-                                start on a segment boundary, and four
-                                orders follow. The two rounds of the next
-                                row then run as well
-host-rx-bus-reset-ring-off      the receive ring is turned off and every   payload waits across rst_bus,    RST
-                                write answered, then rst_bus is raised     no gap, no hang
-                                while the peer keeps sending, and the
-                                ring stays off for a while after it. The
-                                payload waits in the RX FIFO, and nothing
-                                may be lost unless the old ring holds
-                                payload of an entry without its header
+                                peer keeps sending. Software takes
+                                entries up to ``RX_PROD``, and after the
+                                reset the entries that the old ring holds
+                                with their header in sequence. The first
+                                entry of the new ring must continue the
+                                stream or repeat, whole and with the same
+                                SEQ, a tail of those old-ring entries. An
+                                old-ring entry whose header was not
+                                answered must be repeated, and nothing
+                                may be missing. One round runs with host
+                                memory that stores a write beat at once,
+                                where the header of the cut entry stands
+                                in the old ring unanswered. The four
+                                rounds of the next row then run as well
+host-rx-bus-reset-ring-off      the receive ring is turned off, then       payload waits across rst_bus,    RST
+                                rst_bus is raised once every write is      no gap, no hang
+                                answered, and once 20 edges later with
+                                bursts open, while the peer keeps
+                                sending. The ring stays off for a while
+                                after the reset and is then enabled. The
+                                same rules as the row above, and nothing
+                                may be lost
+host-segments-bus-reset         host segments on two sessions with         ``HOST_SEGMENTS`` and            RST
+                                payload reads 40 edges late, rst_bus       ``HOST_BYTES`` across rst_bus,
+                                raised on the first, a middle and the      cleared at an open
+                                last payload beat of the sixth of twelve
+                                segments, and on its descriptor read.
+                                Once the wire is quiet,
+                                ``HOST_SEGMENTS`` and ``HOST_BYTES`` of
+                                each session must equal the segments and
+                                bytes that reached the peer since the
+                                open. Software then submits every later
+                                segment again, and the peer must hold
+                                each host byte exactly once. The
+                                registers read 0 after reset and after an
+                                open, keep their values across a quiet
+                                rst_bus and an abort, and clear at a
+                                passive and an active open
+ring-base-align                 writes of the receive ring base with each  base write rules, aligned bases   RST
+                                of bits 10:0 set and of the event ring     that the rings use
+                                base with each of bits 4:0 set, and
+                                single-lane and upper-half writes, must
+                                get ``SLVERR`` and leave the register
+                                exactly when the value after the strobes
+                                has a low bit set. Every write with the
+                                ring enabled is refused. The transmit
+                                base must refuse its lowest bits or take
+                                and hold them (``+TX_BASE_LOW_BITS=n``
+                                demands bits n-1:0). Rings placed at
+                                0x0000000200500800 and 0x0000000300010020
+                                must then receive their entry and state
+                                records there
+syn-ack-fin                     active opens whose scapy SYN-ACK carries   FIN on the SYN-ACK, with and     R3
+                                FIN and the timestamp option, with no      without data, ACK across the
+                                data and with 10 bytes, both with the      wrap
+                                peer ISN just below 2^32. The handshake
+                                ACK must acknowledge SEG.SEQ + 1 + len +
+                                1, the session must be in CLOSE-WAIT with
+                                that RCV.NXT without the FIN being sent
+                                again, the data must reach the receive
+                                ring, the host close must send FIN with
+                                the same ACK, and the state records must
+                                read SYN-SENT, CLOSE-WAIT (ESTABLISHED
+                                may come between), LAST-ACK and CLOSED
+segment-behind-rst              an exact RST from the peer and, back to    reply to a segment whose         R3
+                                back, a scapy segment with ACK, without    session closed while its
+                                ACK, a FIN without ACK and an RST, each    summary waited, limiter
+                                on its own session, then the first with
+                                ``RST_LIMIT`` 0. Each must draw the reset
+                                of RFC 9293 section 3.10.7.1 (none for
+                                the RST, none and ``RST_DROPPED`` with
+                                limit 0), counted in ``RST_SENT``, and
+                                the verdict counters must show whether
+                                the segment waited for the engine or
+                                found the session CLOSED. A host abort is
+                                then moved earlier one edge at a time
+                                across a 10-byte segment whose ACK field
+                                is ISS. A segment that was accepted but
+                                not committed waited while the abort
+                                closed the session, and must draw
+                                ``<SEQ=ISS><CTL=RST>`` and move
+                                ``RST_SENT``. At least one must be found
 order-conservative-nospec       order-conservative in the build without    ``SPEC_EN`` = 0                  shipped builds
                                 speculation
 order-conservative-noinstr      the same without instrumentation           ``INSTR_EN`` = 0                 shipped builds
@@ -1034,3 +1105,17 @@ its good decision was due. In the second, all 170 host segments were placed
 before any ACK, and 3 ARMs were refused with ``REJ_BLOCKS``.
 ``test-top-status-fifo`` and ``test-top-host-blocks`` were run again on the
 scoreboard that follows the order reserve.
+
+``test-top-host-rx-bus-reset`` and ``test-top-host-rx-bus-reset-ring-off``
+were rewritten to expect no lost receive entry, and
+``test-top-host-segments-bus-reset``, ``test-top-ring-base-align``,
+``test-top-syn-ack-fin`` and ``test-top-segment-behind-rst`` were added. We
+ran all six with seed 1 on the RTL before these rules were built, and each
+fails on the rule that it checks. The receive tests lost one to three
+entries at every cut inside an entry (the ring-off variant only in its
+rounds with bursts open), the host segment registers answered ``SLVERR``,
+misaligned base writes were answered ``OKAY`` and kept their low bits, the
+handshake ACK did not cover the FIN, and a segment whose summary waited
+while a host abort closed its session got no reset. Back to back behind an
+RST, a minimum frame always found its session already CLOSED at its
+verdict, so only the host abort sweep reaches a waiting summary on that RTL.

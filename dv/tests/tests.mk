@@ -93,6 +93,12 @@ $(eval $(call dv_top_test,host-reset-bus,host_reset_bus,0,0,))
 $(eval $(call dv_top_test,host-rx-bus-reset,host_rx_bus_reset,0,0,+RX_RING_OFF))
 $(eval $(call dv_top_test,host-rx-bus-reset-ring-off,host_rx_bus_reset,0,0,+RX_RING_OFF +CUT_ROUNDS=0))
 
+# RELEASE BLOCKERS
+$(eval $(call dv_top_test,host-segments-bus-reset,host_segments_bus_reset,0,0,+TIMEOUT=1500000))
+$(eval $(call dv_top_test,ring-base-align,ring_base_align,0,0,))
+$(eval $(call dv_top_test,syn-ack-fin,syn_ack_fin,0,0,))
+$(eval $(call dv_top_test,segment-behind-rst,segment_behind_rst,0,0,))
+
 # INSTRUMENTATION
 $(eval $(call dv_top_test,instr-counters,instr_counters,1,1,))
 $(eval $(call dv_top_test,instr-timestamps,instr_timestamps,0,0,))
@@ -148,6 +154,7 @@ test-cases-current:
 	@rm -rf $(DV_OUT)/cases && mkdir -p $(DV_OUT)/cases
 	python3 dv/tests/cases/gen_cases.py $(DV_OUT)/cases
 	python3 dv/tests/cases/gen_protocol_cases.py $(DV_OUT)/cases
+	python3 dv/tests/cases/gen_release_cases.py $(DV_OUT)/cases
 	diff -r -q --exclude='*.py' --exclude=__pycache__ dv/tests/cases $(DV_OUT)/cases
 
 TOP_TESTS += test-model-selftest test-bfm-selftest test-cases-current
