@@ -311,7 +311,7 @@ task automatic test_host_segments_bus_reset();
     keep_stream_check(s, "at the end");
   end
   host_final_check();
-  $display("measured: %0d and %0d host segments on sessions 0 and 1 reached the peer once each across %0d resets",
+  $display("measured: %0d and %0d host segments wanted on sessions 0 and 1 since their last open, %0d rst_bus resets",
            keep_wanted[0].size(), keep_wanted[1].size(), KEEP_POINTS + 1);
 endtask
 
@@ -511,6 +511,8 @@ task automatic syn_ack_fin(int s);
   c.scripted = 1'b1;
   c.frames_in.delete();
 
+  // the scoreboard's ACK order starts from the peer's ISN, as the SYN carries no ACK
+  sb.last_ack[s] = p.h.seq;
   session_command(s, MST_CMD_OPEN, FIN_ISS[s], 1'b1);
   wait_peer_frames(s, 1);
   if (c.frames_in.size() < 1) return;
