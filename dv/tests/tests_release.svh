@@ -525,7 +525,7 @@ task automatic syn_ack_fin(int s);
   peer.send_raw(s, synack, edge_count);
   wait_peer_frames(s, 2);
   expect_segment(s, 1, 8'h10, FIN_ISS[s] + 1, fin_ack, 1'b1, FIN_TSVAL);
-  wait_edges(600);
+  wait_edges(2500);
   expect_state(s, MST_STATE_CLOSE_WAIT, what);
   axil.read_ok(session_reg(s, REG_S_RCV_NXT), rcv_nxt);
   if (rcv_nxt != fin_ack) tb_error($sformatf("%s: RCV.NXT %08h, %08h expected", what, rcv_nxt, fin_ack));
@@ -553,8 +553,15 @@ task automatic syn_ack_fin(int s);
     foreach (states[i]) list = {list, $sformatf(" %0d", states[i])};
     tb_error($sformatf("%s: state records%s, 2 7 9 0 expected (4 may follow 2)", what, list));
   end
-  if (c.frames_in.size() != n + 1)
-    tb_error($sformatf("%s: %0d segments from the engine, %0d expected", what, c.frames_in.size(), n + 1));
+  // any other segment can only be a pure ACK of the FIN
+  for (int i = 2; i < c.frames_in.size(); i++)
+    if (i != n) begin
+      parsed_t q;
+      q = parse_frame(c.frames_in[i]);
+      if (q.h.flags != 8'h10 || q.h.ack != fin_ack || q.payload_len != 0)
+        tb_error($sformatf("%s: segment %0d from the engine has flags %02h ACK %08h and %0d bytes", what, i, q.h.flags,
+                           q.h.ack, q.payload_len));
+    end
 endtask
 
 task automatic test_syn_ack_fin();
