@@ -95,7 +95,7 @@ $(eval $(call dv_top_test,host-rx-bus-reset-ring-off,host_rx_bus_reset,0,0,+RX_R
 
 # RELEASE BLOCKERS
 $(eval $(call dv_top_test,host-segments-bus-reset,host_segments_bus_reset,0,0,+TIMEOUT=1500000))
-$(eval $(call dv_top_test,ring-base-align,ring_base_align,0,0,))
+$(eval $(call dv_top_test,ring-base-align,ring_base_align,0,0,+TX_BASE_LOW_BITS=4))
 $(eval $(call dv_top_test,syn-ack-fin,syn_ack_fin,0,0,))
 $(eval $(call dv_top_test,segment-behind-rst,segment_behind_rst,0,0,))
 
