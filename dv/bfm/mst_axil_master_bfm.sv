@@ -28,6 +28,7 @@ module mst_axil_master_bfm (
   int timeouts;
   int accesses;
   int ready_delay = 0;   // edges before bready and rready rise
+  bit busy;              // one access at a time when several processes share the bus
 
   initial begin
     awvalid = 1'b0;
@@ -50,6 +51,21 @@ module mst_axil_master_bfm (
 
   task automatic write(input bit [19:0] addr, input bit [31:0] data, output bit [1:0] resp,
                        input bit [3:0] strb = 4'hf);
+    while (busy) @(posedge clk);
+    busy = 1'b1;
+    write_access(addr, data, resp, strb);
+    busy = 1'b0;
+  endtask
+
+  task automatic read(input bit [19:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    while (busy) @(posedge clk);
+    busy = 1'b1;
+    read_access(addr, data, resp);
+    busy = 1'b0;
+  endtask
+
+  task automatic write_access(input bit [19:0] addr, input bit [31:0] data, output bit [1:0] resp,
+                              input bit [3:0] strb);
     bit aw_done, w_done;
     int waited;
     accesses++;
@@ -97,7 +113,7 @@ module mst_axil_master_bfm (
     bready <= 1'b0;
   endtask
 
-  task automatic read(input bit [19:0] addr, output bit [31:0] data, output bit [1:0] resp);
+  task automatic read_access(input bit [19:0] addr, output bit [31:0] data, output bit [1:0] resp);
     int waited;
     accesses++;
     araddr  <= addr;

@@ -140,6 +140,22 @@ package mst_bfm_pkg;
     int          fins;
     int          rsts;
     bytes_t      frames_in[$];
+
+    // payload toward the engine, sent by pump() within the window the engine shows
+    bit          out_on;
+    bytes_t      out_data;               // from out_base, unacknowledged or not yet sent
+    bit [31:0]   out_base;
+    bit [31:0]   resend_nxt;             // go-back-N point, at most snd_nxt
+    bit [31:0]   send_edge;              // right edge shown by the engine, ACK plus scaled window
+    bit          send_edge_valid;
+    bit [15:0]   dut_mss       = 16'd536;
+    longint      rto_due;
+    int          rto_backoff;
+    int          dup_acks;
+    int          out_segments;
+    int          out_resent;
+    int          out_timeouts;
+    longint      out_bytes;
   endclass
 
   typedef struct {
@@ -175,11 +191,17 @@ package mst_bfm_pkg;
     bit           auto_close = 1'b1;  // answer a FIN with its own FIN
     bit           keep_stream = 1'b1; // store received bytes to compare retransmissions
 
+    // sender toward the engine
+    int           out_rto_edges  = 3000;
+    int           out_rto_limit  = 48000;
+    int           out_segment_max = 1460;
+
     // peer clock for TSval
     bit [31:0]    ts_clock = 32'd100;
 
     int           checksum_errors;
     int           unknown_frames;
+    int           dropped_out;        // segments to the engine lost on purpose
     int           expect_errors;      // provoked by a self-test, counted but not reported as errors
     string        log_prefix = "peer";
 
@@ -287,6 +309,7 @@ package mst_bfm_pkg;
           continue;
         end
         if (f[i] == 3 && flags[1]) c.dut_wscale = f[i+2][3:0];
+        if (f[i] == 2 && flags[1]) c.dut_mss = {f[i+2], f[i+3]};
         if (f[i] == 8) begin
           ts_seen = 1'b1;
           tsval = {f[i+2], f[i+3], f[i+4], f[i+5]};
@@ -331,6 +354,12 @@ package mst_bfm_pkg;
         c.state = PEER_SYN_RCVD;
         send(s, c.iss, c.rcv_nxt, 8'h12, c.window, none, 1'b1, now);
         c.snd_nxt = c.iss + 1;
+        c.out_data.delete();
+        c.out_base = c.snd_nxt;
+        c.resend_nxt = c.snd_nxt;
+        c.send_edge_valid = 1'b0;
+        c.rto_backoff = 0;
+        c.dup_acks = 0;
         return;
       end
       if (flags[1] && flags[4]) begin
@@ -347,6 +376,7 @@ package mst_bfm_pkg;
         if (c.state == PEER_SYN_RCVD) c.state = PEER_ESTABLISHED;
         if (c.state == PEER_LAST_ACK && ack == c.snd_nxt) c.state = PEER_CLOSED;
         c.dut_window = {16'd0, wnd} << c.dut_wscale;
+        if (c.out_on) out_ack(c, ack, c.dut_window, len, now);
       end
 
       // payload
@@ -464,6 +494,90 @@ package mst_bfm_pkg;
       enqueue(s, frame, now);
     endfunction
 
+    // PAYLOAD TOWARD THE ENGINE
+
+    // An ACK of the engine frees acknowledged payload and moves the right edge. Three pure
+    // duplicates, or the timer, send everything unacknowledged again, since the engine keeps
+    // no segment that arrives out of order.
+    function void out_ack(mst_peer_conn c, bit [31:0] ack, bit [31:0] window, int len, longint now);
+      bit [31:0] edge_shown;
+      edge_shown = ack + window;
+      if (!c.send_edge_valid || $signed(edge_shown - c.send_edge) > 0) c.send_edge = edge_shown;
+      c.send_edge_valid = 1'b1;
+      if ($signed(ack - c.out_base) > 0 && $signed(ack - c.snd_nxt) <= 0) begin
+        int unsigned n;
+        n = ack - c.out_base;
+        if (n > c.out_data.size()) n = c.out_data.size();
+        c.out_data = c.out_data[n:$];
+        c.out_base = ack;
+        if ($signed(c.resend_nxt - ack) < 0) c.resend_nxt = ack;
+        c.rto_backoff = 0;
+        c.rto_due = now + out_rto_edges;
+        c.dup_acks = 0;
+      end else if (ack == c.out_base && len == 0 && c.snd_nxt != c.out_base) begin
+        c.dup_acks++;
+        if (c.dup_acks == 3) c.resend_nxt = c.out_base;
+      end
+    endfunction
+
+    function void queue_data(int s, bytes_t payload, longint now);
+      mst_peer_conn c;
+      c = conn[s];
+      if (c.snd_nxt == c.out_base && c.resend_nxt == c.out_base) c.rto_due = now + out_rto_edges;
+      foreach (payload[i]) c.out_data.push_back(payload[i]);
+    endfunction
+
+    function bit out_pending(int s);
+      return conn[s].out_data.size() > 0;
+    endfunction
+
+    // One segment of session s if one is due: a resend below SND.NXT first, then new payload.
+    // New payload stays one byte short of the right edge, so a pure ACK at SND.NXT always lies
+    // inside the engine's window and is never taken for an old segment.
+    function bit pump(int s, longint now);
+      mst_peer_conn c;
+      bytes_t payload;
+      int unsigned offset, len, room, limit;
+      bit resend;
+      c = conn[s];
+      if (!c.out_on || c.state != PEER_ESTABLISHED || !c.send_edge_valid) return 1'b0;
+      if (c.snd_nxt != c.out_base && now >= c.rto_due) begin
+        c.resend_nxt = c.out_base;
+        c.out_timeouts++;
+        if (c.rto_backoff < 8) c.rto_backoff++;
+        c.rto_due = now + (((out_rto_edges << c.rto_backoff) > out_rto_limit) ? out_rto_limit : (out_rto_edges << c.rto_backoff));
+      end
+      limit = c.dut_mss;
+      if (limit > out_segment_max) limit = out_segment_max;
+      if (c.ts_on) limit -= 12;
+      resend = $signed(c.resend_nxt - c.snd_nxt) < 0;
+      if (resend) begin
+        offset = c.resend_nxt - c.out_base;
+        len = c.snd_nxt - c.resend_nxt;
+      end else begin
+        offset = c.snd_nxt - c.out_base;
+        if (offset >= c.out_data.size()) return 1'b0;
+        len = c.out_data.size() - offset;
+        room = ($signed(c.send_edge - 1 - c.snd_nxt) > 0) ? c.send_edge - 1 - c.snd_nxt : 0;
+        if (len > room) len = room;
+      end
+      if (len > limit) len = limit;
+      if (len == 0) return 1'b0;
+      for (int unsigned i = 0; i < len; i++) payload.push_back(c.out_data[offset+i]);
+      send(s, c.out_base + offset, c.rcv_nxt, 8'h18, c.window, payload, 1'b0, now);
+      c.out_segments++;
+      if (resend) begin
+        c.resend_nxt += len;
+        c.out_resent++;
+      end else begin
+        if (c.snd_nxt == c.out_base) c.rto_due = now + out_rto_edges;
+        c.snd_nxt += len;
+        c.resend_nxt = c.snd_nxt;
+        c.out_bytes += len;
+      end
+      return 1'b1;
+    endfunction
+
     // FRAME BUILDING
 
     function void send(int s, bit [31:0] seq, bit [31:0] ack, bit [7:0] flags, bit [15:0] wnd,
@@ -523,7 +637,10 @@ package mst_bfm_pkg;
         drop_out_count--;
         return;
       end
-      if (drop_out_percent > 0 && $urandom_range(99) < drop_out_percent) return;
+      if (drop_out_percent > 0 && $urandom_range(99) < drop_out_percent) begin
+        dropped_out++;
+        return;
+      end
       o.release_edge = now + delay_edges + ((delay_jitter > 0) ? $urandom_range(delay_jitter) : 0);
       o.session = s;
       o.frame = f;

@@ -509,13 +509,14 @@ package mst_tb_pkg;
     endfunction
 
     // A frame aborted before its header was out belongs to the oldest order still waiting to start
+    // that can be aborted on it
     function void start_unknown_order(mst_wire_frame w);
       mst_order best;
       best = null;
       foreach (session_orders[s])
         for (int i = 0; i < session_orders[s].size(); i++)
           if (session_orders[s][i].start_edge < 0 && session_orders[s][i].arm_edge < w.start_edge &&
-              !ended_unsent(session_orders[s][i], w.start_edge) &&
+              !ended_unsent(session_orders[s][i], w.start_edge) && !cannot_abort(session_orders[s][i], w.start_edge) &&
               (best == null || session_orders[s][i].arm_edge < best.arm_edge))
             best = session_orders[s][i];
       if (best == null) return;
@@ -523,6 +524,17 @@ package mst_tb_pkg;
       best.end_edge = w.end_edge;
       best.lane4 = w.lane4;
       order_wire[best.order_id] = w;
+    endfunction
+
+    // Every field and the commit in before the earliest deadline of a frame starting on this edge,
+    // and no abort: such an order, waiting for its window say, ends good once it starts
+    function bit cannot_abort(mst_order o, longint start_edge);
+      mst_template t;
+      if (o.abort_edge >= 0 || o.reset_edge >= 0 || o.commit_edge < 0 || o.commit_edge >= start_edge - 2) return 1'b0;
+      t = tmpl[o.session][o.tmpl];
+      foreach (t.field[i])
+        if (t.field[i].valid && (!o.present[i] || o.range_bad[i] || o.field_edge[i] >= start_edge - 2)) return 1'b0;
+      return 1'b1;
     endfunction
 
     function void record_latency(mst_order o);

@@ -50,6 +50,410 @@ function automatic bit [63:0] campaign_value(mst_template t, int index);
   return random_value(t, index);
 endfunction
 
+// PEER FRAMES INTO THE ENGINE
+
+// The RX FIFO is not visible at the ports, so its occupancy is bounded from above: a segment with
+// payload holds its slot and rows until the host has seen every byte up to its end, and one
+// without payload holds its slot for CAMPAIGN_SETTLE edges. A segment that arrives while the bound
+// leaves less than a small margin may have been dropped, and its ACK and window may not have been
+// taken. A bare ACK whose SEQ lies at or above every payload delivered before it is inside the
+// engine's window, so it is taken for certain when the FIFO had room.
+localparam int CAMPAIGN_SETTLE     = 40;    // frame end on the pins to the engine's update, at most
+localparam int CAMPAIGN_FIFO_SLOTS = 32;
+localparam int CAMPAIGN_FIFO_ROWS  = 512;
+localparam int CAMPAIGN_RX_LOG2    = 3;
+localparam [19:0] CAMPAIGN_REG_CWND      = 20'h50;
+localparam [19:0] CAMPAIGN_REG_FIFO_FULL = MST_REG_RX + 20'h148;
+
+typedef struct {
+  int        session;
+  bit [31:0] seq_end;
+  int        rows;
+  bit        bare;
+  longint    arrive;
+} fifo_hold_t;
+
+typedef struct {
+  longint    apply_edge;
+  int        session;
+  bit [31:0] window;
+  bit [31:0] ack;
+  bit        certain;
+} peer_update_t;
+
+typedef struct {
+  longint    at;
+  bit [31:0] wnd_hi;
+  bit [31:0] una_hi;
+} window_log_t;
+
+typedef struct {
+  int        session;
+  int        blocks;
+  bit [31:0] seq_end;
+  longint    release_edge;
+} held_blocks_t;
+
+// Peer payload not yet seen in host memory, by session, from SEQ rx_expect_seq
+bytes_t      rx_expect[64];
+bit [31:0]   rx_expect_seq[64];
+int          rx_credit_pending[64];
+bit          rx_broken[64];
+longint      rx_host_bytes;
+int          rx_host_entries;
+int          rx_wraps;
+int          rx_stalls;
+int          rx_stalls_full;      // stalls after which the RX FIFO had dropped segments
+int          rx_ring_full_seen;
+bit          rx_host_stop;
+longint      peer_bytes_queued;
+int          squeezes;
+
+fifo_hold_t   fifo_holds[$];
+int           fifo_rows;
+int           fifo_maybe_drops;
+longint       fifo_swept;
+peer_update_t peer_updates[$];
+
+// send side of each session as the engine may hold it
+bit           window_model_on;
+bit [31:0]    wnd_lo[64];
+bit [31:0]    wnd_hi[64];
+bit [31:0]    una_lo[64];          // SND.UNA certainly reached
+bit [31:0]    una_seen[64];        // highest ACK that may have been taken
+bit [31:0]    data_end_in[64];     // end of the highest payload delivered
+bit [31:0]    seq_top[64];
+bit [31:0]    ack_top[64];
+window_log_t  window_log[64][$];
+longint       cw_lo[64];
+longint       cw_hi[64];
+int           mss_lo[64];
+int           mss_hi[64];
+bit           loss_seen[64];
+bit [31:0]    cw_counted[64];
+held_blocks_t blocks_out[$];
+bit           alone_at_arm[int];   // by order id: no older order of the session was undecided
+
+// receive window that the engine shows
+int           rx_quota[64];
+longint       rx_credited[64];
+bit [31:0]    window_shown[64];
+bit           window_shown_valid[64];
+int           rx_edge_checks;
+
+// counts
+int           window_starts_checked;
+int           window_violations;
+int           fallbacks_checked;
+int           waiting_arms;
+
+// Edges until the frame handed to the receive PCS now has left the pins, behind the frames queued
+function automatic longint campaign_rx_backlog();
+  longint pending;
+  pending = pcs.stream_byte.size();
+  foreach (pcs.rx_queue[i]) pending += ((pcs.rx_queue[i].size() < 60) ? 60 : pcs.rx_queue[i].size()) + 24;
+  return pending;
+endfunction
+
+function automatic void fifo_sweep();
+  for (int i = 0; i < fifo_holds.size(); i++) begin
+    fifo_hold_t h;
+    bit done;
+    h = fifo_holds[i];
+    if (edge_count < h.arrive + CAMPAIGN_SETTLE) continue;
+    done = h.bare || seq_ge(rx_expect_seq[h.session], h.seq_end);
+    if (!done) continue;
+    fifo_rows -= h.rows;
+    fifo_holds.delete(i);
+    i--;
+  end
+  fifo_swept = edge_count;
+endfunction
+
+function automatic bit [31:0] possible_wnd_hi(int s);
+  bit [31:0] w;
+  w = wnd_hi[s];
+  foreach (peer_updates[i]) if (peer_updates[i].session == s && peer_updates[i].window > w) w = peer_updates[i].window;
+  return w;
+endfunction
+
+function automatic bit [31:0] possible_una_hi(int s);
+  bit [31:0] a;
+  a = una_seen[s];
+  foreach (peer_updates[i]) if (peer_updates[i].session == s && seq_gt(peer_updates[i].ack, a)) a = peer_updates[i].ack;
+  return a;
+endfunction
+
+function automatic void window_log_note(int s);
+  window_log_t e;
+  e.at = edge_count;
+  e.wnd_hi = possible_wnd_hi(s);
+  e.una_hi = possible_una_hi(s);
+  if (window_log[s].size() > 0 && window_log[s][$].wnd_hi == e.wnd_hi && window_log[s][$].una_hi == e.una_hi) return;
+  window_log[s].push_back(e);
+  while (window_log[s].size() > 2 && window_log[s][1].at < edge_count - 40000) void'(window_log[s].pop_front());
+endfunction
+
+// Largest window and ACK that the engine may have held at some edge from 'from' to 'upto'
+function automatic void logged_max(int s, longint from, longint upto, output bit [31:0] wnd, output bit [31:0] una);
+  wnd = 0;
+  una = una_lo[s];
+  for (int i = 0; i < window_log[s].size(); i++) begin
+    if (window_log[s][i].at > upto) break;
+    if (window_log[s][i].at < from && i + 1 < window_log[s].size() && window_log[s][i+1].at <= from) continue;
+    if (window_log[s][i].wnd_hi > wnd) wnd = window_log[s][i].wnd_hi;
+    if (seq_gt(window_log[s][i].una_hi, una)) una = window_log[s][i].una_hi;
+  end
+endfunction
+
+// Window and ACK of a peer frame, with whether the engine takes them for certain
+function automatic void window_peer_frame(parsed_t p, int s, longint now, longint arrive, output bit certain);
+  int rows;
+  bit maybe_full, bare;
+  peer_update_t u;
+  if (now - fifo_swept >= 16) fifo_sweep();
+  rows = (p.payload_len + 31) / 32;
+  maybe_full = fifo_holds.size() + 1 > CAMPAIGN_FIFO_SLOTS - 2 || fifo_rows + rows > CAMPAIGN_FIFO_ROWS - 8;
+  if (maybe_full) fifo_maybe_drops++;
+  fifo_holds.push_back('{s, p.h.seq + 32'(p.payload_len), rows, p.payload_len == 0, arrive});
+  fifo_rows += rows;
+  bare = p.payload_len == 0 && !p.h.flags[MST_TCP_SYN] && !p.h.flags[MST_TCP_FIN] && !p.h.flags[MST_TCP_RST];
+  certain = bare && !maybe_full && seq_ge(p.h.seq, data_end_in[s]) &&
+            (seq_gt(p.h.seq, seq_top[s]) || (p.h.seq == seq_top[s] && seq_ge(p.h.ack, ack_top[s])));
+  if (p.payload_len > 0 && seq_gt(p.h.seq + 32'(p.payload_len), data_end_in[s])) data_end_in[s] = p.h.seq + 32'(p.payload_len);
+  if (seq_gt(p.h.seq, seq_top[s]) || (p.h.seq == seq_top[s] && seq_gt(p.h.ack, ack_top[s]))) begin
+    seq_top[s] = p.h.seq;
+    ack_top[s] = p.h.ack;
+  end
+  if (p.h.flags[MST_TCP_SYN] || p.h.flags[MST_TCP_RST] || !p.h.flags[MST_TCP_ACK]) return;
+  u.apply_edge = arrive + CAMPAIGN_SETTLE;
+  u.session = s;
+  u.window = {16'd0, p.h.window} << peer.conn[s].wscale;
+  u.ack = p.h.ack;
+  u.certain = certain;
+  peer_updates.push_back(u);
+  window_log_note(s);
+endfunction
+
+// Updates whose latest edge has passed. The specification leaves the growth in slow start open, so
+// the lower bound of cwnd is the initial window of RFC 5681 until an ACK may have been lost, and one
+// MSS after. Every ACK that may have advanced SND.UNA raises the upper bound by up to one MSS, the
+// most that RFC 5681 allows.
+function automatic void window_settle();
+  peer_update_t u;
+  int s;
+  while (peer_updates.size() > 0 && peer_updates[0].apply_edge <= edge_count) begin
+    bit [31:0] una_before;
+    u = peer_updates.pop_front();
+    s = u.session;
+    una_before = una_lo[s];
+    if (u.certain) begin
+      if (seq_gt(u.ack, una_lo[s])) begin
+        una_lo[s] = u.ack;
+        foreach (blocks_out[i])
+          if (blocks_out[i].session == s && blocks_out[i].release_edge == 0 && seq_le(blocks_out[i].seq_end, u.ack))
+            blocks_out[i].release_edge = edge_count + 1000;
+      end
+      wnd_lo[s] = u.window;
+      wnd_hi[s] = u.window;
+    end else begin
+      if (u.window < wnd_lo[s]) wnd_lo[s] = u.window;
+      if (u.window > wnd_hi[s]) wnd_hi[s] = u.window;
+      cw_lo[s] = mss_lo[s];
+    end
+    if (seq_gt(u.ack, cw_counted[s])) begin
+      longint advance;
+      bit [31:0] step;
+      step = u.ack - una_before;
+      advance = seq_gt(u.ack, una_before) ? longint'(step) : 0;
+      cw_hi[s] += (advance < mss_hi[s]) ? advance : longint'(mss_hi[s]);
+      cw_counted[s] = u.ack;
+    end
+    if (seq_gt(u.ack, una_seen[s])) una_seen[s] = u.ack;
+    window_log_note(s);
+  end
+endfunction
+
+// A retransmission means a timeout or a fast retransmit has happened. Afterwards cwnd is at least
+// one MSS and at most ssthresh plus the duplicates, with ssthresh = max(flight / 2, 2 MSS).
+function automatic void window_loss(int s);
+  longint limit;
+  bit [31:0] flight;
+  loss_seen[s] = 1'b1;
+  cw_lo[s] = mss_lo[s];
+  flight = sb.snd_nxt[s] - una_lo[s];
+  limit = (seq_gt(sb.snd_nxt[s], una_lo[s]) ? longint'(flight) : 0) / 2 + 2048 + 8 * longint'(mss_hi[s]);
+  if (limit > cw_hi[s]) cw_hi[s] = limit;
+endfunction
+
+// Usable window as the specification gives it, at most, with the window and ACK that the engine
+// may have held around edge 'at' and SND.NXT = seq
+function automatic longint usable_hi(int s, longint from, longint upto, bit [31:0] seq);
+  bit [31:0] wnd, una;
+  longint flight;
+  logged_max(s, from, upto, wnd, una);
+  bit [31:0] ahead;
+  ahead = seq - una;
+  flight = seq_gt(seq, una) ? longint'(ahead) : 0;
+  return (flight >= wnd) ? 0 : wnd - flight;
+endfunction
+
+// Largest window the engine may take from now on: settled, delivered, queued at the peer, or
+// carried by the peer's next frames
+function automatic bit [31:0] window_ceiling(int s);
+  bit [31:0] w;
+  w = possible_wnd_hi(s);
+  foreach (peer.out_queue[i])
+    if (peer.out_queue[i].session == s && peer.out_queue[i].frame.size() > 54) begin
+      parsed_t p;
+      p = parse_frame(peer.out_queue[i].frame);
+      if (p.ok && ({16'd0, p.h.window} << peer.conn[s].wscale) > w) w = {16'd0, p.h.window} << peer.conn[s].wscale;
+    end
+  if (({16'd0, peer.conn[s].window} << peer.conn[s].wscale) > w) w = {16'd0, peer.conn[s].window} << peer.conn[s].wscale;
+  return w;
+endfunction
+
+// Edge after which every order armed before o, on any session, has left the wire or ended, or -1
+// while one has not. Orders of different sessions start oldest first, so o has its turn only then.
+function automatic longint older_orders_done(mst_order o);
+  longint last;
+  last = o.arm_edge;
+  for (int s = 0; s < 64; s++)
+    for (int i = 0; i < sb.session_orders[s].size(); i++) begin
+      mst_order x;
+      bit ended;
+      x = sb.session_orders[s][i];
+      if (x == o || x.arm_edge >= o.arm_edge) continue;
+      ended = 1'b0;
+      foreach (sb.finals[k])
+        if (sb.finals[k].order == x) begin
+          ended = 1'b1;
+          if (sb.finals[k].status.at_edge > last) last = sb.finals[k].status.at_edge;
+        end
+      if (x.end_edge >= 0) begin
+        ended = 1'b1;
+        if (x.end_edge > last) last = x.end_edge;
+      end
+      if (!ended) return -1;
+    end
+  return last;
+endfunction
+
+// The oldest order of s that has not started is certainly waiting for its window: its turn has
+// come (every older order has left the wire, the commit is in and there is no abort, and a frame
+// time has passed for the link to come free), and the window it may meet has been shorter than
+// its template since its ARM and stays so.
+function automatic bit certainly_waiting(int s);
+  mst_order o;
+  bit [31:0] wnd, una;
+  int length;
+  longint turn;
+  o = null;
+  for (int i = 0; i < sb.session_orders[s].size(); i++)
+    if (sb.session_orders[s][i].start_edge < 0) begin
+      o = sb.session_orders[s][i];
+      break;
+    end
+  if (o == null || !sb.sendable[s]) return 1'b0;
+  if (o.abort_edge >= 0 || o.reset_edge >= 0 || o.commit_edge < 0 || sb.commit_short(o)) return 1'b0;
+  foreach (o.range_bad[i]) if (o.present[i] && o.range_bad[i]) return 1'b0;
+  foreach (sb.finals[i]) if (sb.finals[i].order == o) return 1'b0;
+  turn = older_orders_done(o);
+  if (turn < 0) return 1'b0;
+  if (o.commit_edge > turn) turn = o.commit_edge;
+  if (edge_count < turn + 250) return 1'b0;
+  length = sb.tmpl[s][o.tmpl].length();
+  logged_max(s, o.arm_edge - 16, edge_count, wnd, una);
+  return wnd < length && window_ceiling(s) < length;
+endfunction
+
+// Judged orders: blocks kept until SND.UNA passes them, the usable window at the start, and the
+// fall back of a speculative order that met a short window at its turn
+function automatic void window_judged();
+  final_t f;
+  mst_order o;
+  int s, length;
+  bit [31:0] wnd, una;
+  while (sb.judged.size() > 0) begin
+    f = sb.judged.pop_front();
+    o = f.order;
+    s = o.session;
+    length = sb.tmpl[s][o.tmpl].length();
+    if (f.status.code == MST_ST_SENT) begin
+      longint usable;
+      blocks_out.push_back('{s, sb.order_blocks(length), o.seq + 32'(length), 0});
+      if (seq_le(o.seq + 32'(length), una_lo[s])) blocks_out[$].release_edge = edge_count + 1000;
+      usable = usable_hi(s, o.start_edge - 16, o.start_edge, o.seq);
+      window_starts_checked++;
+      if (usable < length) begin
+        window_violations++;
+        tb_error($sformatf("session %0d: order id %0d of %0d bytes started on edge %0d with a usable window of at most %0d",
+                           s, o.order_id, length, o.start_edge, usable));
+      end
+    end
+    if (o.speculative && alone_at_arm.exists(o.order_id) && alone_at_arm[o.order_id] && o.start_edge > o.arm_edge + 300) begin
+      logged_max(s, o.arm_edge - 16, o.arm_edge + 300, wnd, una);
+      if (wnd < length && o.reset_edge < 0) begin
+        fallbacks_checked++;
+        if (o.start_edge >= 0 && (o.commit_edge < 0 || o.start_edge <= o.commit_edge))
+          tb_error($sformatf("session %0d: speculative order id %0d met a window of at most %0d bytes at its turn and started on edge %0d, commit on edge %0d",
+                             s, o.order_id, wnd, o.start_edge, o.commit_edge));
+      end
+    end
+    if (alone_at_arm.exists(o.order_id)) alone_at_arm.delete(o.order_id);
+    if (fallback_expected.exists(o.order_id)) begin
+      fallbacks_checked++;
+      if (o.start_edge >= 0 && (o.commit_edge < 0 || o.start_edge <= o.commit_edge))
+        tb_error($sformatf("session %0d: speculative order id %0d fell back at its turn but started on edge %0d, commit on edge %0d",
+                           s, o.order_id, o.start_edge, o.commit_edge));
+      if (f.status.code != MST_ST_SENT)
+        tb_error($sformatf("session %0d: speculative order id %0d that fell back ended with status %0d", s, o.order_id,
+                           f.status.code));
+      fallback_expected.delete(o.order_id);
+    end
+  end
+  for (int i = 0; i < blocks_out.size(); i++)
+    if (blocks_out[i].release_edge != 0 && blocks_out[i].release_edge <= edge_count) begin
+      blocks_out.delete(i);
+      i--;
+    end
+endfunction
+
+// Blocks of the order reserve that may still be held: open orders and sent ones not yet acknowledged
+function automatic int blocks_held();
+  int n;
+  n = 0;
+  for (int s = 0; s < 64; s++)
+    for (int i = 0; i < sb.session_orders[s].size(); i++) n += sb.order_blocks(sb.tmpl[s][sb.session_orders[s][i].tmpl].length());
+  foreach (blocks_out[i]) n += blocks_out[i].blocks;
+  return n;
+endfunction
+
+// Right edge of every ACK on the wire: never left of an earlier one and never past RCV.NXT plus
+// the quota and the credit returned so far
+function automatic void window_engine_frames();
+  foreach (sb.kept[i]) begin
+    parsed_t p;
+    int s;
+    bit [31:0] shown, limit;
+    if (sb.kept[i].status != FRAME_GOOD) continue;
+    p = parse_frame(sb.kept[i].without_fcs());
+    if (!p.ok || !p.h.flags[MST_TCP_ACK] || p.h.flags[MST_TCP_RST] || p.h.flags[MST_TCP_SYN]) continue;
+    s = sb.session_of(p);
+    if (s < 0 || rx_quota[s] == 0) continue;
+    shown = p.h.ack + ({16'd0, p.h.window} << sb.cfg[s].wscale);
+    limit = peer.conn[s].iss + 32'd1 + 32'(rx_quota[s]) + 32'(rx_credited[s]);
+    rx_edge_checks++;
+    if (seq_gt(shown, limit))
+      tb_error($sformatf("session %0d: right edge %08h shown past RCV.NXT plus the space, %08h", s, shown, limit));
+    if (window_shown_valid[s] && seq_lt(shown, window_shown[s]))
+      tb_error($sformatf("session %0d: right edge moved left from %08h to %08h", s, window_shown[s], shown));
+    if (!window_shown_valid[s] || seq_gt(shown, window_shown[s])) window_shown[s] = shown;
+    window_shown_valid[s] = 1'b1;
+  end
+  sb.kept.delete();
+endfunction
+
 // RTT SAMPLES AGAINST THE MODEL
 
 // One segment per session is timed, from the end of new data until an ACK covers it, and a
@@ -57,8 +461,9 @@ endfunction
 // engine, so the model keeps a set of hypotheses per session: each sample is taken as R0 - 2 to
 // R0 + 2 ticks, new data that ends while the previous sample may still be on its way into the
 // engine is both timed and not timed, and where no ACK has advanced for the minimum RTO a timeout
-// may have cancelled the timing, so the timing is both kept and dropped. Reading SRTT and RTO keeps the hypotheses that match, and a read that
-// matches none is an error.
+// may have cancelled the timing, so the timing is both kept and dropped. A peer frame that the
+// engine may not have taken (see above) both samples and does not. Reading SRTT and RTO keeps the
+// hypotheses that match, and a read that matches none is an error.
 typedef struct {
   rtt_state_t st;
   bit         timing;
@@ -81,6 +486,12 @@ int              rtt_samples;
 int              rtt_verified;
 int              rtt_reads;
 int              rtt_most_hypotheses;
+int              rtt_overflows;
+bit              rtt_suspended[64];
+longint          rtt_acked_edge[64];   // a certain ACK covered all data seen so far
+longint          rtt_data_edge[64];    // new data last ended
+int              rtt_suspensions;
+int              rtt_reseeds;
 int              rtt_trace = -1;       // +TRACE_RTT=session prints the session's timing events
 
 function automatic longint rtt_ticks(longint at);
@@ -90,6 +501,7 @@ endfunction
 function automatic void rtt_keep(ref rtt_hypothesis_t set[$], input rtt_hypothesis_t h);
   foreach (set[k]) if (set[k] == h) return;
   if (set.size() < 1024) set.push_back(h);
+  else rtt_overflows++;
   if (set.size() > rtt_most_hypotheses) rtt_most_hypotheses = set.size();
 endfunction
 
@@ -97,6 +509,7 @@ function automatic bit rtt_timeout_possible(int s, longint at);
   return at - rtt_ack_advanced[s] >= longint'(rtt_rto_min) * rtt_tick - 100;
 endfunction
 
+// Called by the testbench glue on every edge
 function automatic void rtt_service();
   tx_event_t e;
   rtt_hypothesis_t next[$], h;
@@ -105,6 +518,9 @@ function automatic void rtt_service();
     if (e.session == rtt_trace)
       $display("rtt: edge %0d session %0d %s ends at SEQ %08h, frame ended on edge %0d", edge_count, e.session,
                e.retransmit ? "retransmission" : "new data", e.seq_end, e.end_edge);
+    if (window_model_on && e.retransmit) window_loss(e.session);
+    if (!e.retransmit) rtt_data_edge[e.session] = e.end_edge;
+    if (rtt_suspended[e.session]) continue;
     if (rtt_hyps[e.session].size() == 0) rtt_hyps[e.session].push_back('{default: 0});
     next = {};
     for (int i = 0; i < rtt_hyps[e.session].size(); i++) begin
@@ -122,26 +538,47 @@ function automatic void rtt_service();
       end
       rtt_keep(next, h);
     end
+    if (next.size() > 256) begin
+      rtt_suspended[e.session] = 1'b1;
+      rtt_suspensions++;
+      rtt_unverified[e.session] = 0;
+      next = {};
+    end
     rtt_hyps[e.session] = next;
+  end
+  if (window_model_on) begin
+    window_settle();
+    window_judged();
+    window_engine_frames();
   end
 endfunction
 
+// Called by the testbench glue for every frame that the peer hands to the receive PCS
 function automatic void rtt_peer_frame(bytes_t f, longint now);
   parsed_t p;
   int s;
-  bit sampled, timeout_possible;
+  bit sampled, timeout_possible, certain;
+  longint arrive;
   rtt_hypothesis_t next[$], h;
   p = parse_frame(f);
-  if (!p.ok || !p.h.flags[MST_TCP_ACK]) return;
+  if (!p.ok) return;
   s = int'(p.dst_port) - 40000;
   if (s < 0 || s >= 64 || p.src_port != 16'(9000 + s)) return;
+  arrive = now + 12 + (longint'(f.size()) + campaign_rx_backlog()) / 8;
+  certain = 1'b1;
+  if (window_model_on) window_peer_frame(p, s, now, arrive, certain);
+  if (!p.h.flags[MST_TCP_ACK]) return;
   sampled = 1'b0;
-  timeout_possible = rtt_timeout_possible(s, now);
-  if (seq_gt(p.h.ack, rtt_highest_ack[s]) || rtt_ack_advanced[s] == 0) begin
+  timeout_possible = rtt_timeout_possible(s, arrive);
+  if (certain && (seq_gt(p.h.ack, rtt_highest_ack[s]) || rtt_ack_advanced[s] == 0)) begin
     rtt_highest_ack[s] = p.h.ack;
-    rtt_ack_advanced[s] = now;
+    rtt_ack_advanced[s] = arrive;
   end
-  if (s == rtt_trace) $display("rtt: edge %0d session %0d ACK %08h, %0d hypotheses", now, s, p.h.ack, rtt_hyps[s].size());
+  if (certain && seq_ge(p.h.ack, sb.snd_nxt[s])) rtt_acked_edge[s] = arrive;
+  if (rtt_suspended[s]) return;
+  if (s == rtt_trace)
+    $display("rtt: edge %0d session %0d ACK %08h%s, %0d hypotheses", now, s, p.h.ack, certain ? "" : " (may be lost)",
+             rtt_hyps[s].size());
   for (int i = 0; i < rtt_hyps[s].size(); i++) begin
     longint r0;
     h = rtt_hyps[s][i];
@@ -150,9 +587,9 @@ function automatic void rtt_peer_frame(bytes_t f, longint now);
       continue;
     end
     sampled = 1'b1;
-    r0 = rtt_ticks(now + 12 + f.size() / 8) - rtt_ticks(h.start_edge);
-    if (timeout_possible) begin
-      h.timing = 1'b0;
+    r0 = rtt_ticks(arrive) - rtt_ticks(h.start_edge);
+    if (timeout_possible || !certain) begin
+      if (timeout_possible) h.timing = 1'b0;
       rtt_keep(next, h);
       h = rtt_hyps[s][i];
     end
@@ -162,17 +599,200 @@ function automatic void rtt_peer_frame(bytes_t f, longint now);
       n = h;
       n.st = rtt_update(h.st, 32'(r), rtt_rto_min, rtt_rto_max);
       n.timing = 1'b0;
-      n.busy_until = now + 60;
+      n.busy_until = arrive + 48;
       rtt_keep(next, n);
     end
   end
+  // A run of frames that the engine may have lost multiplies the hypotheses. Past 256 the session
+  // is no longer followed until it is seeded again, and its samples since the last read are not
+  // counted.
+  if (next.size() > 256) begin
+    rtt_suspended[s] = 1'b1;
+    rtt_suspensions++;
+    rtt_hyps[s] = {};
+    rtt_unverified[s] = 0;
+    return;
+  end
   rtt_hyps[s] = next;
   if (sampled) begin
-    rtt_samples++;
-    rtt_unverified[s]++;
-    rtt_settle[s] = now + 200;
+    if (certain) begin
+      rtt_samples++;
+      rtt_unverified[s]++;
+    end
+    rtt_settle[s] = arrive + 188;
   end
 endfunction
+
+// RECEIVE RING
+
+task automatic campaign_rx_entry(bit [15:0] index);
+  bit [63:0] entry;
+  int length, s;
+  bit [7:0] flags;
+  bit [31:0] seq;
+  entry = rx_ring_addr + 64'(RX_ENTRY_BYTES) * (index & ((16'd1 << CAMPAIGN_RX_LOG2) - 1));
+  length = {host_mem.peek(entry + 1), host_mem.peek(entry)};
+  s = host_mem.peek(entry + 2);
+  flags = host_mem.peek(entry + 3);
+  for (int i = 0; i < 4; i++) seq[8*i+:8] = host_mem.peek(entry + 4 + i);
+  rx_host_entries++;
+  if (s >= 64 || length == 0 || length > RX_ENTRY_BYTES - RX_HEADER_BYTES || flags != 0) begin
+    tb_error($sformatf("receive entry %0d: session %0d, length %0d, flags %02h", index, s, length, flags));
+    return;
+  end
+  if (rx_broken[s]) return;
+  if (seq != rx_expect_seq[s] || length > rx_expect[s].size()) begin
+    tb_error($sformatf("session %0d: receive entry %0d holds %0d bytes from SEQ %08h, next expected %08h with %0d bytes sent",
+                       s, index, length, seq, rx_expect_seq[s], rx_expect[s].size()));
+    rx_broken[s] = 1'b1;
+    return;
+  end
+  for (int i = 0; i < length; i++)
+    if (host_mem.peek(entry + 16 + i) != rx_expect[s][i]) begin
+      tb_error($sformatf("session %0d: receive entry byte %0d at SEQ %08h differs from what the peer sent", s, i, seq + i));
+      rx_broken[s] = 1'b1;
+      return;
+    end
+  rx_expect[s] = rx_expect[s][length:$];
+  rx_expect_seq[s] += length;
+  rx_credit_pending[s] += length;
+  rx_host_bytes += length;
+endtask
+
+// Entries up to the producer index, or some of them, then the consumer index and the credit
+task automatic campaign_rx_poll(bit partial, bit all_credit);
+  bit [31:0] prod;
+  int n;
+  axil.read_ok(REG_RX_PROD, prod);
+  n = 16'(prod[15:0] - rx_cons);
+  if (n > (1 << CAMPAIGN_RX_LOG2)) tb_error($sformatf("receive producer %0d is %0d entries ahead of the consumer", prod[15:0], n));
+  if (n == (1 << CAMPAIGN_RX_LOG2)) rx_ring_full_seen++;
+  if (partial && n > 1) n = $urandom_range(1, n);
+  repeat (n) begin
+    campaign_rx_entry(rx_cons);
+    rx_cons++;
+    if ((rx_cons & ((16'd1 << CAMPAIGN_RX_LOG2) - 1)) == 0) rx_wraps++;
+  end
+  if (n > 0) axil.write_ok(REG_RX_CONS, {16'd0, rx_cons});
+  for (int s = 0; s < 64; s++)
+    if (rx_credit_pending[s] > 0 && (all_credit || rx_credit_pending[s] >= 1460 || $urandom_range(3) == 0)) begin
+      int bytes;
+      bytes = rx_credit_pending[s];
+      rx_credit_pending[s] = 0;
+      rx_credited[s] += bytes;
+      session_command(s, MST_CMD_CREDIT, bytes, 1'b0);
+    end
+endtask
+
+// The host drains the ring at varied rates. About one poll in 60 is a stall long enough for the
+// ring and the RX FIFO to fill.
+task automatic campaign_rx_host();
+  bit [31:0] drops_before, drops_after;
+  while (!rx_host_stop) begin
+    int pause;
+    bit stall;
+    stall = $urandom_range(59) == 0;
+    pause = stall ? $urandom_range(6000, 16000) : $urandom_range(30, 500);
+    if (stall) begin
+      rx_stalls++;
+      axil.read_ok(CAMPAIGN_REG_FIFO_FULL, drops_before);
+    end
+    repeat (pause) begin
+      if (rx_host_stop) break;
+      @(posedge clk);
+    end
+    if (stall) begin
+      axil.read_ok(CAMPAIGN_REG_FIFO_FULL, drops_after);
+      if (drops_after != drops_before) rx_stalls_full++;
+    end
+    campaign_rx_poll($urandom_range(3) == 0, 1'b0);
+  end
+endtask
+
+// PEER PAYLOAD
+
+bit campaign_source_stop;
+bit campaign_peer_stop;
+
+function automatic bytes_t peer_message();
+  bytes_t b;
+  int length, pick;
+  pick = $urandom_range(99);
+  length = (pick < 70) ? $urandom_range(1, 200) : (pick < 95) ? $urandom_range(200, 1460) : $urandom_range(1460, 6000);
+  for (int i = 0; i < length; i++) b.push_back(8'($urandom_range(255)));
+  return b;
+endfunction
+
+task automatic campaign_peer_source();
+  while (!campaign_source_stop) begin
+    int s;
+    bytes_t b;
+    wait_edges($urandom_range(40, 400));
+    s = $urandom_range(63);
+    if (peer.conn[s].state != PEER_ESTABLISHED || !sb.sendable[s]) continue;
+    b = peer_message();
+    peer.queue_data(s, b, edge_count);
+    foreach (b[i]) rx_expect[s].push_back(b[i]);
+    peer_bytes_queued += b.size();
+  end
+endtask
+
+// One segment per edge at most, and none while four frames wait for the receive PCS
+task automatic campaign_peer_pump();
+  int next;
+  next = 0;
+  while (!campaign_peer_stop) begin
+    @(negedge clk);
+    if (pcs.rx_queue.size() >= 4) continue;
+    for (int k = 0; k < 64; k++) begin
+      int s;
+      s = (next + k) % 64;
+      if (peer.out_pending(s) && peer.pump(s, edge_count)) begin
+        next = s + 1;
+        break;
+      end
+    end
+  end
+endtask
+
+// WINDOW SQUEEZES
+
+// The peer closes its window on a session (0, 128 or 256 bytes with its scale of 7) for a few
+// thousand edges, so that orders wait for the window and ARMs meet them
+bit     squeezed[64];
+longint squeeze_until[64];
+bit     squeeze_pinned[64];
+bit     campaign_squeeze_stop;
+
+task automatic campaign_squeezes();
+  while (!campaign_squeeze_stop) begin
+    int active;
+    wait_edges(100);
+    active = 0;
+    for (int s = 0; s < 64; s++) begin
+      if (!squeezed[s]) continue;
+      if (edge_count >= squeeze_until[s] && !squeeze_pinned[s]) begin
+        squeezed[s] = 1'b0;
+        peer.set_window(s, 16'hffff, edge_count);
+      end else active++;
+    end
+    if (active < 2 && $urandom_range(24) == 0) begin
+      int s;
+      s = $urandom_range(63);
+      if (squeezed[s] || peer.conn[s].state != PEER_ESTABLISHED || !sb.sendable[s]) continue;
+      squeezed[s] = 1'b1;
+      cw_lo[s] = mss_lo[s];
+      squeeze_until[s] = edge_count + $urandom_range(2000, 6000);
+      squeezes++;
+      peer.set_window(s, 16'($urandom_range(2) == 0 ? $urandom_range(1, 2) : 0), edge_count);
+    end
+  end
+  for (int s = 0; s < 64; s++)
+    if (squeezed[s]) begin
+      squeezed[s] = 1'b0;
+      peer.set_window(s, 16'hffff, edge_count);
+    end
+endtask
 
 // SRTT and RTO of every session whose last sample has settled in the engine. A read during which
 // a new sample was registered is not used, since the engine may not have taken that sample yet.
@@ -180,6 +800,7 @@ task automatic rtt_check_registers();
   bit [31:0] srtt, rto;
   rtt_hypothesis_t kept[$];
   longint settle;
+  foreach (rtt_suspended[s]) if (rtt_suspended[s]) rtt_reseed(s);
   foreach (rtt_unverified[s]) begin
     if (rtt_unverified[s] == 0 || rtt_lost[s] || edge_count < rtt_settle[s]) continue;
     settle = rtt_settle[s];
@@ -187,7 +808,7 @@ task automatic rtt_check_registers();
     axil.read_ok(session_reg(s, REG_S_RTO), rto);
     rtt_reads++;
     if (s == rtt_trace) $display("rtt: edge %0d session %0d SRTT %0d RTO %0d", edge_count, s, srtt, rto);
-    if (rtt_settle[s] != settle) continue;
+    if (rtt_settle[s] != settle || rtt_suspended[s]) continue;
     kept = {};
     for (int i = 0; i < rtt_hyps[s].size(); i++)
       if (rtt_hyps[s][i].st.valid ? ({1'b0, rtt_hyps[s][i].st.srtt} == srtt && rtt_hyps[s][i].st.rto == rto) : srtt == 0)
@@ -204,6 +825,44 @@ task automatic rtt_check_registers();
     rtt_verified += rtt_unverified[s];
     rtt_unverified[s] = 0;
   end
+endtask
+
+// A suspended session is seeded again from SRTT and RTO once a certain ACK has covered all its data
+// and nothing has been timed since, so that the engine times no segment. S is read directly and V
+// is every value that gives the RTO read. An RTO at its maximum leaves V open and waits.
+task automatic rtt_reseed(int s);
+  bit [31:0] srtt, rto;
+  longint base, low, high;
+  if (rtt_acked_edge[s] <= rtt_data_edge[s] || edge_count < rtt_acked_edge[s] + 300) return;
+  axil.read_ok(session_reg(s, REG_S_SRTT), srtt);
+  axil.read_ok(session_reg(s, REG_S_RTO), rto);
+  if (rtt_data_edge[s] >= rtt_acked_edge[s]) return;
+  rtt_hyps[s] = {};
+  if (srtt == 0) rtt_hyps[s].push_back('{default: 0});
+  else begin
+    base = srtt >> 3;
+    if (rto >= rtt_rto_max) return;
+    if (rto > rtt_rto_min) begin
+      low = rto - base;
+      high = low;
+    end else begin
+      low = 0;
+      high = rtt_rto_min - base;
+    end
+    if (low == 1) low = 0;
+    for (longint v = low; v <= high; v++) begin
+      rtt_hypothesis_t h;
+      h = '{default: 0};
+      h.st.valid = 1'b1;
+      h.st.srtt = 31'(srtt);
+      h.st.rttvar = 31'(v);
+      h.st.rto = rto;
+      rtt_hyps[s].push_back(h);
+    end
+  end
+  if (rtt_hyps[s].size() == 0) return;
+  rtt_suspended[s] = 1'b0;
+  rtt_reseeds++;
 endtask
 
 // Counter i of session s, both words, low word first so the value is not torn
@@ -258,19 +917,128 @@ task automatic campaign_reload(int s, int t);
   template_load(s, t, random_template(), accepted);
 endtask
 
+// Per-session model state once the session is open
+function automatic void window_model_open(int s);
+  bit [31:0] base;
+  int syns;
+  base = sb.snd_nxt[s];
+  una_lo[s] = base;
+  una_seen[s] = base;
+  cw_counted[s] = base;
+  wnd_lo[s] = 32'd65535;
+  wnd_hi[s] = {16'd0, peer.conn[s].window} << peer.conn[s].wscale;
+  data_end_in[s] = peer.conn[s].iss + 1;
+  seq_top[s] = peer.conn[s].iss + 1;
+  ack_top[s] = base;
+  mss_hi[s] = 1460;
+  mss_lo[s] = peer.conn[s].ts_on ? 1448 : 1460;
+  cw_lo[s] = 3 * mss_lo[s];
+  cw_hi[s] = 3 * mss_hi[s];
+  foreach (sb.kept[i]) begin
+    parsed_t p;
+    p = parse_frame(sb.kept[i].without_fcs());
+    if (p.ok && sb.session_of(p) == s && p.h.flags[MST_TCP_SYN]) syns++;
+  end
+  if (syns > 1) cw_lo[s] = mss_lo[s];
+  window_log[s].delete();
+  window_log_note(s);
+  rx_expect_seq[s] = peer.conn[s].iss + 1;
+  rx_expect[s] = {};
+  peer.conn[s].out_on = 1'b1;
+endfunction
+
+function automatic int free_tag();
+  for (int t = 0; t < 4; t++) if (sb.open_order[t] == null && !tag_in_driver(2'(t))) return t;
+  return -1;
+endfunction
+
+task automatic wait_free_tag(output int tag);
+  longint waited;
+  waited = 0;
+  tag = free_tag();
+  while (tag < 0 && waited < 400000) begin
+    @(negedge clk);
+    waited++;
+    tag = free_tag();
+  end
+  if (tag < 0) tb_error("campaign: no tag freed within 400,000 edges");
+endtask
+
+bit fallback_expected[int];   // by order id: speculative order that met a short window at its turn
+int fallbacks_tried;
+
+// A speculative order without its commit on a session whose window is closed. Once its turn has
+// passed with the window short, the window opens, and the order must still wait for the commit,
+// which follows 400 edges later.
+task automatic fallback_order(int s, int tag);
+  mst_strat_beat b;
+  mst_template tp;
+  mst_order o;
+  bit [31:0] wnd, una;
+  longint done, waited;
+  int t, n, k;
+  t = $urandom_range(3);
+  tp = sb.tmpl[s][t];
+  n = tp.field_count();
+  squeeze_pinned[s] = 1'b1;
+  fallbacks_tried++;
+  b = arm(2'(tag), s, t);
+  k = 0;
+  foreach (tp.field[i]) begin
+    if (!tp.field[i].valid) continue;
+    k++;
+    b = field(2'(tag), s, i, random_value(tp, i));
+  end
+  wait_beat(b);
+  @(negedge clk);
+  o = sb.open_order[tag];
+  waited = 0;
+  done = -1;
+  while (o != null && waited < 20000) begin
+    done = older_orders_done(o);
+    if (done >= 0 && edge_count >= done + 250 && edge_count >= b.accepted_edge + 250) break;
+    @(negedge clk);
+    waited++;
+  end
+  if (o != null && o == sb.open_order[tag] && o.start_edge < 0 && done >= 0) begin
+    logged_max(s, o.arm_edge - 16, edge_count, wnd, una);
+    if (wnd < tp.length() && window_ceiling(s) < tp.length()) fallback_expected[o.order_id] = 1'b1;
+  end
+  squeezed[s] = 1'b0;
+  peer.set_window(s, 16'hffff, edge_count);
+  squeeze_pinned[s] = 1'b0;
+  wait_edges(400);
+  b = ctrl(2'(tag), s, 1'b1, 1'b0);
+  wait_beat(b);
+endtask
+
+// ARM on a session whose oldest order waits for its window, which must be refused with REJ_WAITING
+task automatic waiting_arm(int s, int tag);
+  mst_strat_beat b;
+  squeeze_pinned[s] = 1'b1;
+  sb.window_blocked[s] = 1'b1;
+  b = arm(2'(tag), s, $urandom_range(3));
+  wait_beat(b);
+  repeat (3) @(negedge clk);
+  sb.window_blocked[s] = 1'b0;
+  squeeze_pinned[s] = 1'b0;
+  waiting_arms++;
+endtask
+
 task automatic test_campaign();
   localparam int TEMPLATES = 4;
   int frames, sessions, s, t, tag, n, k, issued, next_report, next_check, reloads, aborts_placed[4], hosts;
   int abort_kind, abort_field, abort_aim;
-  longint engine_retransmits, value;
+  longint engine_retransmits, value, throttled, peer_resent, peer_timeouts;
   bit commit_on_fields;
+  bit [31:0] register_value, fifo_full;
   mst_template tp;
-  mst_strat_beat b;
+  mst_strat_beat b, first;
   longint at;
   int fd;
   if (!$value$plusargs("FRAMES=%d", frames)) frames = 100000;
   sessions = 64;
-  timeout_edges = 4000000 + longint'(frames) * 200;
+  timeout_edges = 6000000 + longint'(frames) * 400;
   check_streams = 1'b0;
 
   // the peer impairs both directions
@@ -284,16 +1052,26 @@ task automatic test_campaign();
   peer.delay_in_jitter = 30;
   peer.duplicate_in_percent = 2;
   peer.reorder_in_percent = 3;
+  peer.out_rto_edges = 3000;
+  peer.out_rto_limit = 12000;
 
   host_init();
   host_timers(rtt_tick, 1000, 100, rtt_rto_min, rtt_rto_max);
-  host_rings_setup(6, 2, 2, DMA_TX_RING);
-  sb.keep_judged = 1'b0;
+  axil.write_ok(REG_DELACK_TICKS, 32'd8);
+  host_rings_setup(6, CAMPAIGN_RX_LOG2, 2, DMA_TX_RING | DMA_RX_RING);
+  sb.keep_judged = 1'b1;
+  sb.keep_frames = 1'b1;
   sb.keep_tx_events = 1'b1;
   rtt_on = 1'b1;
   void'($value$plusargs("TRACE_RTT=%d", rtt_trace));
   for (s = 0; s < sessions; s++) begin
     session_setup(s, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+    case ($urandom_range(2))
+      0: rx_quota[s] = 6144;
+      1: rx_quota[s] = 16384;
+      default: rx_quota[s] = 65536;
+    endcase
+    axil.write_ok(session_reg(s, REG_S_QUOTA), rx_quota[s]);
     for (t = 0; t < TEMPLATES; t++) begin
       bit accepted;
       template_load(s, t, random_template(), accepted);
@@ -302,48 +1080,89 @@ task automatic test_campaign();
     // of 100 ticks and then its doubling, so the open may take several of them.
     session_open(s, 32'hffff_ffff - $urandom_range(1000, 150000), 20 * 100 * rtt_tick);
   end
+  for (s = 0; s < sessions; s++) window_model_open(s);
+  window_model_on = 1'b1;
   wait_edges(100);
+
+  fork
+    campaign_rx_host();
+    campaign_peer_source();
+    campaign_peer_pump();
+    campaign_squeezes();
+  join_none
 
   // orders on free tags, beats as fast as the port takes them
   issued = 0;
   reloads = 0;
   hosts = 0;
+  throttled = 0;
   next_report = 10000;
   next_check = 2000;
-  tag = 0;
   while (sb.order_frames < frames) begin
-    int waited;
-    waited = 0;
-    while ((sb.open_order[tag] != null || tag_in_driver(2'(tag))) && waited < 40000) begin
-      @(negedge clk);
-      waited++;
+    wait_free_tag(tag);
+    if (tag < 0) break;
+
+    // now and then an ARM meets an order that waits for its window
+    if ($urandom_range(2) == 0) begin
+      int waiting;
+      waiting = -1;
+      for (int i = 0; i < sessions; i++) if (squeezed[i] && certainly_waiting(i)) waiting = i;
+      if (waiting >= 0) begin
+        waiting_arm(waiting, tag);
+        issued++;
+        continue;
+      end
     end
-    if (waited >= 40000) begin
-      tb_error($sformatf("campaign: tag %0d never freed", tag));
-      break;
+
+    // now and then a speculative order meets a closed window at its turn
+    if (fallbacks_tried * 300 < issued && $urandom_range(9) == 0) begin
+      int closed;
+      closed = -1;
+      for (int i = 0; i < sessions; i++)
+        if (squeezed[i] && sb.spec_mode[i] && sb.spec_built && sb.session_orders[i].size() == 0 && window_ceiling(i) == 0) closed = i;
+      if (closed >= 0) begin
+        fallback_order(closed, tag);
+        issued++;
+        continue;
+      end
     end
-    // The model does not follow the send and congestion windows, which decide whether an ARM
-    // behind an order still waiting to start is rejected with REJ_WAITING, so such a session is
-    // not armed again until its order has started.
+
     do s = $urandom_range(sessions - 1); while (sb.waiting_order(s));
     t = $urandom_range(TEMPLATES - 1);
     tp = sb.tmpl[s][t];
     n = tp.field_count();
 
+    // the order reserve must not run dry, since the model cannot tell when the engine frees blocks
+    while (blocks_held() + sb.order_blocks(tp.length()) > 1024 - 48) begin
+      @(negedge clk);
+      throttled++;
+    end
+
     // Abort on the ARM, on a field beat, or by a CTRL aimed from the ARM to a few edges past the
     // decision. The link is let go idle first for a CTRL abort, so that the start and the decision
-    // fall near their idle-link edges and the abort lands in every phase of the frame.
+    // fall near their idle-link edges and the abort lands in every phase of the frame. Orders that
+    // wait for a squeezed window are not waited for.
     abort_kind = $urandom_range(999);
     abort_kind = (abort_kind < 15) ? 1 : (abort_kind < 30) ? 2 : (abort_kind < 70) ? 3 : 0;
+    if (abort_kind == 3 && squeezed[s]) abort_kind = 0;
     abort_field = $urandom_range(1, (n > 0) ? n : 1);
     commit_on_fields = abort_kind != 3 || $urandom_range(3) != 0;
     if (abort_kind == 3) begin
-      foreach (sb.open_order[i]) while (sb.open_order[i] != null || tag_in_driver(2'(i))) @(negedge clk);
+      bit busy;
+      do begin
+        busy = 1'b0;
+        foreach (sb.open_order[i])
+          if ((sb.open_order[i] != null && !squeezed[sb.open_order[i].session]) || tag_in_driver(2'(i))) busy = 1'b1;
+        if (busy) @(negedge clk);
+      end while (busy);
       wait_edges(40);
+      if (sb.open_order[tag] != null || tag_in_driver(2'(tag))) wait_free_tag(tag);
+      if (tag < 0) break;
     end
     at = edge_count + 2;
     if (abort_kind != 0) aborts_placed[abort_kind]++;
     b = beat(MST_OP_ARM, 2'(tag), s, t, 0, 64'd0, 1'b0, abort_kind == 1, at);
+    first = b;
     k = 0;
     if (abort_kind != 1)
       foreach (tp.field[i]) begin
@@ -360,9 +1179,15 @@ task automatic test_campaign();
     else if (abort_kind == 3 && sb.spec_mode[s] && abort_aim == 2) b = ctrl(2'(tag), s, 1'b0, 1'b1, at + 3);
     else if (abort_kind == 3) b = ctrl(2'(tag), s, 1'b0, 1'b1, at + k + $urandom_range(1, commit_deadline(sb.cfg[s], tp.length(), 1'b1) + 12));
     else if (abort_kind == 0 && n == 0) b = ctrl(2'(tag), s, 1'b1, 1'b0);
+    wait_beat(first);
+    @(negedge clk);
+    if (sb.open_order[tag] != null && sb.open_order[tag].arm_edge == first.accepted_edge) begin
+      longint ahead;
+      ahead = older_orders_done(sb.open_order[tag]);
+      alone_at_arm[sb.open_order[tag].order_id] = ahead >= 0 && ahead + 8 <= first.accepted_edge;
+    end
     wait_beat(b);
     issued++;
-    tag = (tag + 1) % 4;
 
     // host segments, template reloads and stream checks between orders
     if ($urandom_range(15) == 0) begin
@@ -381,20 +1206,57 @@ task automatic test_campaign();
       next_check += 2000;
     end
     if (sb.order_frames >= next_report) begin
-      $display("campaign: %0d frames, %0d orders issued, %0d host segments, %0d errors", sb.order_frames, issued, hosts,
-               sb.errors);
+      $display("campaign: %0d frames, %0d orders issued, %0d host segments, %0d bytes to the host, %0d errors", sb.order_frames,
+               issued, hosts, rx_host_bytes, sb.errors);
       next_report += 10000;
     end
     if (sb.errors > 100) break;
   end
+
+  // the peer's payload reaches the host, then everything settles with every window open
+  campaign_source_stop = 1'b1;
+  campaign_squeeze_stop = 1'b1;
+  begin
+    longint waited;
+    bit left;
+    waited = 0;
+    do begin
+      wait_edges(1000);
+      waited += 1000;
+      left = 1'b0;
+      for (int i = 0; i < sessions; i++) if (peer.out_pending(i) || rx_expect[i].size() > 0) left = 1'b1;
+    end while (left && waited < 2000000);
+  end
   wait_tx_consumed(400000);
   drain(2000, 400000);
+  rx_host_stop = 1'b1;
+  campaign_peer_stop = 1'b1;
   wait_edges(400);
+  campaign_rx_poll(1'b0, 1'b1);
   rtt_check_registers();
   stream_checkpoint(0);
   host_final_check();
   foreach (sb.committed[s])
     if (sb.committed[s].size() != 0) tb_error($sformatf("session %0d: %0d committed bytes never reached the peer", s, sb.committed[s].size()));
+  for (s = 0; s < sessions; s++)
+    if (rx_expect[s].size() != 0 || rx_broken[s])
+      tb_error($sformatf("session %0d: %0d bytes that the peer sent never reached host memory in order", s, rx_expect[s].size()));
+
+  // send side against the model once everything is acknowledged
+  for (s = 0; s < sessions; s++) begin
+    bit [31:0] expected_window;
+    axil.read_ok(session_reg(s, REG_S_SND_UNA), register_value);
+    if (register_value != sb.snd_nxt[s]) tb_error($sformatf("session %0d: SND.UNA %08h, SND.NXT %08h", s, register_value, sb.snd_nxt[s]));
+    expected_window = {16'd0, peer.conn[s].window} << peer.conn[s].wscale;
+    axil.read_ok(session_reg(s, REG_S_SND_WND), register_value);
+    if (register_value != expected_window) tb_error($sformatf("session %0d: SND.WND %0d, the peer shows %0d", s, register_value, expected_window));
+    axil.read_ok(session_reg(s, CAMPAIGN_REG_CWND), register_value);
+    if (longint'(register_value) < cw_lo[s] || longint'(register_value) > cw_hi[s])
+      tb_error($sformatf("session %0d: cwnd %0d outside the model's %0d to %0d", s, register_value, cw_lo[s], cw_hi[s]));
+  end
+  axil.read_ok(CAMPAIGN_REG_FIFO_FULL, fifo_full);
+  if (fifo_full > fifo_maybe_drops)
+    tb_error($sformatf("%0d segments dropped for a full RX FIFO, the model allows %0d", fifo_full, fifo_maybe_drops));
 
   // retransmit counters against the retransmissions tshark flags in the pcap
   engine_retransmits = 0;
@@ -406,18 +1268,41 @@ task automatic test_campaign();
   $fdisplay(fd, "%0d", engine_retransmits);
   $fclose(fd);
 
+  peer_resent = 0;
+  peer_timeouts = 0;
+  for (s = 0; s < sessions; s++) begin
+    peer_resent += peer.conn[s].out_resent;
+    peer_timeouts += peer.conn[s].out_timeouts;
+  end
   $display("campaign: %0d order frames checked, %0d checksum, %0d length and %0d decimal errors", sb.order_frames,
            sb.checksum_errors, sb.length_errors, sb.decimal_errors);
   $display("campaign: %0d orders issued, %0d aborts placed (%0d on the ARM, %0d on a field, %0d by CTRL)", issued,
            aborts_placed[1] + aborts_placed[2] + aborts_placed[3], aborts_placed[1], aborts_placed[2], aborts_placed[3]);
+  $display("campaign: statuses sent %0d, aborted %0d, late %0d, range %0d, session reset %0d, REJ_TAG %0d, REJ_SESSION %0d, REJ_TEMPLATE %0d, REJ_BLOCKS %0d, REJ_WAITING %0d, PROTOCOL %0d",
+           sb.outcome_count[MST_ST_SENT], sb.outcome_count[MST_ST_ABORTED], sb.outcome_count[MST_ST_LATE_MISS],
+           sb.outcome_count[MST_ST_RANGE], sb.outcome_count[MST_ST_SESS_RESET], sb.outcome_count[MST_ST_REJ_TAG],
+           sb.outcome_count[MST_ST_REJ_SESSION], sb.outcome_count[MST_ST_REJ_TEMPLATE], sb.outcome_count[MST_ST_REJ_BLOCKS],
+           sb.outcome_count[MST_ST_REJ_WAITING], sb.outcome_count[MST_ST_PROTOCOL]);
   $display("campaign: %0d host segments, %0d template reloads, %0d retransmissions seen, %0d by the engine's counters",
            hosts, reloads, sb.retransmits, engine_retransmits);
   $display("campaign: %0d stream bytes compared with the peer, %0d stream errors", campaign_bytes_compared, stream_errors);
-  $display("campaign: %0d RTT samples predicted, %0d confirmed by %0d SRTT and RTO reads, at most %0d hypotheses",
-           rtt_samples, rtt_verified, rtt_reads, rtt_most_hypotheses);
+  $display("campaign: %0d bytes sent by the peer, %0d reached host memory in %0d receive entries, %0d ring wraps",
+           peer_bytes_queued, rx_host_bytes, rx_host_entries, rx_wraps);
+  $display("campaign: %0d host stalls, %0d with RX FIFO drops, ring found full %0d times", rx_stalls, rx_stalls_full,
+           rx_ring_full_seen);
+  $display("campaign: %0d segments dropped for a full RX FIFO (model allows %0d), %0d peer segments lost on purpose, %0d resent by the peer after %0d timeouts",
+           fifo_full, fifo_maybe_drops, peer.dropped_out, peer_resent, peer_timeouts);
+  $display("campaign: %0d window squeezes, %0d ARMs on a waiting session, %0d order starts checked against the usable window, %0d fall backs checked, %0d right edges checked, %0d edges held for blocks",
+           squeezes, waiting_arms, window_starts_checked, fallbacks_checked, rx_edge_checks, throttled);
+  $display("campaign: %0d RTT samples predicted, %0d confirmed by %0d SRTT and RTO reads, at most %0d hypotheses, %0d left out",
+           rtt_samples, rtt_verified, rtt_reads, rtt_most_hypotheses, rtt_overflows);
+  $display("campaign: %0d sessions stopped following the RTT after frames the engine may have lost, %0d seeded again from SRTT and RTO",
+           rtt_suspensions, rtt_reseeds);
   if (rtt_samples == 0 || rtt_verified == 0) tb_error("no RTT sample was compared with the model");
-  $display("campaign: outcomes sent %0d, aborted %0d, late %0d, range %0d", sb.outcome_count[MST_ST_SENT],
-           sb.outcome_count[MST_ST_ABORTED], sb.outcome_count[MST_ST_LATE_MISS], sb.outcome_count[MST_ST_RANGE]);
+  if (sb.outcome_count[MST_ST_REJ_WAITING] == 0 || waiting_arms == 0) tb_error("no ARM met an order waiting for its window");
+  if (fallbacks_checked == 0) tb_error("no speculative order was seen to fall back");
+  if (rx_stalls_full == 0) tb_error("no host stall filled the RX FIFO");
+  if (rx_wraps == 0 || rx_host_bytes == 0) tb_error("the receive ring never wrapped");
   $display("campaign: aborts before the start %0d, on the start edge %0d, in the header %0d, in the payload %0d, on the decision edge %0d",
            sb.abort_phases[0], sb.abort_phases[1], sb.abort_phases[2], sb.abort_phases[3], sb.abort_phases[4]);
   foreach (sb.abort_phases[i]) if (sb.abort_phases[i] == 0) tb_error($sformatf("no abort fell in phase %0d of an order", i));
