@@ -44,8 +44,30 @@ Known limits and weaknesses
   frame is prepared, and a lookup takes several cycles.
 * The campaign's RTT check cannot see the engine's own sample edges. It takes
   each sample as a window of five tick values and keeps every timing
-  hypothesis that the observed edges allow, up to 1,024 per session, so a
-  sample is checked exactly only in the estimator arithmetic.
+  hypothesis that the observed edges allow, so a sample is checked exactly
+  only in the estimator arithmetic. While the RX FIFO may be full, the
+  testbench cannot tell which ACKs the engine took, and a session whose
+  hypotheses pass 256 is no longer followed. It is seeded again from the SRTT
+  and RTO registers once all its data is acknowledged, so the samples between
+  are not checked and the seed itself comes from the engine. In
+  ``test-top-campaign-short`` this left 11, 43 and 24 predicted samples
+  unconfirmed with seeds 1, 2 and 3, and 22, 181 and 217 seeds were taken.
+* The campaign knows the RX FIFO's occupancy only as an upper bound, so its
+  window model is certain about an ACK only when the bound left room. It arms
+  a session with an order that has not started only when that order is
+  certainly waiting for its window, never when it certainly is not, and it
+  holds ARMs rather than let the order reserve run dry, so ``REJ_BLOCKS`` is
+  not reached in the campaign.
+* The specification does not say when the slot of a segment without payload
+  is freed. The campaign's FIFO bound assumes within 40 edges of its last
+  byte. If the engine held such slots behind committed payload, the
+  ``RX_FIFO_FULL`` check at the end of the campaign would fail.
+* The specification leaves cwnd growth in slow start open (it names RFC 5681
+  and gives only congestion avoidance). The campaign therefore bounds cwnd
+  below by the initial window, or one MSS once an ACK may have been lost, and
+  above by RFC 5681 growth, which is a weak check.
+* The interface calls SND.WND "unscaled bytes". The campaign reads it as the
+  window in bytes after the scale, and the engine agrees.
 * Order records are dropped and counted at one order per minimum frame time
   when the event ring's write round trip is longer than the DMA can cover
   with eight bursts of eight records. ``test-dma-order-rate`` keeps every
@@ -187,13 +209,11 @@ Unrun checks
   level by ``test-top-host-mss``.
 * The no-speculation build of order control and the patcher is proved equal
   to its RTL (``make equiv-nospec``) but has not been laid out.
-* The 100,000-frame campaign (``make campaign``, about 7 minutes of
-  simulation and 2 of tshark) is not in CI. CI runs the 3,000-frame slice
-  ``test-top-campaign-short``. The peer sends no data in the campaign, so the
-  receive ring is exercised by the directed host tests only.
-* The campaign's model does not follow the send and congestion windows, so
-  the campaign never arms a session while an order of it waits to start, and
-  ``REJ_WAITING`` is checked by the directed window tests only.
+* The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
+  3,000-frame slice ``test-top-campaign-short``. The full campaign has not
+  been run since the peer sends data and the model follows the send and
+  congestion windows. Before that it took about 7 minutes of simulation and 2
+  of tshark.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.

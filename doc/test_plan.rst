@@ -725,10 +725,11 @@ Campaign
 
 ``make campaign`` runs 100,000 order frames with seed ``DV_SEED`` on all 64
 sessions. Each session draws VLAN, timestamps and mode at random, gets four
-random templates, and opens with an ISS that crosses 2^32 within its first
-150 KB. A template is FIX with ASCII quantity and price, or up to four binary
-and ASCII fields at random offsets with an optional balance slot. About 3 % of
-field values are out of range.
+random templates and a receive quota of 6,144, 16,384 or 65,536 bytes, and
+opens with an ISS that crosses 2^32 within its first 150 KB. A template is
+FIX with ASCII quantity and price, or up to four binary and ASCII fields at
+random offsets with an optional balance slot. About 3 % of field values are
+out of range.
 
 About 7 % of orders are aborted: 1.5 % by the ARM, 1.5 % by a field beat and
 4 % by a CTRL beat, before or after the commit. Before a CTRL abort the link
@@ -745,7 +746,78 @@ be unacknowledged.
 The peer delays every segment toward the engine by 20 to 60 edges and the
 engine's segments by 4 to 34, and drops 1 %, duplicates 2 % and reorders 3 %
 in each direction. The timer tick is 32 cycles, so round trips are several
-ticks long. These checks run:
+ticks long.
+
+Receive direction
+~~~~~~~~~~~~~~~~~
+
+The peer sends data on every session: a message of 1 to 6,000 bytes (mostly
+short) on a random session every 40 to 400 edges. It cuts messages to the
+MSS that the engine offered, less the timestamp option, and sends only below
+the right edge that the engine has shown, one byte short of it so that a
+pure ACK at its SND.NXT always lies inside the engine's window. It keeps
+everything unacknowledged and sends it all again from SND.UNA after a timeout
+(3,000 edges, doubling up to 12,000) or three duplicate ACKs, because the
+engine keeps no segment that arrives out of order. The receive ring has eight
+entries. The host drains it every 30 to 500 edges, takes only some of the
+entries in one poll out of four, returns the credit of each session once 1,460
+bytes have gathered or at random, and in about one poll out of 60 stalls for
+6,000 to 16,000 edges, long enough to fill the ring and the RX FIFO.
+
+* Every receive entry is checked against what the peer sent on its session:
+  flags 0, the SEQ of its first byte equal to the next byte expected, and
+  every byte equal, so each byte reaches host memory exactly once and in
+  order. At the end every byte the peer sent must be there.
+* The right edge of every ACK (its ACK plus its window) must never move left
+  and never pass IRS + 1 plus the quota plus the credit returned so far.
+* The RX FIFO is bounded from above in the testbench: a segment with payload
+  holds its slot and rows until the host has seen its last byte, and one
+  without payload holds its slot for 40 edges. A segment that arrives while
+  the bound leaves fewer than 2 slots or 8 rows may have been dropped. The
+  ``RX_FIFO_FULL`` counter at the end may not exceed the number of such
+  segments, and at least one stall must raise it.
+
+Send and congestion windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every 100 edges the peer may close its window on a session (to 0, 128 or
+256 bytes with its scale of 7) for 2,000 to 6,000 edges, at most two sessions
+at once. The model follows SND.UNA, SND.WND and cwnd as the engine may hold
+them. A pure ACK whose SEQ is at or above every payload delivered before it,
+that arrived while the FIFO bound left room, is taken for certain 40 edges
+after its last byte. Any other frame may or may not be taken, so SND.WND is
+kept as the smallest and largest window it may hold, and SND.UNA as the last
+ACK certainly taken and the highest possibly taken. SND.NXT is the model's.
+cwnd starts at the initial window of RFC 5681 (three MSS) and is bounded below
+by one MSS once a retransmission, a closed window or a frame that may have
+been lost has been seen, and above by RFC 5681 growth on every ACK that may
+have advanced SND.UNA and by ssthresh plus the duplicates after a loss. These
+checks run:
+
+* Every order frame that ends good must have met a usable window,
+  min(SND.WND, cwnd) - (SND.NXT - SND.UNA), of at least its template length
+  at its start with the largest window and ACK that the engine may have held.
+* The campaign arms a session whose oldest order waits for its window once it
+  is certain: the commit is in, no abort or range failure, every older order
+  of any session has left the wire 250 edges before (orders of different
+  sessions start oldest first), and the largest window the engine may have
+  held since the ARM, or may still take from frames on their way, is below the
+  template length. Such an ARM must end ``REJ_WAITING``. The count is
+  reported and must not be 0.
+* A speculative order is armed without its commit on a closed session. When
+  its turn has passed with the window certainly short, the window opens, and
+  the commit follows 400 edges later. The order must start after its commit
+  and end ``SENT``. At least one must be checked.
+* After the run, with every window open, SND.UNA must equal SND.NXT, SND.WND
+  the peer's window and cwnd must lie within the model's bounds, for every
+  session.
+* The model also keeps the order reserve. Blocks of an open order, and of a
+  sent one until 1,000 edges after an ACK certainly covered it, count as
+  held, and the campaign holds an ARM while it could find fewer than 48
+  blocks left, because the model cannot tell when the engine frees them.
+
+Transmit checks
+~~~~~~~~~~~~~~~
 
 * every frame against the model, as in every test,
 * the peer's byte stream against the committed bytes of each session, every
@@ -755,8 +827,12 @@ ticks long. These checks run:
   those inside the engine, so a sample may be R0 - 2 to R0 + 2 ticks, new
   data that ends while the last sample may still be on its way in may or may
   not be timed, and a timeout may have cancelled a timing where no ACK moved
-  for the minimum RTO. The model keeps every such hypothesis and a read must
-  match one,
+  for the minimum RTO. A peer frame that the engine may not have taken both
+  samples and does not. The model keeps every such hypothesis and a read must
+  match one. A session whose hypotheses pass 256 is no longer followed and
+  its samples since the last read are not counted. It is seeded again from
+  SRTT and RTO once a certain ACK has covered all its data and nothing has
+  been timed since, with S as read and every V that gives the RTO read,
 * the engine's retransmit counters, read over AXI4-Lite, against the data
   segments that tshark flags as retransmitted in the pcap.
 
@@ -765,7 +841,37 @@ the model and zero stream mismatches. The first differing byte of a frame
 decides which of the three counts it goes to. At the end the five counters of
 every session must equal the model's.
 ``test-top-campaign-short`` is the same with 3,000 frames and runs in CI
-(about 30 seconds).
+(45 to 70 seconds in the simulator, tshark included).
+
+We ran ``test-top-campaign-short`` with seeds 1, 2 and 3 and all three pass.
+The 100,000-frame campaign was not run with the receive direction and the
+window model.
+
+==================================================  ==========  ==========  ==========
+count (test-top-campaign-short)                     seed 1      seed 2      seed 3
+==================================================  ==========  ==========  ==========
+order frames checked                                3,004       3,003       3,004
+ARMs issued                                         3,719       3,602       3,561
+``SENT``                                            3,000       2,994       3,001
+``ABORTED``                                         231         203         218
+``LATE_MISS``                                       30          15          4
+``RANGE``                                           204         228         218
+``REJ_WAITING``                                     254         162         120
+``PROTOCOL``                                        231         212         224
+other status codes                                  0           0           0
+bytes, engine to peer (compared)                    554,238     505,456     511,905
+bytes, peer to host memory                          215,227     277,735     261,519
+receive entries                                     576         631         630
+ring wraps                                          72          78          78
+host stalls (with ``RX_FIFO_FULL`` rising)          1 (1)       5 (4)       6 (6)
+segments dropped for a full RX FIFO                 21          153         143
+peer segments sent again (after timeouts)           81 (54)     196 (145)   214 (152)
+engine retransmissions (counters, tshark)           43, 43      94, 94      41, 41
+speculative orders seen to fall back                8           6           4
+RTT samples predicted, confirmed                    2,819,      1,565,      833, 809
+                                                    2,808       1,522
+sessions seeded again from SRTT and RTO             22          181         217
+==================================================  ==========  ==========  ==========
 
 Cover points
 ------------
