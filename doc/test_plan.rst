@@ -1077,12 +1077,13 @@ changes.
 (100,004 order frames) on the final RTL: no checksum, length, decimal or
 stream error, every RTT sample confirmed against the model (103,773 and
 103,826), and tshark flags exactly as many retransmissions with data as the
-engine's counters give (1,486 and 1,520). The campaign arms a session only
-while no order of it waits to start, because its model does not follow the
-send and congestion windows that decide ``REJ_WAITING``. Before that rule,
-both seeds stopped on an ARM that the engine rejected with ``REJ_WAITING``
-(seed 1 after 73,424 order frames, seed 2 on edge 1,803,034). ``REJ_WAITING`` itself is checked by the
-directed window tests.
+engine's counters give (1,486 and 1,520). At that time the campaign armed a
+session only while no order of it waited to start, because its model did not
+yet follow the send and congestion windows that decide ``REJ_WAITING``.
+Before that rule, both seeds stopped on an ARM that the engine rejected with
+``REJ_WAITING`` (seed 1 after 73,424 order frames, seed 2 on edge 1,803,034).
+The campaign now follows the windows and checks ``REJ_WAITING`` itself (see
+Campaign above).
 
 After the RFC 6528 ISS and the whole-MAC commit, ``make test`` has 117
 targets. On that RTL we ran the unit tests in the table above (also under
