@@ -373,7 +373,7 @@ offset  access  meaning
 0x40    RO      TCP state (0 CLOSED to 10 TIME-WAIT, RFC 9293 order)
 0x44    RO      SND.UNA
 0x48    RO      RCV.NXT
-0x4C    RO      SND.WND (unscaled bytes)
+0x4C    RO      SND.WND in bytes, with the window scale applied
 0x50    RO      cwnd
 0x54    RO      SRTT in eighths of a timer tick, 0 before the first sample
 0x58    RO      RTO in timer ticks
