@@ -27,6 +27,10 @@ tcp/mst_iss_hash.v
 tcp/mst_timers.v
 tcp/mst_tcp_compare.v
 tcp/mst_tcp_update.v
+tcp/mst_tcp_intake.v
+tcp/mst_tcp_mirror.v
+tcp/mst_tcp_rtt.v
+tcp/mst_tcp_results.v
 tcp/mst_tcp_engine.v
 session/mst_session_table.v
 template/mst_tmpl_rules.v

@@ -180,4 +180,22 @@ module mst_tcp_engine_chk #(
 
 endmodule
 
-bind mst_tcp_engine mst_tcp_engine_chk #(.SESSIONS(SESSIONS)) u_chk (.*);
+// Signals of the intake, the mirrors and the estimator are taken from their instances.
+bind mst_tcp_engine mst_tcp_engine_chk #(
+    .SESSIONS(SESSIONS)
+) u_chk (
+    .*,
+    .txq_in_ready      (u_intake.txq_in_ready),
+    .pick_clash        (u_intake.pick_clash),
+    .hash_state_reg    (u_intake.hash_state_reg),
+    .cmd_pending_reg   (u_intake.cmd_pending_reg),
+    .hash_m_valid      (u_intake.hash_m_valid),
+    .sample_valid_reg  (u_rtt.sample_valid_reg),
+    .sample_session_reg(u_rtt.sample_session_reg),
+    .wnd_valid_reg     (u_mirror.wnd_valid_reg),
+    .wnd_syn_reg       (u_mirror.wnd_syn_reg),
+    .wnd_rcv_nxt_reg   (u_mirror.wnd_rcv_nxt_reg),
+    .wnd_radv_reg      (u_mirror.wnd_radv_reg),
+    .wnd_scale_reg     (u_mirror.wnd_scale_reg),
+    .wnd_field         (u_mirror.wnd_field)
+);

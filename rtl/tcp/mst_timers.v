@@ -39,7 +39,6 @@ module mst_timers #(
   // TICK AND TIMESTAMP PRESCALERS
   reg  [15:0] tick_count_reg;
   reg  [15:0] ts_count_reg;
-  reg  [ 1:0] quarter_reg;
   wire        tick_now = (tick_count_reg + 16'd1 >= cfg_tick_cycles);
   wire        ts_now = (ts_count_reg + 16'd1 >= cfg_ts_prescale);
 
@@ -50,15 +49,13 @@ module mst_timers #(
       tmr_now        <= 32'd0;
       tmr_tick       <= 1'b0;
       ts_clock       <= 32'd0;
-      quarter_reg    <= 2'd0;
       iss_clock      <= 32'd0;
     end else begin
       tick_count_reg <= tick_now ? 16'd0 : tick_count_reg + 16'd1;
       tmr_tick       <= tick_now;
       if (tick_now) begin
         tmr_now      <= tmr_now + 32'd1;
-        quarter_reg  <= quarter_reg + 2'd1;
-        if (quarter_reg == 2'd3) begin
+        if (tmr_now[1:0] == 2'd3) begin
           iss_clock <= iss_clock + 32'd1;
         end
         ts_count_reg <= ts_now ? 16'd0 : ts_count_reg + 16'd1;

@@ -10,6 +10,10 @@
 ../../../rtl/tcp/mst_timers.v
 ../../../rtl/tcp/mst_tcp_compare.v
 ../../../rtl/tcp/mst_tcp_update.v
+../../../rtl/tcp/mst_tcp_intake.v
+../../../rtl/tcp/mst_tcp_mirror.v
+../../../rtl/tcp/mst_tcp_rtt.v
+../../../rtl/tcp/mst_tcp_results.v
 ../../../rtl/tcp/mst_tcp_engine.v
 ../../checkers/mst_rate_limit_chk.sv
 ../../checkers/mst_iss_hash_chk.sv
