@@ -266,6 +266,15 @@ module mst_toe #(
   wire [          31:0] cfg_cack_interval;
   wire [          31:0] eng_cnt_cack_sent;
   wire [          31:0] eng_cnt_cack_dropped;
+  wire                  eng_rsp_valid;
+  wire [           5:0] eng_rsp_session;
+  wire [          31:0] eng_rsp_peer_ip;
+  wire [          15:0] eng_rsp_peer_port;
+  wire [          15:0] eng_rsp_local_port;
+  wire [          31:0] eng_rsp_seq;
+  wire [          31:0] eng_rsp_ack;
+  wire [           7:0] eng_rsp_flags;
+  wire [          10:0] eng_rsp_len;
 
   // SESSION TABLE
   wire [           5:0] stb_status_session;
@@ -810,7 +819,9 @@ module mst_toe #(
   );
 
   // RESET REPLIES
-  mst_rst_reply u_rst_reply (
+  mst_rst_reply #(
+      .SESSIONS(SESSIONS)
+  ) u_rst_reply (
       .clk               (clk),
       .rst               (rst),
       .tick              (tmr_tick),
@@ -827,6 +838,20 @@ module mst_toe #(
       .prs_rsp_ack       (prs_rsp_ack),
       .prs_rsp_flags     (prs_rsp_flags),
       .prs_rsp_len       (prs_rsp_len),
+      .eng_rsp_valid     (eng_rsp_valid),
+      .eng_rsp_session   (eng_rsp_session),
+      .eng_rsp_peer_ip   (eng_rsp_peer_ip),
+      .eng_rsp_peer_port (eng_rsp_peer_port),
+      .eng_rsp_local_port(eng_rsp_local_port),
+      .eng_rsp_seq       (eng_rsp_seq),
+      .eng_rsp_ack       (eng_rsp_ack),
+      .eng_rsp_flags     (eng_rsp_flags),
+      .eng_rsp_len       (eng_rsp_len),
+      .stb_vlan_on_vec   (stb_vlan_on_vec),
+      .stb_vlan_tci_vec  (stb_vlan_tci_vec),
+      .stb_hop_match     (stb_hop_match),
+      .stb_arp_valid     (stb_arp_valid),
+      .stb_arp_mac       (stb_arp_mac),
       .rsp_pending       (rsp_pending),
       .sch_rsp_take      (sch_rsp_take),
       .bld_rsp_done      (bld_rsp_done),
@@ -1042,6 +1067,15 @@ module mst_toe #(
       .eng_st_cwnd         (eng_st_cwnd),
       .eng_st_srtt         (eng_st_srtt),
       .eng_st_rto          (eng_st_rto),
+      .eng_rsp_valid       (eng_rsp_valid),
+      .eng_rsp_session     (eng_rsp_session),
+      .eng_rsp_peer_ip     (eng_rsp_peer_ip),
+      .eng_rsp_peer_port   (eng_rsp_peer_port),
+      .eng_rsp_local_port  (eng_rsp_local_port),
+      .eng_rsp_seq         (eng_rsp_seq),
+      .eng_rsp_ack         (eng_rsp_ack),
+      .eng_rsp_flags       (eng_rsp_flags),
+      .eng_rsp_len         (eng_rsp_len),
       .eng_cnt_cack_sent   (eng_cnt_cack_sent),
       .eng_cnt_cack_dropped(eng_cnt_cack_dropped),
       .ts_clock            (ts_clock),

@@ -14,7 +14,11 @@ module mst_rst_reply_chk (
     input wire [31:0] rsp_ack,
     input wire [ 7:0] rsp_flags,
     input wire [31:0] rsp_ip,
-    input wire [15:0] rsp_peer_port
+    input wire [15:0] rsp_peer_port,
+    input wire        prs_rsp_valid,
+    input wire        eng_rsp_valid,
+    input wire        eng_wait_valid_reg,
+    input wire        eng_wait_take
 );
 
   // RESET
@@ -44,6 +48,18 @@ module mst_rst_reply_chk (
   // LIMIT
   a_push_built :
   assert property (@(posedge clk) disable iff ($sampled(rst)) push |-> built_valid_reg);
+  // ENGINE REQUESTS
+  // An engine request never finds the one before it still waiting, and the engine asks at most
+  // once in two cycles.
+  a_engine_kept :
+  assert property (@(posedge clk) disable iff ($sampled(
+      rst
+  )) eng_rsp_valid && eng_wait_valid_reg |-> eng_wait_take);
+  a_engine_spacing :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) eng_rsp_valid |=> !eng_rsp_valid);
+  a_parser_first :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) prs_rsp_valid |-> !eng_wait_take);
+
   a_no_push_at_zero :
   assert property (@(posedge clk) disable iff ($sampled(rst)) cfg_rst_limit == 16'd0 |-> !push);
 

@@ -99,7 +99,9 @@ module mst_tcp_compare #(
     output reg f_credit_update,
     output reg [23:0] sws_threshold,
     output reg [10:0] syn_keep,
+    output reg f_syn_keep_full,
     output reg [31:0] syn_rcv_nxt,
+    output reg [31:0] syn_rcv_nxt_fin,
     output reg [31:0] syn_radv,
     output reg [31:0] iss_choice,
     output reg [SAMPLE_W-1:0] sample
@@ -300,7 +302,9 @@ module mst_tcp_compare #(
     f_credit_update <= !space_at_threshold && credit_at_threshold;
     sws_threshold <= threshold;
     syn_keep <= syn_keep_next;
+    f_syn_keep_full <= (syn_keep_next == ev_len);
     syn_rcv_nxt <= ev_seq + 32'd1 + {21'd0, syn_keep_next};
+    syn_rcv_nxt_fin <= ev_seq + 32'd2 + {21'd0, syn_keep_next};
     syn_radv <= ev_seq + 32'd1 + r_radv;
     iss_choice <= use_arg_iss ? ev_seq : iss_hash + iss_clock;
     sample <= (rtt_elapsed > SAMPLE_MAX) ? SAMPLE_MAX[SAMPLE_W-1:0] : rtt_elapsed[SAMPLE_W-1:0];

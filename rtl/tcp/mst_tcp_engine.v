@@ -145,6 +145,17 @@ module mst_tcp_engine #(
     output wire [31:0] eng_st_srtt,         // SRTT x 8, timer ticks
     output wire [31:0] eng_st_rto,
 
+    // RESET REPLIES FOR CLOSED SESSIONS
+    output wire        eng_rsp_valid,
+    output wire [ 5:0] eng_rsp_session,
+    output wire [31:0] eng_rsp_peer_ip,
+    output wire [15:0] eng_rsp_peer_port,
+    output wire [15:0] eng_rsp_local_port,
+    output wire [31:0] eng_rsp_seq,
+    output wire [31:0] eng_rsp_ack,
+    output wire [ 7:0] eng_rsp_flags,
+    output wire [10:0] eng_rsp_len,
+
     // CHALLENGE ACK COUNTERS
     output reg [31:0] eng_cnt_cack_sent,
     output reg [31:0] eng_cnt_cack_dropped,
@@ -262,6 +273,8 @@ module mst_tcp_engine #(
   wire [SESSION_W-1:0] pick_session;
   wire                 s1_valid;
   wire [    EVB_W-1:0] s1_event;
+  wire                 reply_read;
+  wire [SESSION_W-1:0] reply_session;
 
   mst_tcp_intake #(
       .HANDLE_W(HANDLE_W),
@@ -305,6 +318,8 @@ module mst_tcp_engine #(
       .imm_ack             (imm_ack),
       .imm_err             (imm_err),
       .imm_rdata           (imm_rdata),
+      .reply_read          (reply_read),
+      .reply_session       (reply_session),
       .eng_tuple_session   (eng_tuple_session),
       .stb_tuple_peer_ip   (stb_tuple_peer_ip),
       .stb_tuple_peer_port (stb_tuple_peer_port),
@@ -395,34 +410,36 @@ module mst_tcp_engine #(
   wire f_ack_covers_fin, f_ack_covers_rtt, f_all_acked, f_flight_zero, f_una_at_fin;
   wire f_wl1_lt, f_wl1_eq, f_wl2_le, f_wnd_same, f_wnd_above_max, f_ca_step, f_below_ssthresh;
   wire f_txe_ack_cur, f_rto_due, f_delack_due, f_idle_due, f_credit_update, f_tx_edge_later;
-  wire [10:0] trim;
-  wire [10:0] keep;
-  wire [31:0] rcv_nxt_data;
-  wire [31:0] rcv_nxt_fin;
-  wire [31:0] seq_plus_one;
-  wire [31:0] seq_end;
-  wire [31:0] wnd_scaled;
-  wire [31:0] ssthresh_loss;
-  wire [31:0] cwnd_fast;
-  wire [31:0] cwnd_plus_mss;
-  wire [31:0] cwnd_slow_start;
-  wire [31:0] acked_sum;
-  wire [15:0] syn_mss;
-  wire [31:0] syn_cwnd;
-  wire [31:0] tx_end;
-  wire [31:0] tx_edge;
-  wire [23:0] sws_threshold;
-  wire [10:0] syn_keep;
-  wire [31:0] syn_rcv_nxt;
-  wire [31:0] syn_radv;
-  wire [31:0] rto_dl_zero;
-  wire [31:0] rto_dl_cur;
-  wire [31:0] rto_dl_next;
-  wire [31:0] delack_dl;
-  wire [31:0] idle_dl_keep;
-  wire [31:0] idle_dl_wait;
-  wire [23:0] credit_avail;
-  wire [31:0] iss_choice;
+  wire [        10:0] trim;
+  wire [        10:0] keep;
+  wire [        31:0] rcv_nxt_data;
+  wire [        31:0] rcv_nxt_fin;
+  wire [        31:0] seq_plus_one;
+  wire [        31:0] seq_end;
+  wire [        31:0] wnd_scaled;
+  wire [        31:0] ssthresh_loss;
+  wire [        31:0] cwnd_fast;
+  wire [        31:0] cwnd_plus_mss;
+  wire [        31:0] cwnd_slow_start;
+  wire [        31:0] acked_sum;
+  wire [        15:0] syn_mss;
+  wire [        31:0] syn_cwnd;
+  wire [        31:0] tx_end;
+  wire [        31:0] tx_edge;
+  wire [        23:0] sws_threshold;
+  wire [        10:0] syn_keep;
+  wire                f_syn_keep_full;
+  wire [        31:0] syn_rcv_nxt;
+  wire [        31:0] syn_rcv_nxt_fin;
+  wire [        31:0] syn_radv;
+  wire [        31:0] rto_dl_zero;
+  wire [        31:0] rto_dl_cur;
+  wire [        31:0] rto_dl_next;
+  wire [        31:0] delack_dl;
+  wire [        31:0] idle_dl_keep;
+  wire [        31:0] idle_dl_wait;
+  wire [        23:0] credit_avail;
+  wire [        31:0] iss_choice;
   wire [SAMPLE_W-1:0] sample;
 
   mst_tcp_compare #(
@@ -519,7 +536,9 @@ module mst_tcp_engine #(
       .f_credit_update   (f_credit_update),
       .sws_threshold     (sws_threshold),
       .syn_keep          (syn_keep),
+      .f_syn_keep_full   (f_syn_keep_full),
       .syn_rcv_nxt       (syn_rcv_nxt),
+      .syn_rcv_nxt_fin   (syn_rcv_nxt_fin),
       .syn_radv          (syn_radv),
       .iss_choice        (iss_choice),
       .sample            (sample)
@@ -551,6 +570,7 @@ module mst_tcp_engine #(
   wire        cmd_err;
   wire        state_changed;
   wire        cack_request;
+  wire        closed_reply;
   wire        cack_allow;
   wire [15:0] wnd_cur_field;
   wire [ 1:0] c_type = c_event_reg[EVB_TYPE+:2];
@@ -679,7 +699,9 @@ module mst_tcp_engine #(
       .f_credit_update  (f_credit_update),
       .iss_choice       (iss_choice),
       .syn_keep         (syn_keep),
+      .f_syn_keep_full  (f_syn_keep_full),
       .syn_rcv_nxt      (syn_rcv_nxt),
+      .syn_rcv_nxt_fin  (syn_rcv_nxt_fin),
       .syn_radv         (syn_radv),
       .next_rec         (next_rec),
       .ctrl_set         (ctrl_set),
@@ -696,6 +718,7 @@ module mst_tcp_engine #(
       .sample_valid     (sample_valid),
       .cmd_err          (cmd_err),
       .cack_request     (cack_request),
+      .closed_reply     (closed_reply),
       .state_changed    (state_changed)
   );
 
@@ -799,6 +822,10 @@ module mst_tcp_engine #(
       .c_session           (c_session),
       .c_type              (c_type),
       .c_handle            (c_event_reg[EVB_HANDLE+:HANDLE_W]),
+      .c_seq               (c_event_reg[EVB_SEQ+:32]),
+      .c_ack               (c_event_reg[EVB_ACK+:32]),
+      .c_flags             (c_event_reg[EVB_FLAGS+:8]),
+      .c_len               (c_event_reg[EVB_LEN+:11]),
       .next_rec            (next_rec),
       .window_changed      (window_changed),
       .ctrl_set            (ctrl_set),
@@ -813,6 +840,7 @@ module mst_tcp_engine #(
       .rxc_seq             (rxc_seq),
       .reset_stb           (reset_stb),
       .cmd_err             (cmd_err),
+      .closed_reply        (closed_reply),
       .state_changed       (state_changed),
       .imm_ack             (imm_ack),
       .imm_err             (imm_err),
@@ -845,7 +873,21 @@ module mst_tcp_engine #(
       .rtb_host_pending    (rtb_host_pending),
       .eng_evt_valid       (eng_evt_valid),
       .eng_evt_session     (eng_evt_session),
-      .eng_evt_state       (eng_evt_state)
+      .eng_evt_state       (eng_evt_state),
+      .reply_read          (reply_read),
+      .reply_session       (reply_session),
+      .stb_tuple_peer_ip   (stb_tuple_peer_ip),
+      .stb_tuple_peer_port (stb_tuple_peer_port),
+      .stb_tuple_local_port(stb_tuple_local_port),
+      .eng_rsp_valid       (eng_rsp_valid),
+      .eng_rsp_session     (eng_rsp_session),
+      .eng_rsp_peer_ip     (eng_rsp_peer_ip),
+      .eng_rsp_peer_port   (eng_rsp_peer_port),
+      .eng_rsp_local_port  (eng_rsp_local_port),
+      .eng_rsp_seq         (eng_rsp_seq),
+      .eng_rsp_ack         (eng_rsp_ack),
+      .eng_rsp_flags       (eng_rsp_flags),
+      .eng_rsp_len         (eng_rsp_len)
   );
 
 endmodule

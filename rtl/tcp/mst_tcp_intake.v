@@ -51,6 +51,8 @@ module mst_tcp_intake #(
     output reg  [31:0] imm_rdata,
 
     // SESSION TUPLE READ PORT
+    input  wire        reply_read,           // a reset reply reads the port
+    input  wire [ 5:0] reply_session,
     output wire [ 5:0] eng_tuple_session,
     input  wire [31:0] stb_tuple_peer_ip,
     input  wire [15:0] stb_tuple_peer_port,
@@ -272,9 +274,11 @@ module mst_tcp_intake #(
       end
       case (hash_state_reg)
         HASH_IDLE: if (cmd_write && write_needs_hash) hash_state_reg <= HASH_READ;
-        HASH_READ: hash_state_reg <= HASH_SEND;
-        HASH_SEND: if (hash_s_ready) hash_state_reg <= HASH_WAIT;
-        default:   if (hash_m_valid) hash_state_reg <= HASH_IDLE;
+        HASH_READ: if (!reply_read) hash_state_reg <= HASH_SEND;
+        HASH_SEND:
+        if (hash_s_ready) hash_state_reg <= HASH_WAIT;
+        else if (reply_read) hash_state_reg <= HASH_READ;
+        default: if (hash_m_valid) hash_state_reg <= HASH_IDLE;
       endcase
     end
     if (cmd_write) begin
@@ -289,13 +293,15 @@ module mst_tcp_intake #(
   end
 
   // ISS HASH
-  // The tuple port is read in HASH_READ, so its words are ready in HASH_SEND.
+  // The tuple port is read in HASH_READ, so its words are ready in HASH_SEND. A reset reply
+  // takes the port from the hash, which then reads again. Replies are at least two cycles apart,
+  // so the hash always goes on.
   wire [ISS_MSG_BYTES*8-1:0] tuple_bytes = {
     cfg_local_ip, stb_tuple_local_port, stb_tuple_peer_ip, stb_tuple_peer_port
   };
   wire [ISS_MSG_BYTES*8-1:0] hash_message;
 
-  assign eng_tuple_session = cmd_session_reg;
+  assign eng_tuple_session = reply_read ? reply_session : cmd_session_reg;
 
   genvar b;
   generate

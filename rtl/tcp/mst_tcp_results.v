@@ -12,6 +12,10 @@ module mst_tcp_results #(
     input wire [         5:0] c_session,
     input wire [         1:0] c_type,
     input wire [HANDLE_W-1:0] c_handle,
+    input wire [        31:0] c_seq,
+    input wire [        31:0] c_ack,
+    input wire [         7:0] c_flags,
+    input wire [        10:0] c_len,
     input wire [RECORD_W-1:0] next_rec,
     input wire                window_changed, // SND.UNA, SND.WND or cwnd moved
 
@@ -28,6 +32,7 @@ module mst_tcp_results #(
     input wire [31:0] rxc_seq,
     input wire        reset_stb,
     input wire        cmd_err,
+    input wire        closed_reply,
     input wire        state_changed,
 
     // IMMEDIATE COMMAND ANSWERS
@@ -70,7 +75,23 @@ module mst_tcp_results #(
     input  wire [  SESSIONS-1:0] rtb_host_pending,
     output reg                   eng_evt_valid,
     output reg  [           5:0] eng_evt_session,
-    output reg  [           3:0] eng_evt_state
+    output reg  [           3:0] eng_evt_state,
+
+    // RESET REPLIES FOR CLOSED SESSIONS
+    output reg         reply_read,            // tuple port read for the reply
+    output reg  [ 5:0] reply_session,
+    input  wire [31:0] stb_tuple_peer_ip,
+    input  wire [15:0] stb_tuple_peer_port,
+    input  wire [15:0] stb_tuple_local_port,
+    output reg         eng_rsp_valid,
+    output wire [ 5:0] eng_rsp_session,
+    output wire [31:0] eng_rsp_peer_ip,
+    output wire [15:0] eng_rsp_peer_port,
+    output wire [15:0] eng_rsp_local_port,
+    output reg  [31:0] eng_rsp_seq,
+    output reg  [31:0] eng_rsp_ack,
+    output reg  [ 7:0] eng_rsp_flags,
+    output reg  [10:0] eng_rsp_len
 );
 
   `include "mst_defs.vh"
@@ -197,5 +218,33 @@ module mst_tcp_results #(
     eng_wnd              <= (una_snd_wnd_reg < una_cwnd_reg) ? una_snd_wnd_reg : una_cwnd_reg;
     eng_snd_init         <= una_iss_reg + 32'd1;
   end
+
+  // RESET REPLIES FOR CLOSED SESSIONS
+  // The addresses of the session are read in the cycle after the decision and leave with the
+  // fields of the segment in the next. The fields are held until the next reply, which is at
+  // least two cycles later.
+  wire reply_taken = c_valid && closed_reply;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reply_read    <= 1'b0;
+      eng_rsp_valid <= 1'b0;
+    end else begin
+      reply_read    <= reply_taken;
+      eng_rsp_valid <= reply_read;
+    end
+    if (reply_taken) begin
+      reply_session <= c_session;
+      eng_rsp_seq   <= c_seq;
+      eng_rsp_ack   <= c_ack;
+      eng_rsp_flags <= c_flags;
+      eng_rsp_len   <= c_len;
+    end
+  end
+
+  assign eng_rsp_session    = reply_session;
+  assign eng_rsp_peer_ip    = stb_tuple_peer_ip;
+  assign eng_rsp_peer_port  = stb_tuple_peer_port;
+  assign eng_rsp_local_port = stb_tuple_local_port;
 
 endmodule

@@ -99,7 +99,9 @@ module mst_tcp_update #(
 
     // DATA ON A SYN
     input wire [10:0] syn_keep,
+    input wire        f_syn_keep_full,
     input wire [31:0] syn_rcv_nxt,
+    input wire [31:0] syn_rcv_nxt_fin,   // the same plus the FIN
     input wire [31:0] syn_radv,
 
     // RESULTS
@@ -118,6 +120,7 @@ module mst_tcp_update #(
     output reg                 sample_valid,
     output reg                 cmd_err,
     output reg                 cack_request,
+    output reg                 closed_reply,  // reset reply through the reply queue
     output wire                state_changed
 );
 
@@ -196,6 +199,7 @@ module mst_tcp_update #(
     back_to_listen = 1'b0;
     challenge    = 1'b0;
     cack_request = 1'b0;
+    closed_reply = 1'b0;
     st           = state;
 
     case (ev_type)
@@ -203,7 +207,10 @@ module mst_tcp_update #(
       // RECEIVED SEGMENT
       EV_RX: begin
         case (state)
+          // The session closed while the summary waited. The reply is that of a segment
+          // without a connection.
           MST_STATE_CLOSED: begin
+            closed_reply = !seg_rst;
           end
 
           MST_STATE_LISTEN: begin
@@ -268,6 +275,13 @@ module mst_tcp_update #(
                 rxc_seq                       = seq_plus_one;
                 next_rec[REC_RCV_NXT+:32]     = syn_rcv_nxt;
                 next_rec[REC_RX_AVAIL+:24]    = rx_avail - {13'd0, syn_keep};
+
+                // A FIN behind the whole payload is taken as in ESTABLISHED (RFC 9293 section
+                // 3.10.7.3), and the handshake ACK acknowledges it.
+                if (seg_fin && f_syn_keep_full) begin
+                  next_rec[REC_STATE+:4]    = MST_STATE_CLOSE_WAIT;
+                  next_rec[REC_RCV_NXT+:32] = syn_rcv_nxt_fin;
+                end
               end else begin
                 next_rec[REC_STATE+:4]    = MST_STATE_SYN_RCVD;
                 ctrl_set[MST_CTRL_SYNACK] = 1'b1;

@@ -40,6 +40,12 @@ module tb_mst_tcp_engine;
   logic [31:0] cfg_local_ip = 32'hc0a8_0a01;
   logic [127:0] cfg_iss_key = 128'h0f0e0d0c_0b0a0908_07060504_03020100;
   logic [31:0] eng_cnt_cack_sent, eng_cnt_cack_dropped;
+  logic eng_rsp_valid;
+  logic [5:0] eng_rsp_session;
+  logic [31:0] eng_rsp_peer_ip, eng_rsp_seq, eng_rsp_ack;
+  logic [15:0] eng_rsp_peer_port, eng_rsp_local_port;
+  logic [7:0] eng_rsp_flags;
+  logic [10:0] eng_rsp_len;
 
   logic prs_sum_valid = 0, prs_sum_ready;
   logic [5:0] prs_sum_session;
@@ -225,6 +231,15 @@ module tb_mst_tcp_engine;
       .eng_st_cwnd         (eng_st_cwnd),
       .eng_st_srtt         (eng_st_srtt),
       .eng_st_rto          (eng_st_rto),
+      .eng_rsp_valid       (eng_rsp_valid),
+      .eng_rsp_session     (eng_rsp_session),
+      .eng_rsp_peer_ip     (eng_rsp_peer_ip),
+      .eng_rsp_peer_port   (eng_rsp_peer_port),
+      .eng_rsp_local_port  (eng_rsp_local_port),
+      .eng_rsp_seq         (eng_rsp_seq),
+      .eng_rsp_ack         (eng_rsp_ack),
+      .eng_rsp_flags       (eng_rsp_flags),
+      .eng_rsp_len         (eng_rsp_len),
       .eng_cnt_cack_sent   (eng_cnt_cack_sent),
       .eng_cnt_cack_dropped(eng_cnt_cack_dropped),
       .ts_clock            (ts_clock)
@@ -300,6 +315,22 @@ module tb_mst_tcp_engine;
 
   rxc_t got_rxc[$];
   rxc_t exp_rxc[$];
+
+  // Reset replies asked of the reply queue for segments of closed sessions
+  typedef struct {
+    int session;
+    bit [31:0] peer_ip;
+    bit [15:0] peer_port;
+    bit [15:0] local_port;
+    bit [31:0] seq;
+    bit [31:0] ack;
+    bit [7:0] flags;
+    int len;
+  } rsp_t;
+
+  rsp_t got_rsp[$];
+  rsp_t exp_rsp[$];
+  int closed_replies = 0;
   int resets_seen[S];
   bit [31:0] last_una[S];
   bit [31:0] last_wnd[S];
@@ -325,6 +356,10 @@ module tb_mst_tcp_engine;
         rxc_time.push_back(cycle);
       end
       if (eng_reset_stb) resets_seen[eng_reset_session]++;
+      if (eng_rsp_valid)
+        got_rsp.push_back('{eng_rsp_session, eng_rsp_peer_ip, eng_rsp_peer_port,
+                          eng_rsp_local_port, eng_rsp_seq, eng_rsp_ack, eng_rsp_flags,
+                          eng_rsp_len});
       if (eng_evt_valid) begin
         evt_seen[eng_evt_session]  = 1;
         evt_state[eng_evt_session] = eng_evt_state;
@@ -494,6 +529,7 @@ module tb_mst_tcp_engine;
   int rst_replies = 0;
   int old_acks = 0;
   int syn_data_commits = 0;
+  int syn_fins = 0;
   int window_updates = 0;
   int kept_windows = 0;
 
@@ -538,7 +574,14 @@ module tb_mst_tcp_engine;
     bit ack_now = 0;
     bit [31:0] wnd_bytes = wnd << m[s].snd_ws;
     case (m[s].state)
-      MST_STATE_CLOSED: ;
+      // A segment of a session that closed while its summary waited is answered as one without a
+      // connection, from the session's tuple. A segment with RST is not answered.
+      MST_STATE_CLOSED:
+      if (!rstf) begin
+        exp_rsp.push_back('{s, tuple_peer_ip[s], tuple_peer_port[s], tuple_local_port[s], seq, ack,
+                          flags, len});
+        closed_replies++;
+      end
       MST_STATE_LISTEN:
       if (rstf) begin
       end else if (ackf) begin
@@ -580,6 +623,13 @@ module tb_mst_tcp_engine;
               m[s].rcv_nxt += keep;
               m[s].rx_avail -= keep;
               syn_data_commits++;
+            end
+            // RFC 9293 section 3.10.7.3 goes on to the text and FIN steps of ESTABLISHED, so a
+            // FIN behind the whole payload is taken.
+            if (fin && keep == len) begin
+              m[s].rcv_nxt += 1;
+              m[s].state = MST_STATE_CLOSE_WAIT;
+              syn_fins++;
             end
           end else begin
             m[s].state = MST_STATE_SYN_RCVD;
@@ -1026,8 +1076,25 @@ module tb_mst_tcp_engine;
     expect_eq("decisions outstanding", got_rxc.size() + exp_rxc.size(), 0);
   endtask
 
+  task automatic check_replies();
+    while (got_rsp.size() > 0 && exp_rsp.size() > 0) begin
+      rsp_t g = got_rsp.pop_front();
+      rsp_t e = exp_rsp.pop_front();
+      expect_eq("reply session", g.session, e.session);
+      expect_eq("reply peer IP", g.peer_ip, e.peer_ip);
+      expect_eq("reply peer port", g.peer_port, e.peer_port);
+      expect_eq("reply local port", g.local_port, e.local_port);
+      expect_eq("reply SEG.SEQ", g.seq, e.seq);
+      expect_eq("reply SEG.ACK", g.ack, e.ack);
+      expect_eq("reply flags", g.flags, e.flags);
+      expect_eq("reply SEG.LEN", g.len, e.len);
+    end
+    expect_eq("replies outstanding", got_rsp.size() + exp_rsp.size(), 0);
+  endtask
+
   task automatic check_session(int s, string where);
     settle();
+    check_replies();
     if (m[s].iss_pending) begin
       bit [31:0] m_part = seen_iss[s] - m[s].iss_f;
       checks++;
@@ -2046,6 +2113,125 @@ module tb_mst_tcp_engine;
     expect_eq("SYN-ACK data commits", syn_data_commits - commits_before, 2);
   endtask
 
+  // FIN ON THE SYN-ACK
+  // RFC 9293 section 3.10.7.3: an acceptable SYN-ACK moves SYN-SENT to ESTABLISHED and processing
+  // goes on with the text and the FIN, so the session ends in CLOSE-WAIT with RCV.NXT past the
+  // payload and the FIN, and the handshake ACK acknowledges both.
+  task automatic test_syn_fin();
+    int s;
+    int fins_before = syn_fins;
+
+    // No payload: RCV.NXT = IRS + 2
+    s = 37;
+    host_cmd(s, MST_CMD_OPEN, 32'h0001_0000, 1);
+    check_session(s, "open before a SYN-ACK with FIN");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, 32'h0001_0000, 0, 1, 0, wnd_field(s), F_SYN);
+    drive_seg(s, 32'h7fff_fff0, 32'h0001_0001, F_SYN | F_ACK | F_FIN, 8000, 0);
+    check_session(s, "SYN-ACK with FIN");
+    expect_eq("CLOSE-WAIT after a SYN-ACK with FIN", eng_state, MST_STATE_CLOSE_WAIT);
+    expect_eq("RCV.NXT past the SYN and the FIN", eng_rcv_nxt, 32'h7fff_fff2);
+    expect_eq("SND.UNA past our SYN", eng_snd_una, 32'h0001_0001);
+    expect_eq("handshake ACK asked for", eng_ctrl_req[s*8+MST_CTRL_ACK], 1);
+    expect_eq("state event of the end state", evt_state[s], MST_STATE_CLOSE_WAIT);
+    expect_eq("sendable in CLOSE-WAIT", eng_sendable[s], 1);
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, 32'h0001_0001, 0, 1, 32'h7fff_fff2);
+    check_session(s, "handshake ACK over the FIN");
+    expect_eq("no ACK left after the handshake ACK", eng_ctrl_req[s*8+MST_CTRL_ACK], 0);
+    host_cmd(s, MST_CMD_CLOSE);
+    check_session(s, "close after a FIN on the SYN-ACK");
+    expect_eq("LAST-ACK after the close", eng_state, MST_STATE_LAST_ACK);
+
+    // Payload and FIN, all inside the window, across the receive wrap: RCV.NXT = IRS + 1 + 100 + 1
+    s = 38;
+    cfg_quota[s] = 24'd20000;
+    host_cmd(s, MST_CMD_OPEN, 32'h0002_0000, 1);
+    check_session(s, "open before a SYN-ACK with data and FIN");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, 32'h0002_0000, 0, 1, 0, wnd_field(s), F_SYN);
+    drive_seg(s, 32'hffff_fffe, 32'h0002_0001, F_SYN | F_ACK | F_FIN, 8000, 100);
+    check_session(s, "SYN-ACK with 100 bytes and FIN");
+    expect_eq("CLOSE-WAIT after data and FIN", eng_state, MST_STATE_CLOSE_WAIT);
+    expect_eq("RCV.NXT past the data and the FIN", eng_rcv_nxt, 32'h0000_0064);
+
+    // Payload cut to the quota: the FIN lies beyond the window and is not taken
+    s = 39;
+    cfg_quota[s] = 24'd120;
+    host_cmd(s, MST_CMD_OPEN, 32'h0003_0000, 1);
+    check_session(s, "open before a cut SYN-ACK with FIN");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, 32'h0003_0000, 0, 1, 0, wnd_field(s), F_SYN);
+    drive_seg(s, 32'h0000_9000, 32'h0003_0001, F_SYN | F_ACK | F_FIN, 8000, 300);
+    check_session(s, "SYN-ACK with FIN and data past the quota");
+    expect_eq("ESTABLISHED when the FIN is outside the window", eng_state,
+              MST_STATE_ESTABLISHED);
+    expect_eq("RCV.NXT at the cut", eng_rcv_nxt, 32'h0000_9001 + 120);
+
+    // An unacceptable ACK is answered with a reset, and the FIN is not taken
+    s = 42;
+    host_cmd(s, MST_CMD_OPEN, 32'h0004_0000, 1);
+    check_session(s, "open before a bad SYN-ACK with FIN");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, 32'h0004_0000, 0, 1, 0, wnd_field(s), F_SYN);
+    drive_seg(s, 32'h0000_a000, 32'h0004_0009, F_SYN | F_ACK | F_FIN, 8000, 10);
+    check_session(s, "SYN-ACK with FIN and a bad ACK");
+    expect_eq("still SYN-SENT", eng_state, MST_STATE_SYN_SENT);
+    expect_eq("reset reply SEQ=SEG.ACK", eng_rst_seq, 32'h0004_0009);
+    host_cmd(s, MST_CMD_ABORT);
+    check_session(s, "bad SYN-ACK with FIN aborted");
+    expect_eq("FINs taken on a SYN-ACK", syn_fins - fins_before, 2);
+  endtask
+
+  // RESET REPLIES FOR SESSIONS CLOSED IN THE QUEUE
+  // RFC 9293 section 3.10.7.1 answers a segment of a CLOSED connection with a reset. The engine
+  // asks for it with the segment's fields and the session's tuple.
+  task automatic test_closed_replies(int s, int t);
+    int replies_before = closed_replies;
+
+    // Data queued behind the exact RST that closes the session, with and without ACK, then
+    // a FIN and an RST that gets no reply
+    establish_active(s, 32'h0005_0000, 32'h0006_0000);
+    offer_seg(s, peer_seq[s], 0, F_RST, 0, 0);
+    @(posedge clk);
+    while (!prs_sum_ready) @(posedge clk);
+    offer_seg(s, peer_seq[s], 32'h0005_0001, F_ACK, 4000, 100);
+    @(posedge clk);
+    while (!prs_sum_ready) @(posedge clk);
+    offer_seg(s, peer_seq[s] + 100, 0, 8'h00, 4000, 50);
+    @(posedge clk);
+    while (!prs_sum_ready) @(posedge clk);
+    offer_seg(s, peer_seq[s] + 150, 0, F_FIN, 4000, 0);
+    @(posedge clk);
+    while (!prs_sum_ready) @(posedge clk);
+    offer_seg(s, peer_seq[s] + 151, 32'h0005_0001, F_RST | F_ACK, 0, 0);
+    @(posedge clk);
+    while (!prs_sum_ready) @(posedge clk);
+    prs_sum_valid <= 1'b0;
+    check_session(s, "segments queued behind the RST that closed the session");
+    expect_eq("replies to queued segments", closed_replies - replies_before, 3);
+
+    // A closed session whose tuple port is shared with the hash of an open on another session
+    for (int i = 0; i < 24; i++) begin
+      randomize_tuple(t);
+      fork
+        for (int k = 0; k < 12; k++) begin
+          offer_seg(s, $urandom, $urandom, ($urandom_range(0, 1) ? F_ACK : 8'h00) |
+                    ($urandom_range(0, 3) == 0 ? F_FIN : 8'h00), 4000, $urandom_range(0, 1460));
+          @(posedge clk);
+          while (!prs_sum_ready) @(posedge clk);
+          prs_sum_valid <= 1'b0;
+          repeat ($urandom_range(1, 3)) @(posedge clk);
+        end
+        begin
+          repeat ($urandom_range(0, 10)) @(posedge clk);
+          timed_cmd(t, MST_CMD_OPEN, 0, 0, ISS_HASH_CYCLES);
+        end
+      join
+      prs_sum_valid <= 1'b0;
+      check_session(s, $sformatf("replies beside hashed open %0d", i));
+      check_session(t, $sformatf("hashed open %0d beside replies", i));
+      host_cmd(t, MST_CMD_ABORT);
+      check_session(t, $sformatf("hashed open %0d aborted", i));
+    end
+    $display("reset replies for closed sessions: %0d", closed_replies - replies_before);
+  endtask
+
   // Random quota, MSS and scale, with summaries, transmit events and credits offered back to
   // back, and the view port watched on every cycle.
   task automatic test_random_sws(int s, int ops);
@@ -2110,6 +2296,8 @@ module tb_mst_tcp_engine;
     settle(4);
     got_rxc.delete();
     exp_rxc.delete();
+    got_rsp.delete();
+    exp_rsp.delete();
     for (int i = 0; i < S; i++) begin
       int resets = m[i].resets;
       evt_seen[i] = 0;
@@ -2260,6 +2448,8 @@ module tb_mst_tcp_engine;
       end
       got_rxc.delete();
       exp_rxc.delete();
+      got_rsp.delete();
+      exp_rsp.delete();
       randomize_tuple(s);
       host_cmd(s, MST_CMD_OPEN, 0, 0);
       check_session(s, $sformatf("hashed open after a reset %0d cycles into a hash", delay));
@@ -2315,6 +2505,8 @@ module tb_mst_tcp_engine;
     test_sws_zero_window(12);
     test_sws_scaled(13);
     test_syn_data();
+    test_syn_fin();
+    test_closed_replies(46, 47);
     for (int i = 0; i < 4; i++) test_random_sws(56 + i, 150);
     test_keepalive(9);
     test_challenge_limit(44, 45);
