@@ -514,4 +514,5 @@ passes. These collisions were worked through and found safe:
        edit.
      - low
      - Delete the second assignment.
-     - not fixed
+     - one assignment, in ``mst_tcp_intake`` since the engine was split
+       (``lint-default``, ``elab-default``)

@@ -80,9 +80,6 @@ Known limits and weaknesses
 * A receive entry whose payload write got an AXI error response is still
   published, with flag bit 0 set in its header. The peer does not resend the
   payload, so software must reset the session.
-* A FIN carried on the SYN-ACK that completes an active open is not taken.
-  The handshake ACK does not cover it, so the peer sends the FIN again and
-  the session closes then.
 * The window tests keep every length and credit of a scaled session a
   multiple of 2^scale, so no test shows a window that the scale rounds down
   against R.adv at the top level. The engine's unit test covers rounding.
@@ -119,8 +116,10 @@ Known limits and weaknesses
 * The reset reply queue holds two replies. Segments without a connection
   that arrive faster than the link sends their resets lose their replies,
   which are counted in ``RST_DROPPED``.
-* A segment whose session becomes CLOSED while its summary waits for the
-  engine is dropped without a reset reply.
+* The FIN on a SYN-ACK and the reset reply for a segment whose session
+  closed while its summary waited are shown by ``test-tcp_engine`` and
+  ``test-rst_reply``. No top-level test covered either of them when they
+  were added.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.

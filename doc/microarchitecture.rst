@@ -52,8 +52,9 @@ rtl/rtx                mst_tx_sched, mst_frame_builder,     scheduling, headers,
 rtl/rx                 mst_rx_parser, mst_tuple_cam,        receive parsing and payload FIFO,
                        mst_rx_fifo, mst_rx_regs,            receive registers and counters,
                        mst_rst_reply                        reset replies
-rtl/tcp                mst_tcp_engine, mst_timers,          connection state, timers, RTT estimator,
-                       mst_rtt_est, mst_iss_hash            ISS hash
+rtl/tcp                mst_tcp_engine and its stages,       connection state, timers, RTT estimator,
+                       mst_timers, mst_rtt_est,             ISS hash
+                       mst_iss_hash
 rtl/session            mst_session_table                    session configuration and ARP cache
 rtl/host               mst_axil_regs, mst_dma,              registers, DMA rings and send MSS
                        mst_axi_iso, mst_send_mss
@@ -408,6 +409,31 @@ signal                     width  meaning
 Session engine
 --------------
 
+The engine is a read-modify-write pipeline over a 64-entry record RAM. An
+event is issued (stage s1, record read), its record is forwarded from the
+write port when the session was written back in the same cycle (stage p),
+the compare stage registers every flag and sum that the decision needs
+(stage c), and the update logic forms the next record, which is written back
+at the end of stage c. ``mst_tcp_engine`` holds this pipeline and instances
+its parts by name:
+
+===================  ============================================================
+module               function
+===================  ============================================================
+``mst_tcp_intake``   summary and transmit event queues, command registers, ISS
+                     hash requests, arbiter and stage s1
+``mst_tcp_compare``  compare stage: sequence tests, window, congestion and timer
+                     candidates, all registered
+``mst_tcp_update``   next record and actions of the event (comb)
+``mst_tcp_mirror``   view, status and scan RAMs, timestamp flags, send MSS
+                     writes and the advertised window field
+``mst_tcp_rtt``      RTT samples, ``mst_rtt_est`` and the SRTT, RTTVAR and RTO
+                     arrays
+``mst_tcp_results``  request bits, session flags, event outputs, command answers
+                     and reset reply requests
+``mst_timers``       timer tick, timestamp clock, ISS clock and deadline scan
+===================  ============================================================
+
 The engine requests control segments with per-session request bits,
 ``eng_ctrl_req`` (64 x 8, registered, index session x 8 + kind). The
 scheduler picks one, the builder sends it, and the engine clears the bit on
@@ -470,9 +496,13 @@ compare stage. A passive open that is accepted writes its F into a 64 x 32
 flop array in the update stage, and a SYN in LISTEN reads it in the compare
 stage. Events are issued at least two cycles apart, so that read always sees
 the write. A session that returns to LISTEN keeps its F and takes a new M.
-M is ``iss_clock`` of the timers, which steps on every fourth timer tick,
-and it is sampled on the edge that ends the compare stage. The write of such
-an open is answered at least 17 edges later than that of any other command.
+M is ``iss_clock`` of the timers, which steps on every fourth timer tick
+(when the low two bits of the tick count are 3), and it is sampled on the
+edge that ends the compare stage. The write of such an open is answered at
+least 17 edges later than that of any other command. A reset reply of the
+engine (see Reset replies) also reads the tuple port, for one cycle. It
+takes the port from the hash, which then reads again one cycle later.
+Replies are at least two cycles apart, so the hash always goes on.
 
 The session table gives the rest of the header of a session through the
 same kind of port (``bld_stb_session`` in): local and peer IP, local and peer
@@ -609,7 +639,18 @@ MAC, VLAN tag, source IP and port, destination port, SEQ, ACK, flags and
 payload length). ``mst_rst_reply`` builds the reset from it in one stage
 (SEQ, ACK and flags, the IPv4 and TCP constant sums over the peer address
 and the ports), asks its limiter, and queues it. The limiter counts only
-requests that find room in the two-entry queue. The sums leave out
+requests that find room in the two-entry queue.
+
+An event that finds its session CLOSED is a segment whose summary waited
+while the session closed. Unless it carries RST, ``mst_tcp_results`` reads
+the session's peer IP and ports through the tuple port in the next cycle and
+presents them in the one after with the segment's SEQ, ACK, flags and
+length (``eng_rsp_*``, one-cycle valid). ``mst_rst_reply`` adds the
+session's VLAN tag and peer MAC from the vectors that the builder also uses,
+and holds the request for a cycle in a register of its own. It builds that
+request in the next cycle that brings no parser request, which is the next
+one, because parser requests are a frame apart. The checker asserts that no
+engine request finds the one before it still waiting. The sums leave out
 ``LOCAL_IP``, which the builder adds in the layout cycle from the register
 that also fills the header, so a reply that waits across a write of
 ``LOCAL_IP`` keeps exact checksums.

@@ -465,6 +465,14 @@ congestion control with fast retransmit on the third duplicate ACK.
   section 3.10.7.2 lets a receiver queue it instead. The engine keeps no data
   for a session whose peer has not answered the SYN-ACK, because the source
   of a lone SYN is not yet proven.
+* FIN on a SYN-ACK. A SYN-ACK that completes the active open and carries FIN
+  moves the session to ESTABLISHED, and the engine then takes its payload and
+  its FIN as in ESTABLISHED (RFC 9293 section 3.10.7.3). When the whole
+  payload fits the window, the session ends in CLOSE-WAIT with
+  RCV.NXT = SEG.SEQ + 1 + payload length + 1, and the ACK that completes the
+  handshake carries that RCV.NXT, so it acknowledges the FIN. The state
+  change event reports CLOSE-WAIT. When the window cuts the payload, the FIN
+  lies beyond it and is not taken, so the session stays in ESTABLISHED.
 * The initial congestion window follows RFC 5681 and ssthresh starts at
   0xFFFFFFFF. In congestion avoidance, cwnd grows by one MSS each time the
   acknowledged bytes reach cwnd. On the third duplicate ACK, ssthresh =
@@ -694,9 +702,20 @@ header is that of every other frame, with the identification taken from the
 block-wide count.
 
 The session state is sampled at the verdict. A session that leaves CLOSED
-just after the verdict of its segment never sees that segment. A session that
-enters CLOSED while summaries of it wait for the engine drops them in the
-engine without a reply.
+just after the verdict of its segment never sees that segment.
+
+A session can also enter CLOSED while summaries of it wait for the engine,
+for example when a data segment is queued behind the RST that closed it.
+The engine takes no such segment, and asks for the reset above for each one
+that does not carry RST. Because the segment matched the session's 4-tuple
+and VLAN, this reply is built from the session's registers instead of the
+segment. It is addressed to the session's peer MAC (from the lowest valid
+ARP entry that holds its next hop, or 0 with none), peer IP and peer port,
+from ``LOCAL_MAC``, ``LOCAL_IP`` and the session's local port, and carries
+the session's VLAN tag when its VLAN register enables one. These registers
+are read a few cycles after the engine takes the summary, so a write to them
+in that time may or may not show in the reply. The segment was already
+counted as ``RX_ACCEPTED``, and no verdict counter changes.
 
 Reset replies are sent as control segments, which rank below orders, so a
 flood of them cannot delay an order by more than one frame, and the
@@ -706,7 +725,9 @@ a flood cannot take the link from host segments and retransmissions. At most
 ticks (200 per second with the reset values), with windows as for challenge
 ACKs. A queue holds up to two accepted resets until the link takes them. A
 request is offered to the limiter and the queue on the edge after its verdict
-is counted. One beyond the limit, or one that finds two resets queued on that
+is counted, and a request of the engine a few edges after the engine takes
+the summary. When requests of both kinds meet, the parser's is offered
+first. One beyond the limit, or one that finds two resets queued on that
 edge, is dropped, even if the oldest leaves on the same edge. The accepted
 and the dropped requests are counted. A segment with RST is counted in
 neither. A reset frame is never aborted, because only order frames are, so

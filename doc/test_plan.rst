@@ -846,6 +846,13 @@ test-tcp_engine         The session engine against a TCP state model in the test
                         are a SYN-ACK with 300 bytes committed from IRS + 1 and covered by the
                         handshake ACK, a SYN-ACK cut to a quota of 120, one with a bad ACK, and
                         SYNs without ACK in LISTEN and at a simultaneous open, neither committed.
+                        A SYN-ACK with FIN must end in CLOSE-WAIT with RCV.NXT = IRS + 2, or IRS +
+                        102 with 100 bytes across the receive wrap, and a handshake ACK over the
+                        FIN. Cut to the quota, or with a bad ACK, it must leave the FIN untaken.
+                        Segments queued behind the RST that closes their session must each bring
+                        one reply request with the segment's fields and the session's tuple,
+                        except the one with RST, also beside 24 hashed opens of another session
+                        that share the tuple port.
                         Four sessions with random quota, MSS and scale take summaries, transmit
                         events and credits back to back, and the builder's view port is compared on
                         every cycle with the pairs of RCV.NXT and window that the model held. The
