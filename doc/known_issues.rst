@@ -116,6 +116,14 @@ Known limits and weaknesses
 * The reset reply queue holds two replies. Segments without a connection
   that arrive faster than the link sends their resets lose their replies,
   which are counted in ``RST_DROPPED``.
+* ``make equiv-split-mst_tcp_engine SPLIT_BASE=149a9a6`` gave no answer.
+  The old netlist was proved equal to the old RTL, but against the split RTL
+  the checker ended INCONCLUSIVE (exit 2), because it pairs the RAM macros by
+  instance name and the split moved the view, status and scan RAMs into
+  ``u_mirror``. With those instances renamed by hand in a copy of the
+  netlist, it ran out of its 1800 s budget, also INCONCLUSIVE. The split has
+  no proof, and its equality rests on the unit and top-level tests that were
+  run on it.
 * The FIN on a SYN-ACK and the reset reply for a segment whose session
   closed while its summary waited are shown by ``test-tcp_engine`` and
   ``test-rst_reply``. No top-level test covered either of them when they
