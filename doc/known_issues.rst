@@ -98,9 +98,6 @@ Known limits and weaknesses
 * A receive entry whose payload write got an AXI error response is still
   published, with flag bit 0 set in its header. The peer does not resend the
   payload, so software must reset the session.
-* A FIN carried on the SYN-ACK that completes an active open is not taken.
-  The handshake ACK does not cover it, so the peer sends the FIN again and
-  the session closes then.
 * The window tests keep every length and credit of a scaled session a
   multiple of 2^scale, so no test shows a window that the scale rounds down
   against R.adv at the top level. The engine's unit test covers rounding.
@@ -137,8 +134,18 @@ Known limits and weaknesses
 * The reset reply queue holds two replies. Segments without a connection
   that arrive faster than the link sends their resets lose their replies,
   which are counted in ``RST_DROPPED``.
-* A segment whose session becomes CLOSED while its summary waits for the
-  engine is dropped without a reset reply.
+* ``make equiv-split-mst_tcp_engine SPLIT_BASE=149a9a6`` gave no answer.
+  The old netlist was proved equal to the old RTL, but against the split RTL
+  the checker ended INCONCLUSIVE (exit 2), because it pairs the RAM macros by
+  instance name and the split moved the view, status and scan RAMs into
+  ``u_mirror``. With those instances renamed by hand in a copy of the
+  netlist, it ran out of its 1800 s budget, also INCONCLUSIVE. The split has
+  no proof, and its equality rests on the unit and top-level tests that were
+  run on it.
+* The FIN on a SYN-ACK and the reset reply for a segment whose session
+  closed while its summary waited are shown by ``test-tcp_engine`` and
+  ``test-rst_reply``. No top-level test covered either of them when they
+  were added.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.
