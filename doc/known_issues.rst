@@ -44,8 +44,30 @@ Known limits and weaknesses
   frame is prepared, and a lookup takes several cycles.
 * The campaign's RTT check cannot see the engine's own sample edges. It takes
   each sample as a window of five tick values and keeps every timing
-  hypothesis that the observed edges allow, up to 1,024 per session, so a
-  sample is checked exactly only in the estimator arithmetic.
+  hypothesis that the observed edges allow, so a sample is checked exactly
+  only in the estimator arithmetic. While the RX FIFO may be full, the
+  testbench cannot tell which ACKs the engine took, and a session whose
+  hypotheses pass 256 is no longer followed. It is seeded again from the SRTT
+  and RTO registers once all its data is acknowledged, so the samples between
+  are not checked and the seed itself comes from the engine. In
+  ``test-top-campaign-short`` this left 11, 43 and 24 predicted samples
+  unconfirmed with seeds 1, 2 and 3, and 22, 181 and 217 seeds were taken.
+* The campaign knows the RX FIFO's occupancy only as an upper bound, so its
+  window model is certain about an ACK only when the bound left room. It arms
+  a session with an order that has not started only when that order is
+  certainly waiting for its window, never when it certainly is not, and it
+  holds ARMs rather than let the order reserve run dry, so ``REJ_BLOCKS`` is
+  not reached in the campaign.
+* The specification does not say when the slot of a segment without payload
+  is freed. The campaign's FIFO bound assumes within 40 edges of its last
+  byte. If the engine held such slots behind committed payload, the
+  ``RX_FIFO_FULL`` check at the end of the campaign would fail.
+* The specification leaves cwnd growth in slow start open (it names RFC 5681
+  and gives only congestion avoidance). The campaign therefore bounds cwnd
+  below by the initial window, or one MSS once an ACK may have been lost, and
+  above by RFC 5681 growth, which is a weak check.
+* The interface calls SND.WND "unscaled bytes". The campaign reads it as the
+  window in bytes after the scale, and the engine agrees.
 * Order records are dropped and counted at one order per minimum frame time
   when the event ring's write round trip is longer than the DMA can cover
   with eight bursts of eight records. ``test-dma-order-rate`` keeps every
@@ -76,9 +98,6 @@ Known limits and weaknesses
 * A receive entry whose payload write got an AXI error response is still
   published, with flag bit 0 set in its header. The peer does not resend the
   payload, so software must reset the session.
-* A FIN carried on the SYN-ACK that completes an active open is not taken.
-  The handshake ACK does not cover it, so the peer sends the FIN again and
-  the session closes then.
 * The window tests keep every length and credit of a scaled session a
   multiple of 2^scale, so no test shows a window that the scale rounds down
   against R.adv at the top level. The engine's unit test covers rounding.
@@ -115,8 +134,18 @@ Known limits and weaknesses
 * The reset reply queue holds two replies. Segments without a connection
   that arrive faster than the link sends their resets lose their replies,
   which are counted in ``RST_DROPPED``.
-* A segment whose session becomes CLOSED while its summary waits for the
-  engine is dropped without a reset reply.
+* ``make equiv-split-mst_tcp_engine SPLIT_BASE=149a9a6`` gave no answer.
+  The old netlist was proved equal to the old RTL, but against the split RTL
+  the checker ended INCONCLUSIVE (exit 2), because it pairs the RAM macros by
+  instance name and the split moved the view, status and scan RAMs into
+  ``u_mirror``. With those instances renamed by hand in a copy of the
+  netlist, it ran out of its 1800 s budget, also INCONCLUSIVE. The split has
+  no proof, and its equality rests on the unit and top-level tests that were
+  run on it.
+* The FIN on a SYN-ACK and the reset reply for a segment whose session
+  closed while its summary waited are shown by ``test-tcp_engine`` and
+  ``test-rst_reply``. No top-level test covered either of them when they
+  were added.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.
@@ -183,13 +212,11 @@ Unrun checks
   level by ``test-top-host-mss``.
 * The no-speculation build of order control and the patcher is proved equal
   to its RTL (``make equiv-nospec``) but has not been laid out.
-* The 100,000-frame campaign (``make campaign``, about 7 minutes of
-  simulation and 2 of tshark) is not in CI. CI runs the 3,000-frame slice
-  ``test-top-campaign-short``. The peer sends no data in the campaign, so the
-  receive ring is exercised by the directed host tests only.
-* The campaign's model does not follow the send and congestion windows, so
-  the campaign never arms a session while an order of it waits to start, and
-  ``REJ_WAITING`` is checked by the directed window tests only.
+* The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
+  3,000-frame slice ``test-top-campaign-short``. The full campaign has not
+  been run since the peer sends data and the model follows the send and
+  congestion windows. Before that it took about 7 minutes of simulation and 2
+  of tshark.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.
