@@ -2,11 +2,11 @@
 # The port clock launches inputs at the tree's BC latency, which is early against the registers at WC,
 # and captures outputs at its WC latency, which is late at BC. Padding for that can run past the flow's
 # default budget of buffers on blocks with wide ports.
-# Outputs are padded with 20 ps more than mst_toe.sdc asks. Their capture clock is ideal, so they alone
-# lose what the tree gains in speed from this estimate to the extracted layout (15 ps at BC on the RX
-# FIFO). The margin of the constraint file is set back before the step ends.
+# Outputs are padded with 40 ps more than mst_toe.sdc asks. Their capture clock is ideal, and the
+# extracted layout found them up to 37 ps faster at BC than this estimate (session table), in the clock
+# tree and in the wire to the port. The margin of the constraint file is set back before the step ends.
 set hold_uncertainty 20
-set_clock_uncertainty -hold [expr {$hold_uncertainty + 20}] [get_clocks clk_port]
+set_clock_uncertainty -hold [expr {$hold_uncertainty + 40}] [get_clocks clk_port]
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_port]
 detailed_placement
