@@ -35,6 +35,9 @@ module mst_rx_fifo_chk #(
     input wire [                        SLOTS-1:0] slot_decided_reg,
     input wire                                     release_entry,
     input wire                                     rewind,
+    input wire                                     rewind_wait_reg,
+    input wire                                     read_pass,
+    input wire                                     issue_active_reg,
     input wire                                     inflight_reg,
     input wire                                     row_queue_ready,
     input wire                                     read_start,
@@ -114,6 +117,13 @@ module mst_rx_fifo_chk #(
   a_rewind_follows_bus_reset :
   assert property (@(posedge clk) disable iff ($sampled(rst))
       $fell(rst_bus) |-> ##[0:SLOTS] (rewind || $past(rewind)));
+  // An entry read while the rewind waits would be read again after it.
+  a_no_read_in_rewind_wait :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      (rst_bus || rewind_wait_reg) |-> !read_start && !read_pass);
+  a_no_issue_in_rewind_wait :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      rewind_wait_reg |-> !issue_active_reg);
 
   // PARSER SIDE
   a_write_in_free_space :

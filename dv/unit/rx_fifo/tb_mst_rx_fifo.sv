@@ -103,6 +103,9 @@ module tb_mst_rx_fifo;
   int bus_resets = 0;
   bit run = 1'b1;
   bit start_now = 1'b0;
+  bit hold_answers = 1'b0;  // the DMA model answers no header
+  bit force_keep = 1'b0;  // the parser model keeps every segment
+  int pick_plan[$];  // engine decisions to take in order before random ones
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -161,7 +164,7 @@ module tb_mst_rx_fifo;
       alloc_rows = rows[6:0];
       s.slot = alloc_slot;
       s.session = $urandom_range(0, 63);
-      s.keep = ($urandom_range(0, 4) != 0);
+      s.keep = force_keep || ($urandom_range(0, 4) != 0);
       s.seq = $urandom;
       s.publish_at = cycle + $urandom_range(3, 16);
       publish_queue.push_back(s);
@@ -201,7 +204,7 @@ module tb_mst_rx_fifo;
         automatic int length = s.payload.size();
         automatic int trim = 0;
         automatic int deliver = length;
-        automatic int pick = $urandom_range(0, 9);
+        automatic int pick = (pick_plan.size() != 0) ? pick_plan.pop_front() : $urandom_range(0, 9);
         automatic bit commit = (pick < 7);
         if (pick == 5) begin
           trim = length;
@@ -275,7 +278,7 @@ module tb_mst_rx_fifo;
         void'(answer_queue.pop_front());
         answered++;
       end
-      answer_reg <= answer_queue.size() > (dma_release ? 1 : 0) &&
+      answer_reg <= !hold_answers && answer_queue.size() > (dma_release ? 1 : 0) &&
           answer_queue[dma_release ? 1 : 0].answer_at <= cycle;
       if (c2h_valid && c2h_ready) begin
         for (int i = 0; i < 16; i++) begin
@@ -393,6 +396,59 @@ module tb_mst_rx_fifo;
   int rewind_waits = 0;
   always @(posedge clk) if (!rst && u_dut.rewind_wait_reg) rewind_waits++;
 
+  // BUS RESET OF ONE EDGE WHILE ANSWERED ENTRIES ARE RELEASED
+  // Entries A, X, Y, B and C are decided in that order, X and Y discarded, and A, B and C are
+  // delivered with their answers held. The host then stops, so later entries are read into the
+  // FIFO's queues and one waits at the read position. The answers come on consecutive edges and
+  // the passes of X and Y delay the release, so two answered entries are still held when rst_bus
+  // is raised for exactly one edge. The FIFO must start no read until the rewind, so the entries
+  // after C come again from the first, whole and in order, and A, B and C never again.
+  task automatic bus_reset_in_rewind_wait();
+    int waits_before = rewind_waits;
+    int watch = 0;
+    bit reached = 1'b0;
+    answer_min = 0;
+    answer_max = 0;
+    stall_percent = 0;
+    hold_answers = 1'b1;
+    force_keep = 1'b1;
+    pick_plan = '{0, 8, 8, 0, 0};
+    for (int i = 0; i < 5; i++) write_segment($urandom_range(1, 32), 0);
+    while (answer_queue.size() != 3 && watch < 2000) begin
+      @(negedge clk);
+      watch++;
+    end
+    check(answer_queue.size() == 3 && decide_queue.size() == 0, "A, B and C delivered");
+    stall_percent = 100;
+    pick_plan = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (int i = 0; i < 10; i++) write_segment($urandom_range(1, 32), 0);
+    while ((pick_plan.size() != 0 || decide_queue.size() != 0) && watch < 4000) begin
+      @(negedge clk);
+      watch++;
+    end
+    repeat (20) @(negedge clk);
+    check(u_dut.read_ptr_reg != u_dut.alloc_ptr_reg && u_dut.slot_decided_reg[u_dut.read_slot],
+          "a decided entry waits at the read position");
+    hold_answers = 1'b0;
+    force_keep = 1'b0;
+    watch = 0;
+    while (u_dut.answered_reg < 2 && watch < 100) begin
+      @(negedge clk);
+      watch++;
+    end
+    if (u_dut.answered_reg >= 2) begin
+      reached = 1'b1;
+      rst_bus = 1'b1;
+      stall_percent = 0;
+      @(negedge clk);
+      rst_bus = 1'b0;
+      bus_resets++;
+    end
+    check(reached, "two answered entries held at a bus reset");
+    drain();
+    check(rewind_waits > waits_before, "the rewind waited after a one-edge bus reset");
+  endtask
+
   initial begin
     repeat (4) @(negedge clk);
     rst = 1'b0;
@@ -427,6 +483,10 @@ module tb_mst_rx_fifo;
       for (int phase = 1; phase <= 4; phase++) bus_reset_in_phase(phase);
     end
     check(rewind_waits > 0, "no rewind waited for an answered entry");
+    bus_reset_in_rewind_wait();
+    answer_min = 0;
+    answer_max = 30;
+    stall_percent = 20;
 
     // reset in mid-traffic, with rows, decisions and beats in flight
     stall_percent = 50;
