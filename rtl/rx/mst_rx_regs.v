@@ -1,4 +1,4 @@
-// Receive register region with the reply limits and the receive counters.
+// Receive register region with the reply limits, the receive counters and the entry count.
 module mst_rx_regs #(
     parameter integer CNT_W = 32
 ) (
@@ -49,7 +49,10 @@ module mst_rx_regs #(
     input wire [CNT_W-1:0] prs_cnt_closed,
     input wire [CNT_W-1:0] prs_cnt_fifo_full,
     input wire [CNT_W-1:0] prs_cnt_sum_full,
-    input wire [CNT_W-1:0] prs_cnt_accepted
+    input wire [CNT_W-1:0] prs_cnt_accepted,
+
+    // RECEIVE ENTRIES ANSWERED
+    input wire dma_rxf_release
 );
 
   // OFFSETS
@@ -61,6 +64,7 @@ module mst_rx_regs #(
   localparam [11:0] OFS_CACK_DROPPED = 12'h014;
   localparam [11:0] OFS_RST_SENT = 12'h018;
   localparam [11:0] OFS_RST_DROPPED = 12'h01c;
+  localparam [11:0] OFS_RX_ENTRIES = 12'h020;
   localparam [11:0] OFS_PARSER = 12'h100;
   localparam integer PARSER_COUNTERS = 21;
 
@@ -75,6 +79,19 @@ module mst_rx_regs #(
   reg  [31:0] cack_interval_reg;
   reg  [15:0] rst_limit_reg;
   reg  [31:0] rst_interval_reg;
+
+  // ENTRY COUNT
+  // Counts every step of RX_PROD and is left by rst_bus, which clears RX_PROD, so software can
+  // tell after a bus reset which entries of the old ring are complete.
+  reg [15:0] rx_entries_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rx_entries_reg <= 16'd0;
+    end else if (dma_rxf_release) begin
+      rx_entries_reg <= rx_entries_reg + 16'd1;
+    end
+  end
 
   assign cfg_cack_limit    = cack_limit_reg;
   assign cfg_cack_interval = cack_interval_reg;
@@ -148,6 +165,7 @@ module mst_rx_regs #(
       OFS_CACK_DROPPED: read_value[CNT_W-1:0] = eng_cnt_cack_dropped;
       OFS_RST_SENT:     read_value[CNT_W-1:0] = rsp_cnt_sent;
       OFS_RST_DROPPED:  read_value[CNT_W-1:0] = rsp_cnt_dropped;
+      OFS_RX_ENTRIES:   read_value[15:0] = rx_entries_reg;
       default: begin
         known = parser_hit;
         for (counter = 0; counter < PARSER_COUNTERS; counter = counter + 1) begin

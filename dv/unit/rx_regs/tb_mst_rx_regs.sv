@@ -32,8 +32,13 @@ module tb_mst_rx_regs;
   logic [31:0] cfg_rst_interval;
   logic [31:0] reply_counts[4];
   logic [31:0] parser_counts[PARSER_COUNTERS];
+  logic release_stb = 1'b0;
+  int release_percent = 0;
+  int unsigned entries_model = 0;  // header answers since rst, RX_ENTRIES is its low 16 bits
+  int unsigned entries_at_request = 0;  // answers before the edge that samples a read
 
   mst_rx_regs u_dut (
+      .dma_rxf_release     (release_stb),
       .clk                 (clk),
       .rst                 (rst),
       .reg_req             (reg_req),
@@ -79,6 +84,13 @@ module tb_mst_rx_regs;
   int checks = 0;
   int errors = 0;
 
+  // HEADER ANSWERS OF THE DMA
+  always @(negedge clk) release_stb <= !rst && ($urandom_range(0, 99) < release_percent);
+  always @(posedge clk) begin
+    if (rst) entries_model <= 0;
+    else if (release_stb) entries_model <= entries_model + 1;
+  end
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -115,10 +127,13 @@ module tb_mst_rx_regs;
       map[12'h100+4*i] = '{1'b0, 32'hffff_ffff, 32'd0};
       counter_input[12'h100+4*i] = i;
     end
+    map[12'h020] = '{1'b0, 32'h0000_ffff, 32'd0};
+    counter_input[12'h020] = 200;
   endfunction
 
   function automatic bit [31:0] counter_value(int offset);
     int source = counter_input[offset];
+    if (source == 200) return {16'd0, entries_at_request[15:0]};
     return (source >= 100) ? reply_counts[source-100] : parser_counts[source];
   endfunction
 
@@ -132,6 +147,7 @@ module tb_mst_rx_regs;
     reg_addr = 20'h02000 | {8'd0, offset} | 20'($urandom_range(0, 3));
     reg_wdata = wdata;
     reg_wstrb = strobes;
+    entries_at_request = entries_model;
     @(negedge clk);
     reg_req = 1'b0;
     reg_sel_rx = 1'b0;
@@ -212,11 +228,22 @@ module tb_mst_rx_regs;
     end
 
     // undefined offsets
-    for (int offset = 12'h020; offset < 12'h100; offset += 4) check_read(offset);
+    for (int offset = 12'h024; offset < 12'h100; offset += 4) check_read(offset);
     for (int offset = 12'h154; offset < 'h1000; offset += 4 * $urandom_range(1, 37)) begin
       check_read(offset);
       check_write(offset, $urandom, 4'hf);
     end
+
+    // RX_ENTRIES counts header answers, wraps at 2^16 and reads steady while answers stop
+    release_percent = 60;
+    repeat (30) check_read(12'h020);
+    release_percent = 100;
+    wait (entries_model >= 65536 + 7);
+    release_percent = 0;
+    repeat (2) @(negedge clk);
+    check(entries_model >= 65536 + 7, "RX_ENTRIES wrap reached");
+    check_read(12'h020);
+    release_percent = 30;
 
     // reset in the middle of changed limits
     check_write(12'h000, 32'h1234, 4'hf);
@@ -230,6 +257,10 @@ module tb_mst_rx_regs;
     check_outputs();
     check_read(12'h000);
     check_read(12'h00c);
+    release_percent = 0;
+    repeat (2) @(negedge clk);
+    check_read(12'h020);
+    check(entries_model < 100, "RX_ENTRIES model cleared by rst");
 
     if (errors != 0) $fatal(1, "FAIL: %0d of %0d checks failed", errors, checks);
     $display("PASS tb_mst_rx_regs: %0d checks", checks);
