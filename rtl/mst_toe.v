@@ -515,6 +515,9 @@ module mst_toe #(
   wire [          15:0] sms_st_mss;
   wire [          31:0] hsc_st_segments;
   wire [          31:0] hsc_st_bytes;
+  wire [          31:0] hsc_st_descriptors;
+  wire                  dma_desc_finish;
+  wire [           5:0] dma_desc_session;
   wire                  eng_mss_wr_valid;
   wire [           5:0] eng_mss_wr_session;
   wire [          15:0] eng_mss_wr_mss;
@@ -914,7 +917,8 @@ module mst_toe #(
       .prs_cnt_closed      (prs_cnt_closed),
       .prs_cnt_fifo_full   (prs_cnt_fifo_full),
       .prs_cnt_sum_full    (prs_cnt_sum_full),
-      .prs_cnt_accepted    (prs_cnt_accepted)
+      .prs_cnt_accepted    (prs_cnt_accepted),
+      .dma_rxf_release     (dma_rxf_release)
   );
 
   // RX FIFO
@@ -1119,6 +1123,7 @@ module mst_toe #(
       .sms_st_mss           (sms_st_mss),
       .hsc_st_segments      (hsc_st_segments),
       .hsc_st_bytes         (hsc_st_bytes),
+      .hsc_st_descriptors   (hsc_st_descriptors),
       .eng_stb_session      (eng_stb_session),
       .stb_eng_quota        (stb_eng_quota),
       .stb_eng_mss          (stb_eng_mss),
@@ -1655,6 +1660,10 @@ module mst_toe #(
       .dma_dat_ready     (dma_dat_ready),
       .dma_dat_last      (dma_dat_last),
       .dma_dat_error     (dma_dat_error),
+      .dma_desc_finish   (dma_desc_finish),
+      .dma_desc_session  (dma_desc_session),
+      .eng_reset_stb     (eng_reset_stb),
+      .eng_reset_session (eng_reset_session),
       .reg_req           (reg_req),
       .reg_we            (reg_we),
       .reg_addr          (reg_addr),
@@ -1664,7 +1673,8 @@ module mst_toe #(
       .command_reg_err   (command_reg_err),
       .stb_status_session(stb_status_session),
       .hsc_st_segments   (hsc_st_segments),
-      .hsc_st_bytes      (hsc_st_bytes)
+      .hsc_st_bytes      (hsc_st_bytes),
+      .hsc_st_descriptors(hsc_st_descriptors)
   );
 
   // DMA
@@ -1728,6 +1738,8 @@ module mst_toe #(
       .rxf_c2h_len     (rxf_c2h_len),
       .rxf_c2h_seq     (rxf_c2h_seq),
       .dma_rxf_release (dma_rxf_release),
+      .dma_desc_finish (dma_desc_finish),
+      .dma_desc_session(dma_desc_session),
       .eng_evt_valid   (eng_evt_valid),
       .eng_evt_session (eng_evt_session),
       .eng_evt_state   (eng_evt_state),

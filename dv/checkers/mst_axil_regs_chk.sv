@@ -109,6 +109,9 @@ module mst_axil_regs_chk (
   assert property (@(posedge clk) disable iff ($sampled(rst)) !reg_req |-> sel == 8'd0);
   a_one_request :
   assert property (@(posedge clk) disable iff ($sampled(rst)) reg_req |-> outstanding == 8'd0);
+  // The DMA is reset by rst_bus alone as well, and must still answer, or the port would hang.
+  a_dma_answers_next_edge :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) reg_req && reg_sel_dma |=> dma_reg_ack);
 
 endmodule
 

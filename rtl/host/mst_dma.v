@@ -68,6 +68,10 @@ module mst_dma #(
     input  wire [ 31:0] rxf_c2h_seq,
     output wire         dma_rxf_release,
 
+    // FINISHED TRANSMIT DESCRIPTORS
+    output wire         dma_desc_finish,
+    output wire [  5:0] dma_desc_session,
+
     // EVENT SOURCES
     input  wire        eng_evt_valid,
     input  wire [ 5:0] eng_evt_session,
@@ -277,14 +281,7 @@ module mst_dma #(
       write_error_flag_reg <= 1'b0;
       evt_drops_reg        <= 32'd0;
       drops_now_reg        <= 2'd0;
-      ack_reg              <= 1'b0;
-      err_reg              <= 1'b0;
-      rdata_reg            <= 32'd0;
     end else begin
-      ack_reg <= access;
-      err_reg <= access & (~offset_known | (reg_we & write_refused));
-      rdata_reg <= (access & ~reg_we) ? read_value : 32'd0;
-
       // The writer and the state source can drop a record on the same edge, so both are
       // counted. They are counted one edge later, which keeps the writer's choice logic off
       // the counter's carry chain. Hardware sets win over a clearing write on the same edge.
@@ -329,9 +326,26 @@ module mst_dma #(
     end
   end
 
+  // ANSWER
+  // The register port is answered on the edge after every access, also while rst_bus holds the
+  // rings in reset, because the register file waits for the answer and only rst ends that wait.
+  // An access sampled while rst_bus is high, or answered while it is high, gets SLVERR and reads
+  // 0. A write answered so was undone by the reset.
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_reg   <= 1'b0;
+      err_reg   <= 1'b0;
+      rdata_reg <= 32'd0;
+    end else begin
+      ack_reg   <= access;
+      err_reg   <= access & (rst_bus | ~offset_known | (reg_we & write_refused));
+      rdata_reg <= (access & ~reg_we & ~rst_bus) ? read_value : 32'd0;
+    end
+  end
+
   assign dma_reg_ack   = ack_reg;
-  assign dma_reg_err   = err_reg;
-  assign dma_reg_rdata = rdata_reg;
+  assign dma_reg_err   = err_reg | (ack_reg & rst_bus);
+  assign dma_reg_rdata = rst_bus ? 32'd0 : rdata_reg;
 
   // TRANSMIT RING
   mst_dma_h2c #(
@@ -369,7 +383,9 @@ module mst_dma #(
       .done_ready    (h2c_done_ready),
       .done_session  (h2c_done_session),
       .done_status   (h2c_done_status),
-      .done_index    (h2c_done_index)
+      .done_index    (h2c_done_index),
+      .finish_valid  (dma_desc_finish),
+      .finish_session(dma_desc_session)
   );
 
   // EVENT SOURCES

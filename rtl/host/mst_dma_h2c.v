@@ -44,7 +44,11 @@ module mst_dma_h2c #(
     input  wire        done_ready,
     output wire [ 5:0] done_session,
     output wire [ 7:0] done_status,
-    output wire [15:0] done_index
+    output wire [15:0] done_index,
+
+    // FINISHED DESCRIPTORS
+    output reg        finish_valid,  // a descriptor of a session inside the block finished
+    output reg  [5:0] finish_session
 );
 
   localparam [2:0] S_IDLE = 3'd0;
@@ -103,6 +107,26 @@ module mst_dma_h2c #(
 
   wire ar_fire = m_axi_arvalid & m_axi_arready;
   wire r_fire = m_axi_rvalid & m_axi_rready;
+
+  // DESCRIPTOR FINISH
+  // A descriptor finishes on the edge that its completion record is made, which is the edge the
+  // reader enters S_DONE. The record may still wait for the completion queue or be lost to
+  // rst_bus, and the descriptor stays finished.
+  wire finish_read = (state_reg == S_DESC_DATA) && r_fire && (read_error || desc_bad);
+  wire finish_long = (state_reg == S_SEGMENT) && too_long;
+  wire finish_payload = (state_reg == S_PAY_DATA) && r_fire && m_axi_rlast &&
+      (beats_left_reg == 7'd0);
+  wire finish_known = finish_read ? (desc_session < SESSIONS[7:0]) : 1'b1;
+  wire finish_now = (finish_read || finish_long || finish_payload) && finish_known;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      finish_valid <= 1'b0;
+    end else begin
+      finish_valid <= finish_now;
+    end
+    finish_session <= finish_read ? desc_session[5:0] : session_reg;
+  end
 
   always @(posedge clk) begin
     if (rst) begin

@@ -1,4 +1,4 @@
-// Per-session counts of the host segments and bytes that the retransmit buffer took.
+// Per-session counts of the host segments, bytes and descriptors that the DMA finished.
 module mst_host_count #(
     parameter integer SESSIONS = 64
 ) (
@@ -15,6 +15,14 @@ module mst_host_count #(
     input wire        dma_dat_last,
     input wire        dma_dat_error,
 
+    // DESCRIPTORS THE DMA FINISHED
+    input wire        dma_desc_finish,
+    input wire [ 5:0] dma_desc_session,
+
+    // SESSION RESETS BY THE ENGINE
+    input wire        eng_reset_stb,
+    input wire [ 5:0] eng_reset_session,
+
     // SESSION COMMANDS
     input wire        reg_req,
     input wire        reg_we,
@@ -30,7 +38,8 @@ module mst_host_count #(
     // STATUS READ PORT, ONE CYCLE LIKE THE ENGINE'S
     input  wire [ 5:0] stb_status_session,
     output reg  [31:0] hsc_st_segments,
-    output reg  [31:0] hsc_st_bytes
+    output reg  [31:0] hsc_st_bytes,
+    output reg  [31:0] hsc_st_descriptors
 );
 
   `include "mst_defs.vh"
@@ -40,26 +49,41 @@ module mst_host_count #(
   // SEGMENT IN PROGRESS
   // The buffer takes a segment whole when its last beat arrives with no read error on any beat.
   // Both handshakes are gated by either reset inside the buffer, so a segment cut by rst_bus
-  // never shows its last beat and is not counted.
+  // never shows its last beat and is not counted. The buffer also drops a segment whose session
+  // the engine resets from the edge its header is taken up to the edge of its last beat, so such
+  // a segment is marked stale here on the same edges.
   reg seg_session_valid_reg;
   reg [MST_SESSION_W-1:0] seg_session_reg;
   reg [10:0] seg_len_reg;
   reg seg_error_reg;
+  reg seg_stale_reg;
 
   wire header_taken = dma_seg_valid && dma_seg_ready;
   wire beat_taken = dma_dat_valid && dma_dat_ready;
-  wire                    segment_kept = beat_taken && dma_dat_last && !seg_error_reg &&
-      !dma_dat_error && seg_session_valid_reg;
+  wire reset_header = eng_reset_stb &&
+      (eng_reset_session[MST_SESSION_W-1:0] == dma_seg_session[MST_SESSION_W-1:0]);
+  wire reset_current = eng_reset_stb &&
+      (eng_reset_session[MST_SESSION_W-1:0] == seg_session_reg);
+  wire last_taken = beat_taken && dma_dat_last && seg_session_valid_reg;
+  wire last_stale = seg_stale_reg || reset_current;
+  wire segment_kept = last_taken && !seg_error_reg && !dma_dat_error && !last_stale;
 
   always @(posedge clk) begin
     if (rst) begin
       seg_session_valid_reg <= 1'b0;
       seg_error_reg         <= 1'b0;
+      seg_stale_reg         <= 1'b0;
     end else if (header_taken) begin
       seg_session_valid_reg <= 1'b1;
       seg_error_reg         <= 1'b0;
-    end else if (beat_taken) begin
-      seg_error_reg <= seg_error_reg || dma_dat_error;
+      seg_stale_reg         <= reset_header;
+    end else begin
+      if (beat_taken) begin
+        seg_error_reg <= seg_error_reg || dma_dat_error;
+      end
+      if (reset_current) begin
+        seg_stale_reg <= 1'b1;
+      end
     end
   end
 
@@ -96,7 +120,10 @@ module mst_host_count #(
   end
 
   // COUNT STAGE
+  // The DMA reports a descriptor one edge after it finishes, which for a segment is the edge of
+  // its last beat, so the stale mark of that beat is kept for one edge to meet the report.
   reg                     count_valid_reg;
+  reg                     stale_end_reg;
   reg [MST_SESSION_W-1:0] count_session_reg;
   reg [             10:0] count_len_reg;
   reg                     clear_valid_reg;
@@ -105,9 +132,11 @@ module mst_host_count #(
   always @(posedge clk) begin
     if (rst) begin
       count_valid_reg <= 1'b0;
+      stale_end_reg   <= 1'b0;
       clear_valid_reg <= 1'b0;
     end else begin
       count_valid_reg <= segment_kept;
+      stale_end_reg   <= last_taken && last_stale;
       clear_valid_reg <= open_pending_reg && command_reg_ack && !command_reg_err;
     end
     count_session_reg <= seg_session_reg;
@@ -120,28 +149,40 @@ module mst_host_count #(
   // the connection before the open.
   reg [31:0] segments_reg[0:SESSIONS-1];
   reg [31:0] bytes_reg[0:SESSIONS-1];
+  reg [31:0] descriptors_reg[0:SESSIONS-1];
+  wire [MST_SESSION_W-1:0] desc_session = dma_desc_session[MST_SESSION_W-1:0];
+  wire desc_count = dma_desc_finish && !stale_end_reg;
   wire [31:0] segments_next = segments_reg[count_session_reg] + 32'd1;
   wire [31:0] bytes_next = bytes_reg[count_session_reg] + {21'd0, count_len_reg};
+  wire [31:0] descriptors_next = descriptors_reg[desc_session] + 32'd1;
   integer s;
 
   always @(posedge clk) begin
     for (s = 0; s < SESSIONS; s = s + 1) begin
       if (rst) begin
-        segments_reg[s] <= 32'd0;
-        bytes_reg[s]    <= 32'd0;
+        segments_reg[s]    <= 32'd0;
+        bytes_reg[s]       <= 32'd0;
+        descriptors_reg[s] <= 32'd0;
       end else if (clear_valid_reg && clear_session_reg == s[MST_SESSION_W-1:0]) begin
-        segments_reg[s] <= 32'd0;
-        bytes_reg[s]    <= 32'd0;
-      end else if (count_valid_reg && count_session_reg == s[MST_SESSION_W-1:0]) begin
-        segments_reg[s] <= segments_next;
-        bytes_reg[s]    <= bytes_next;
+        segments_reg[s]    <= 32'd0;
+        bytes_reg[s]       <= 32'd0;
+        descriptors_reg[s] <= 32'd0;
+      end else begin
+        if (count_valid_reg && count_session_reg == s[MST_SESSION_W-1:0]) begin
+          segments_reg[s] <= segments_next;
+          bytes_reg[s]    <= bytes_next;
+        end
+        if (desc_count && desc_session == s[MST_SESSION_W-1:0]) begin
+          descriptors_reg[s] <= descriptors_next;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    hsc_st_segments <= segments_reg[stb_status_session];
-    hsc_st_bytes    <= bytes_reg[stb_status_session];
+    hsc_st_segments    <= segments_reg[stb_status_session];
+    hsc_st_bytes       <= bytes_reg[stb_status_session];
+    hsc_st_descriptors <= descriptors_reg[stb_status_session];
   end
 
 endmodule

@@ -36,6 +36,7 @@ module mst_session_table #(
     input  wire [        15:0] sms_st_mss,
     input  wire [        31:0] hsc_st_segments,
     input  wire [        31:0] hsc_st_bytes,
+    input  wire [        31:0] hsc_st_descriptors,
     input  wire [         5:0] eng_stb_session,
     output reg  [        23:0] stb_eng_quota,
     output reg  [        15:0] stb_eng_mss,
@@ -112,6 +113,7 @@ module mst_session_table #(
   localparam [7:0] R_SEND_MSS = 8'h64;
   localparam [7:0] R_HOST_SEGMENTS = 8'h68;
   localparam [7:0] R_HOST_BYTES = 8'h6c;
+  localparam [7:0] R_HOST_DESCRIPTORS = 8'h70;
 
   // ARP REGISTER OFFSETS (16 bytes an entry)
   localparam [3:0] A_IP = 4'h0;
@@ -234,7 +236,7 @@ module mst_session_table #(
       R_NEXT_HOP: config_rdata = next_hop_mem[rs];
       R_ENABLE: config_rdata = {31'd0, enable_reg[rs]};
       R_STATE, R_SND_UNA, R_RCV_NXT, R_SND_WND, R_CWND, R_SRTT, R_RTO, R_PEER_MAC_LO, R_PEER_MAC_HI,
-          R_SEND_MSS, R_HOST_SEGMENTS, R_HOST_BYTES:
+          R_SEND_MSS, R_HOST_SEGMENTS, R_HOST_BYTES, R_HOST_DESCRIPTORS:
       config_rdata = 32'd0;
       default: read_known = 1'b0;
     endcase
@@ -477,6 +479,7 @@ module mst_session_table #(
       R_SEND_MSS: status_rdata = {16'd0, sms_st_mss};
       R_HOST_SEGMENTS: status_rdata = hsc_st_segments;
       R_HOST_BYTES: status_rdata = hsc_st_bytes;
+      R_HOST_DESCRIPTORS: status_rdata = hsc_st_descriptors;
       default: status_rdata = stage2_rdata_reg;
     endcase
   end

@@ -256,7 +256,8 @@ module tb_mst_axil_regs;
   // ---------------------------------------------------------------------------
 
   // Each region keeps its own words, answers after 1 to 6 cycles and reports
-  // an error on offset 0xffc of any 4 KiB page.
+  // an error on offset 0xffc of any 4 KiB page. The DMA region answers on the
+  // edge after its request, as the DMA does.
   typedef struct {
     bit        we;
     bit [19:0] addr;
@@ -295,9 +296,10 @@ module tb_mst_axil_regs;
         region_log[inst].push_back(request);
         region_pending[inst] = request;
         region_busy[inst] = 1;
-        region_wait[inst] = $urandom_range(0, region_max_wait - 1);
-      end else if (region_busy[inst]) begin
-        if (region_wait[inst] == 0) begin
+        region_wait[inst] = (request.region == 6) ? -1 : $urandom_range(0, region_max_wait - 1);
+      end
+      if (!rst && region_busy[inst]) begin
+        if (region_wait[inst] < 0 || (!reg_req[inst] && region_wait[inst] == 0)) begin
           automatic request_t request = region_pending[inst];
           automatic bit [19:0] word = {request.addr[19:2], 2'b00};
           automatic bit [31:0] value;
@@ -646,14 +648,16 @@ module tb_mst_axil_regs;
   end
 
   // LOCAL_MAC CHANGES
-  // The MAC changes only on the edge on which the response of a high-word write rises.
+  // The MAC changes only on the edge on which the response of a high-word write rises, and
+  // to 0 on a rst edge, which the monitor sees one edge later.
   bit [47:0] mac_before = '0;
+  bit mac_rst_before = 1;
   bit mac_bvalid_before = 0;
   bit [19:0] aw_taken = '0;  // address of the last write address handshake
   integer mac_commits = 0;
 
   always @(posedge clk) begin
-    if (!rst && cfg_local_mac !== mac_before) begin
+    if (!rst && !(mac_rst_before && cfg_local_mac == 48'd0) && cfg_local_mac !== mac_before) begin
       checks++;
       mac_commits++;
       if (!(bvalid[0] && !mac_bvalid_before && aw_taken[19:12] == 8'h00 &&
@@ -663,6 +667,7 @@ module tb_mst_axil_regs;
     end
     mac_before = cfg_local_mac;
     mac_bvalid_before = bvalid[0];
+    mac_rst_before = rst;
     if (awvalid && awready[0]) aw_taken = awaddr;
   end
 

@@ -6,6 +6,7 @@
 ../../../rtl/host/mst_dma_h2c.v
 ../../../rtl/host/mst_dma_c2h.v
 ../../../rtl/host/mst_dma.v
+../../../rtl/host/mst_host_count.v
 tb_mst_dma.sv
 ../../checkers/mst_axi_iso_chk.sv
 ../../checkers/mst_dma_c2h_chk.sv

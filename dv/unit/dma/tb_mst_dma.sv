@@ -78,6 +78,17 @@ module tb_mst_dma;
   logic ins_rec_valid = 0;
   logic irq_rx, irq_evt, irq_error;
 
+  // HOST COUNTS
+  logic desc_finish;
+  logic [5:0] desc_session;
+  logic eng_reset_stb = 0;
+  logic [5:0] eng_reset_session = 0;
+  logic cmd_req = 0;
+  logic [31:0] cmd_wdata = 0;
+  logic cmd_ack = 0;
+  logic [5:0] status_session = 0;
+  logic [31:0] count_segments, count_bytes, count_descriptors;
+
   mst_dma #(
       .SESSIONS(64)
   ) dut (
@@ -138,6 +149,8 @@ module tb_mst_dma;
       .rxf_c2h_len     (rx_len),
       .rxf_c2h_seq     (rx_seq),
       .dma_rxf_release (rx_release),
+      .dma_desc_finish (desc_finish),
+      .dma_desc_session(desc_session),
       .eng_evt_valid   (eng_evt_valid),
       .eng_evt_session (eng_evt_session),
       .eng_evt_state   (eng_evt_state),
@@ -152,6 +165,36 @@ module tb_mst_dma;
       .irq_rx          (irq_rx),
       .irq_evt         (irq_evt),
       .irq_error       (irq_error)
+  );
+
+  mst_host_count #(
+      .SESSIONS(64)
+  ) u_count (
+      .clk               (clk),
+      .rst               (rst),
+      .dma_seg_valid     (seg_valid),
+      .dma_seg_ready     (seg_ready),
+      .dma_seg_session   (seg_session),
+      .dma_seg_len       (seg_len),
+      .dma_dat_valid     (dat_valid),
+      .dma_dat_ready     (dat_ready),
+      .dma_dat_last      (dat_last),
+      .dma_dat_error     (dat_error),
+      .dma_desc_finish   (desc_finish),
+      .dma_desc_session  (desc_session),
+      .eng_reset_stb     (eng_reset_stb),
+      .eng_reset_session (eng_reset_session),
+      .reg_req           (cmd_req),
+      .reg_we            (1'b1),
+      .reg_addr          (20'h20000),
+      .reg_wdata         (cmd_wdata),
+      .reg_sel_command   (cmd_req),
+      .command_reg_ack   (cmd_ack),
+      .command_reg_err   (1'b0),
+      .stb_status_session(status_session),
+      .hsc_st_segments   (count_segments),
+      .hsc_st_bytes      (count_bytes),
+      .hsc_st_descriptors(count_descriptors)
   );
 
   mst_axi_iso u_iso (
@@ -436,6 +479,116 @@ module tb_mst_dma;
     base_write(offset, 32'h0000_0000, 4'hf, entry_log2);
   endtask
 
+
+  // HOST COUNT TASKS
+  // The status port answers on the edge after the session is presented, like the engine's.
+  task automatic check_counts(input int session, input int segments, input int bytes,
+                              input int descriptors, input string what);
+    @(posedge clk);
+    status_session <= 6'(session);
+    repeat (2) @(posedge clk);
+    check(count_segments == segments && count_bytes == bytes && count_descriptors == descriptors,
+          $sformatf("%s: session %0d HOST_SEGMENTS %0d HOST_BYTES %0d HOST_DESCRIPTORS %0d, expected %0d %0d %0d",
+                    what, session, count_segments, count_bytes, count_descriptors, segments,
+                    bytes, descriptors));
+  endtask
+
+  // An accepted active open, answered two edges after its request
+  task automatic open_session(input int session);
+    @(posedge clk);
+    cmd_req   <= 1;
+    cmd_wdata <= {16'd0, 2'd0, 6'(session), 5'd0, 3'd1};
+    @(posedge clk);
+    cmd_req <= 0;
+    @(posedge clk);
+    cmd_ack <= 1;
+    @(posedge clk);
+    cmd_ack <= 0;
+  endtask
+
+  // SESSION RESET ON A CHOSEN EDGE
+  // 1 on the edge the segment header is taken, 2 while beats are read, 3 on the edge of the last
+  // beat, 4 on the edge after the last beat. The strobe is raised at the falling edge, so it is
+  // seen on the same rising edge as the handshake it is aimed at.
+  int reset_phase = 0;
+  int reset_target = 0;
+  bit reset_done = 0;
+  int beats_seen_in_phase = 0;
+  bit last_beat_seen = 0;
+  always @(negedge clk) begin
+    eng_reset_stb <= 1'b0;
+    if (reset_phase != 0 && !reset_done) begin
+      case (reset_phase)
+        1: if (seg_valid && seg_ready) reset_done = 1;
+        2: if (dat_valid && dat_ready && !dat_last && beats_seen_in_phase >= 2) reset_done = 1;
+        3: if (dat_valid && dat_ready && dat_last) reset_done = 1;
+        default: if (last_beat_seen) reset_done = 1;
+      endcase
+      if (reset_done) begin
+        eng_reset_stb <= 1'b1;
+        eng_reset_session <= 6'(reset_target);
+      end
+    end
+  end
+  always @(posedge clk) begin
+    if (reset_phase != 0 && dat_valid && dat_ready) begin
+      beats_seen_in_phase++;
+      if (dat_last) last_beat_seen = 1;
+    end
+  end
+
+  task automatic session_reset_case(input int phase, input int index, input int session,
+                                    input bit reopen, input int segments, input int descriptors,
+                                    input int bytes);
+    reset_phase = phase;
+    reset_target = session;
+    reset_done = 0;
+    beats_seen_in_phase = 0;
+    last_beat_seen = 0;
+    put_descriptor(index, 64'h6100_0000 + 64'(index) * 64'h1000, 400, session);
+    reg_write(12'h01c, 32'(index + 1));
+    fork
+      expect_segment(64'h6100_0000 + 64'(index) * 64'h1000, 400, session);
+      if (reopen) begin
+        wait (reset_done);
+        @(posedge clk);
+        if (phase <= 2) open_session(session);
+      end
+    join
+    wait_cons(index + 1);
+    check(reset_done, $sformatf("session reset phase %0d reached", phase));
+    reset_phase = 0;
+    check_counts(session, segments, bytes, descriptors,
+                 $sformatf("session reset phase %0d reopen %0d", phase, reopen));
+  endtask
+
+  // REGISTER ACCESS ACROSS RST_BUS
+  // Every access is answered on the edge after its request. One made while rst_bus is high gets
+  // SLVERR, reads 0 and changes nothing.
+  task automatic access_in_bus_reset(input bit write_access, input logic [11:0] offset,
+                                     input int lead);
+    int waited = 0;
+    @(posedge clk);
+    reg_req   <= 1;
+    reg_we    <= write_access;
+    reg_addr  <= 20'h80000 | offset;
+    reg_wdata <= 32'h0000_0005;
+    reg_wstrb <= 4'hf;
+    repeat (lead) @(posedge clk);
+    rst_bus <= 1;
+    if (lead == 0) @(posedge clk);
+    reg_req <= 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!dma_reg_ack && waited < 8);
+    check(dma_reg_ack && waited == 1, $sformatf("access %h in rst_bus answered after %0d edges",
+                                                offset, waited));
+    check(dma_reg_err && dma_reg_rdata == 32'd0, $sformatf(
+          "access %h in rst_bus: error %0d data %h", offset, dma_reg_err, dma_reg_rdata));
+    rst_bus <= 0;
+  endtask
+
   int releases = 0;
   always @(posedge clk) if (rx_release) releases++;
 
@@ -564,6 +717,96 @@ module tb_mst_dma;
     do reg_read(12'h05c, value); while (value != 1);
     check(mem_read(EVT_BASE) == 2 && mem_read(EVT_BASE + 2) == 3, "completion with BUS_ERROR");
     error_address = -1;
+
+    // HOST COUNTS OF THE FIRST DESCRIPTORS
+    // Every descriptor that finished counts for its session, and only the OK ones count as
+    // segments. Counts were cleared by rst.
+    check_counts(9, 0, 0, 1, "payload read error");
+    check_counts(1, 0, 0, 0, "cleared by the second rst");
+    check_counts(2, 0, 0, 0, "descriptor cut by rst");
+
+    // DESCRIPTORS ACROSS RST_BUS
+    // A fails with BUS_ERROR, B is kept, C is read when rst_bus rises. Software takes the first
+    // two descriptors as finished and submits C again.
+    error_address = 64'h5900_0000;
+    put_descriptor(1, 64'h5900_0000, 64, 12);
+    put_descriptor(2, 64'h5a00_0000, 96, 12);
+    put_descriptor(3, 64'h5b00_0000, 1400, 12);
+    reg_write(12'h01c, 32'd4);
+    expect_segment(64'h5900_0000, 64, 12);
+    expect_segment(64'h5a00_0000, 96, 12);
+    wait (dat_valid && dat_ready);
+    @(posedge clk);
+    rst_bus <= 1;
+    repeat (3) @(posedge clk);
+    rst_bus <= 0;
+    error_address = -1;
+    check_counts(12, 1, 96, 2, "descriptors across rst_bus");
+    wait (quiet);
+    setup_rings();
+    put_descriptor(0, 64'h5b00_0000, 1400, 12);
+    reg_write(12'h01c, 32'd1);
+    expect_segment(64'h5b00_0000, 1400, 12);
+    wait_cons(1);
+    check_counts(12, 2, 96 + 1400, 3, "descriptor submitted again");
+
+    // DESCRIPTORS THAT FAIL BEFORE THEIR PAYLOAD
+    // TOO_LONG and BAD_DESC count when the session is inside the block, and a session outside it
+    // counts nowhere.
+    put_descriptor(1, 64'h5c00_0000, 1500, 13);
+    put_descriptor(2, 64'h5c00_1000, 0, 13);
+    put_descriptor(3, 64'h5c00_2000, 64, 200);
+    put_descriptor(4, 64'h5c00_3000, 32, 13);
+    reg_write(12'h01c, 32'd5);
+    expect_segment(64'h5c00_3000, 32, 13);
+    wait_cons(5);
+    check_counts(13, 1, 32, 3, "failed descriptors");
+    check_counts(200 % 64, 0, 0, 0, "session outside the block");
+
+    // AN OPEN CLEARS THE COUNTS
+    open_session(13);
+    check_counts(13, 0, 0, 0, "open");
+
+    // SESSION RESET WHILE THE SEGMENT IS READ
+    // A reset from the edge the header is taken up to the edge of the last beat drops the
+    // segment from both counts, with or without an open before its last beat. A reset after the
+    // last beat leaves the segment counted.
+    stall_percent = 40;
+    session_reset_case(1, 5, 20, 0, 0, 0, 0);
+    session_reset_case(2, 6, 21, 1, 0, 0, 0);
+    session_reset_case(2, 7, 22, 0, 0, 0, 0);
+    session_reset_case(3, 8, 23, 0, 0, 0, 0);
+    session_reset_case(4, 9, 24, 0, 1, 1, 400);
+    session_reset_case(1, 10, 25, 1, 0, 0, 0);
+    // a reset of another session changes nothing
+    reset_phase = 2;
+    reset_target = 27;
+    reset_done = 0;
+    beats_seen_in_phase = 0;
+    put_descriptor(11, 64'h6200_0000, 400, 26);
+    reg_write(12'h01c, 32'd12);
+    expect_segment(64'h6200_0000, 400, 26);
+    wait_cons(12);
+    reset_phase = 0;
+    check(reset_done, "reset of another session reached");
+    check_counts(26, 1, 400, 1, "reset of another session");
+
+    // REGISTER ACCESS ACROSS RST_BUS
+    reg_write(12'h000, 32'd0, 0);
+    reg_write(12'h018, 32'd3, 0);
+    access_in_bus_reset(0, 12'h018, 0);
+    access_in_bus_reset(1, 12'h018, 0);
+    access_in_bus_reset(0, 12'h03c, 1);
+    access_in_bus_reset(1, 12'h000, 1);
+    access_in_bus_reset(0, 12'h0ff, 0);
+    reg_read(12'h018, value);
+    check(value == 1, $sformatf("ring size %0d after rst_bus and a write in it, 1 expected", value));
+    reg_read(12'h000, value);
+    check(value == 0, "control unchanged by a write in rst_bus");
+    // the first access after rst_bus ends is served
+    reg_write(12'h018, 32'd4, 0);
+    reg_read(12'h018, value);
+    check(value == 4, "first write after rst_bus");
 
     $display("PASS tb_mst_dma: %0d checks", checks);
     $finish;

@@ -28,7 +28,7 @@ module tb_mst_session_table;
   logic [  3:0] eng_st_state;
   logic [31:0] eng_st_snd_una, eng_st_rcv_nxt, eng_st_snd_wnd, eng_st_cwnd, eng_st_srtt, eng_st_rto;
   logic [15:0] sms_st_mss;
-  logic [31:0] hsc_st_segments, hsc_st_bytes;
+  logic [31:0] hsc_st_segments, hsc_st_bytes, hsc_st_descriptors;
   logic [5:0] eng_stb_session = 0;
   logic [23:0] stb_eng_quota;
   logic [15:0] stb_eng_mss;
@@ -86,6 +86,7 @@ module tb_mst_session_table;
       .sms_st_mss           (sms_st_mss),
       .hsc_st_segments      (hsc_st_segments),
       .hsc_st_bytes         (hsc_st_bytes),
+      .hsc_st_descriptors   (hsc_st_descriptors),
       .eng_stb_session      (eng_stb_session),
       .stb_eng_quota        (stb_eng_quota),
       .stb_eng_mss          (stb_eng_mss),
@@ -129,6 +130,8 @@ module tb_mst_session_table;
   logic [5:0] dma_seg_session = 0;
   logic [10:0] dma_seg_len = 0;
   logic reg_sel_command = 0, command_reg_ack = 0, command_reg_err = 0;
+  logic dma_desc_finish = 0, eng_reset_stb = 0;
+  logic [5:0] dma_desc_session = 0, eng_reset_session = 0;
 
   mst_host_count u_host_count (
       .clk               (clk),
@@ -141,6 +144,10 @@ module tb_mst_session_table;
       .dma_dat_ready     (dma_dat_ready),
       .dma_dat_last      (dma_dat_last),
       .dma_dat_error     (dma_dat_error),
+      .dma_desc_finish   (dma_desc_finish),
+      .dma_desc_session  (dma_desc_session),
+      .eng_reset_stb     (eng_reset_stb),
+      .eng_reset_session (eng_reset_session),
       .reg_req           (reg_req),
       .reg_we            (reg_we),
       .reg_addr          (reg_addr),
@@ -150,12 +157,14 @@ module tb_mst_session_table;
       .command_reg_err   (command_reg_err),
       .stb_status_session(stb_status_session),
       .hsc_st_segments   (hsc_st_segments),
-      .hsc_st_bytes      (hsc_st_bytes)
+      .hsc_st_bytes      (hsc_st_bytes),
+      .hsc_st_descriptors(hsc_st_descriptors)
   );
 
   // ENGINE STATUS MODEL
   bit [31:0] host_segments[S];  // expected HOST_SEGMENTS and HOST_BYTES
   bit [31:0] host_bytes[S];
+  bit [31:0] host_descriptors[S];  // expected HOST_DESCRIPTORS
   logic [31:0] status_word[S][7];
   logic [15:0] send_mss[S];
   always @(posedge clk) begin
@@ -468,6 +477,10 @@ module tb_mst_session_table;
         exp   = host_bytes[s];
         known = 1;
       end
+      'h70: begin
+        exp   = host_descriptors[s];
+        known = 1;
+      end
       default: ;
     endcase
     expect_eq($sformatf("read error s%0d +%0h", s, offset), err, !known);
@@ -478,8 +491,16 @@ module tb_mst_session_table;
   // A segment counts when its last beat is taken with no read error on any of its beats. An
   // accepted active or passive open clears the session's counts, and nothing else does but rst.
 
-  task automatic host_segment(int s, int length, int error_beat = -1, int cut_after = -1);
+  // A descriptor finishes on the edge of its last beat, or earlier when it fails before its
+  // payload, and the DMA reports it on the next edge. An engine reset of the session from the
+  // edge its header is taken up to the edge of its last beat drops it from every count. Reset
+  // phases: 1 the header edge, 2 a middle beat, 3 the last beat, 4 the edge after the last beat,
+  // 5 a middle beat of another session.
+  task automatic host_segment(int s, int length, int error_beat = -1, int cut_after = -1,
+                              int reset_phase = 0);
     int beats = (length + 15) / 16;
+    int reset_session = (reset_phase == 5) ? (s + 1) % S : s;
+    bit stale = reset_phase >= 1 && reset_phase <= 3;
     @(negedge clk);
     dma_seg_valid   = 1;
     dma_seg_session = 6'(s);
@@ -489,7 +510,10 @@ module tb_mst_session_table;
       @(negedge clk);
       dma_seg_ready = $urandom_range(0, 1);
     end
+    eng_reset_stb     = reset_phase == 1;
+    eng_reset_session = 6'(reset_session);
     @(negedge clk);
+    eng_reset_stb   = 0;
     dma_seg_valid   = 0;
     dma_seg_ready   = 0;
     dma_seg_session = $urandom;
@@ -499,16 +523,40 @@ module tb_mst_session_table;
       dma_dat_ready = 1;
       dma_dat_last  = beat == beats - 1;
       dma_dat_error = beat == error_beat;
+      eng_reset_stb = (reset_phase == 3 && beat == beats - 1) ||
+          ((reset_phase == 2 || reset_phase == 5) && beat == beats / 2 && beat != beats - 1);
       @(negedge clk);
       dma_dat_valid = 0;
       dma_dat_ready = 0;
       dma_dat_last  = 0;
       dma_dat_error = 0;
+      eng_reset_stb = 0;
     end
-    if (error_beat < 0 && cut_after < 0) begin
+    if (cut_after < 0) begin
+      dma_desc_finish  = 1;
+      dma_desc_session = 6'(s);
+      eng_reset_stb    = reset_phase == 4;
+      @(negedge clk);
+      dma_desc_finish  = 0;
+      dma_desc_session = $urandom;
+      eng_reset_stb    = 0;
+      if (!stale) host_descriptors[s] += 1;
+    end
+    if (error_beat < 0 && cut_after < 0 && !stale) begin
       host_segments[s] += 1;
       host_bytes[s] += length;
     end
+    repeat (2) @(negedge clk);
+  endtask
+
+  // A descriptor that fails before its payload (TOO_LONG, BAD_DESC) is reported alone.
+  task automatic failed_descriptor(int s);
+    @(negedge clk);
+    dma_desc_finish  = 1;
+    dma_desc_session = 6'(s);
+    @(negedge clk);
+    dma_desc_finish  = 0;
+    host_descriptors[s] += 1;
     repeat (2) @(negedge clk);
   endtask
 
@@ -532,6 +580,7 @@ module tb_mst_session_table;
     if (!refused && (code == 1 || code == 2)) begin
       host_segments[s] = 0;
       host_bytes[s] = 0;
+      host_descriptors[s] = 0;
     end
     @(negedge clk);
   endtask
@@ -539,6 +588,7 @@ module tb_mst_session_table;
   task automatic host_counts_check(int s);
     session_read_check(s, 'h68);
     session_read_check(s, 'h6c);
+    session_read_check(s, 'h70);
   endtask
 
   task automatic arp_write(int entry, int offset, bit [31:0] wdata);
@@ -685,6 +735,7 @@ module tb_mst_session_table;
       'h60,
       'h64,
       'h68,
+      'h70,
       'h20,
       'h80,
       'hfc
@@ -748,6 +799,20 @@ module tb_mst_session_table;
     command(2, 5, 0);
     host_counts_check(4);
     host_counts_check(5);
+    failed_descriptor(5);
+    failed_descriptor(4);
+    host_counts_check(4);
+    host_counts_check(5);
+    for (int phase = 1; phase <= 5; phase++) begin
+      host_segment(7, 16 * phase + 40, -1, -1, phase);
+      host_counts_check(7);
+      host_counts_check(8);
+    end
+    host_segment(7, 16, -1, -1, 3);  // one beat, reset on it
+    host_segment(7, 300, 2, -1, 2);  // read error and reset
+    host_counts_check(7);
+    u_host_count.descriptors_reg[6] = 32'hffff_ffff;
+    host_descriptors[6] = 32'hffff_ffff;
     u_host_count.segments_reg[6] = 32'hffff_fffe;
     u_host_count.bytes_reg[6] = 32'hffff_ff00;
     host_segments[6] = 32'hffff_fffe;
@@ -930,6 +995,7 @@ module tb_mst_session_table;
     for (s = 0; s < S; s++) sh[s] = '{default: 0};
     for (s = 0; s < S; s++) host_segments[s] = 0;
     for (s = 0; s < S; s++) host_bytes[s] = 0;
+    for (s = 0; s < S; s++) host_descriptors[s] = 0;
     host_counts_check(4);
     host_counts_check(6);
     sh[2].spec = 1;
