@@ -67,6 +67,7 @@
 #define MST_RX_CACK_DROPPED    0x014u
 #define MST_RX_RST_SENT        0x018u
 #define MST_RX_RST_DROPPED     0x01Cu
+#define MST_RX_ENTRIES         0x020u /* bits 15:0, steps of RX_PROD since rst, kept by rst_bus */
 #define MST_RX_FRAMES          0x100u
 #define MST_RX_RUNT            0x104u
 #define MST_RX_BAD             0x108u
@@ -111,6 +112,7 @@
 #define MST_SES_SEND_MSS       0x64u
 #define MST_SES_HOST_SEGMENTS  0x68u /* host segments taken for sending since the open */
 #define MST_SES_HOST_BYTES     0x6Cu /* their payload bytes */
+#define MST_SES_HOST_DESCRIPTORS 0x70u /* transmit descriptors finished since the open */
 
 /* TCP STATES */
 #define MST_STATE_CLOSED       0u
