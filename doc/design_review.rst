@@ -519,3 +519,68 @@ passes. These collisions were worked through and found safe:
      - Delete the second assignment.
      - one assignment, in ``mst_tcp_intake`` since the engine was split
        (``lint-default``, ``elab-default``)
+
+Review of the receive rewind, host counts and DMA register access
+-----------------------------------------------------------------
+
+The design of the receive entries kept across ``rst_bus``, the host segment
+counts and the ring base alignment got the same review after it landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A header is answered on edge E and ``rst_bus`` rises on E+1.
+       ``RX_PROD`` is reset to 0, and the FIFO has released the entry, so it
+       is not written again. Software that read ``RX_PROD`` before E never
+       learns of the entry and loses it.
+     - high
+     - ``RX_ENTRIES`` (receive registers, 0x020) counts every step of
+       ``RX_PROD`` since ``rst`` and is left by ``rst_bus``. Software reads
+       it after ``rst_bus`` and takes the entries up to it from the old ring.
+     - ``test-rx_regs``, top-level tests of the receive rewind
+   * - A session is reset and opened again while its host segment is read.
+       The open clears the counts, and the last beat then counts the segment
+       that the buffer drops in the new connection.
+     - medium
+     - The counts take the engine's reset strobe and leave out a segment
+       whose session is reset from its header to its last beat, on the same
+       edges as the buffer.
+     - ``test-dma``, ``test-session_table``
+   * - Descriptor A fails with ``BUS_ERROR``, B is kept and ``rst_bus``
+       drops A's completion record. "Keep the first ``HOST_SEGMENTS``" keeps
+       A and sends B again.
+     - medium
+     - ``HOST_DESCRIPTORS`` (session registers, 0x70) counts every finished
+       descriptor. Software takes the first ``HOST_DESCRIPTORS`` as finished
+       and submits the rest again.
+     - ``test-dma``, ``test-session_table``
+   * - The register file pulses its request to the DMA for one edge and
+       waits for the answer. The DMA held its answer in reset under
+       ``rst_bus``, so an access during ``rst_bus`` was lost and the register
+       port hung until ``rst``.
+     - high
+     - The DMA answers on the edge after every access, reset only by
+       ``rst``. An access sampled or answered while ``rst_bus`` is high gets
+       ``SLVERR`` and reads 0. A checker assertion requires the answer on the
+       next edge.
+     - ``test-dma``, ``test-axil_regs``
+   * - A receive header write gets an error response. The entry is released
+       and covered by ``RX_PROD``, but its header may not be in host memory.
+     - low
+     - No change in the design. The specification has software check each
+       entry's sequence number against the stream, and ``STATUS`` bit 3 tells
+       that a write failed. Listed in the known issues.
+     - not tested, a rule for software
+   * - A mutant that drops ``!rewind_want &&`` from ``read_waiting`` in the
+       RX FIFO passes ``test-rx_fifo`` and ``test-rx_fifo-seed2`` and is
+       caught only by the random start state.
+     - low
+     - A checker assertion that no read starts while a rewind waits, and a
+       directed case of ``rst_bus`` held for one edge while answered entries
+       are released and an entry waits at the read position.
+     - ``test-rx_fifo``, ``test-rx_fifo-seed2``

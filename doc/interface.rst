@@ -301,7 +301,9 @@ Receive registers
 
 From 0x02000. The limits of challenge ACKs and reset replies, and the
 receive counters. Every counter is 32 bits, wraps, and is cleared only by
-``rst``. A write to a counter, or to an undefined offset, gets ``SLVERR``
+``rst``, never by ``rst_bus``. ``RX_ENTRIES`` is 16 bits and counts on the
+edge on which ``RX_PROD`` steps, so a read sampled on an edge returns the
+steps before that edge. The specification gives its use after ``rst_bus``. A write to a counter, or to an undefined offset, gets ``SLVERR``
 and an undefined offset reads as 0.
 
 ======  ===================  ======  =========  =================================================
@@ -316,6 +318,9 @@ offset  name                 access  reset      meaning
 0x018   ``RST_SENT``         RO      0          reset replies accepted and queued
 0x01C   ``RST_DROPPED``      RO      0          reset replies dropped by the limit or a full
                                                 queue
+0x020   ``RX_ENTRIES``       RO      0          bits 15:0, receive entries whose header write
+                                                was answered (steps of ``RX_PROD``) since
+                                                ``rst``, wraps
 0x100   ``RX_FRAMES``        RO      0          frames from the receive MAC, runts included
 0x104   ``RX_RUNT``          RO      0          frames of 56 bytes or less, which get no verdict
 ======  ===================  ======  =========  =================================================
@@ -384,12 +389,17 @@ offset  access  meaning
 0x68    RO      ``HOST_SEGMENTS``: host segments taken for sending (completion
                 status ``OK``), 32 bits, wraps
 0x6C    RO      ``HOST_BYTES``: payload bytes of those segments, 32 bits, wraps
+0x70    RO      ``HOST_DESCRIPTORS``: transmit descriptors of the session that
+                the DMA finished with any status, 32 bits, wraps
 ======  ======  ===============================================================
 
-``HOST_SEGMENTS`` and ``HOST_BYTES`` are cleared by ``rst`` and on the edge
-after an active or passive open of the session is answered without error.
-``rst_bus`` does not change them. A segment counts from the edge after the
-one on which the retransmit buffer takes its last payload beat.
+``HOST_SEGMENTS``, ``HOST_BYTES`` and ``HOST_DESCRIPTORS`` are cleared by
+``rst`` and on the edge after an active or passive open of the session is
+answered without error. ``rst_bus`` does not change them. A descriptor counts
+from the edge after the one on which it finishes, which for a segment is the
+edge on which the retransmit buffer takes its last payload beat. A segment
+whose session the engine resets between its header and its last beat counts
+in none of them. The specification gives the rules.
 
 Frame headers after a write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -594,6 +604,12 @@ offset  access  meaning
 0x060   RW      event consumer index (host)
 ======  ======  =====================================================================
 
+Every access to the region is answered on the edge after the DMA samples it.
+An access sampled while ``rst_bus`` is high, or answered while it is high,
+gets ``SLVERR``, reads 0 and changes nothing, so the register port never
+waits on a DMA in reset. An access sampled on the first edge after
+``rst_bus`` falls is served as usual.
+
 Indices are free-running 16-bit counts, and entry i of a ring of 2^n entries
 is at index i modulo 2^n. A ring's base and size can be written only while
 that ring is disabled, and a write at any other time gets ``SLVERR``. A base
@@ -660,7 +676,9 @@ An AXI read or write response of ``SLVERR`` or ``DECERR`` has these outcomes:
 * Receive entry or event record write: ``STATUS`` bit 3 and the error
   interrupt cause are set. The DMA carries on as after a good response, so
   the producer index advances, the payload leaves the RX FIFO and the entry
-  or record counts as written, although host memory may not hold it. An
+  or record counts as written, although host memory may not hold it. A
+  failed header write leaves no mark in the entry, so software checks each
+  entry's sequence number against its session's stream. An
   error on a payload write of a receive entry also sets flag bit 0 in that
   entry's header, which is written after the payload, so software knows
   which entry of which session lost payload and resets the session.

@@ -90,11 +90,16 @@ Known limits and weaknesses
 * A record burst that is not full waits up to 96 cycles while other write
   bursts are open, so a lone record can reach ``EVT_PROD`` that much later
   than with an idle link.
-* ``HOST_SEGMENTS`` and ``HOST_BYTES`` are counted from the handshakes
-  between the DMA and the retransmit buffer, because the buffer has no port
-  that marks a segment queued for sending. They count a segment whose
-  session the engine resets while it is read, which the buffer then drops.
-  The session is CLOSED then, and the next open clears the counts.
+* ``HOST_SEGMENTS``, ``HOST_BYTES`` and ``HOST_DESCRIPTORS`` are counted
+  from the handshakes between the DMA and the retransmit buffer and the
+  engine's reset strobe, because the buffer has no port that marks a segment
+  queued for sending. The buffer also drops a segment whose session the
+  engine resets after its last beat but before the buffer appends it, a few
+  edges later, and the counts keep such a segment. The session is CLOSED
+  then, and the next open, which comes after the reset, clears the counts.
+* A receive header write that gets an error response leaves no mark in host
+  memory, and the entry is covered by ``RX_PROD`` all the same. Software
+  finds it only by checking each entry's sequence number against the stream.
 * A receive entry whose payload write got an AXI error response is still
   published, with flag bit 0 set in its header. The peer does not resend the
   payload, so software must reset the session.

@@ -83,23 +83,39 @@ isolation stage, ``rst_bus``. Both are active high and both act on the edge.
   which is the event that lets ``RX_PROD`` cover it. On ``rst_bus`` the
   FIFO's read position returns to the oldest entry that it still keeps, and
   those entries are written again, whole and in their order, once software
-  has programmed and enabled the receive ring again. An entry that
-  ``RX_PROD`` covered before ``rst_bus`` is never written again. Every entry
-  that it did not cover is written again, whole, to the new ring and ahead of
-  any newer entry. Its header may also stand in the old ring's memory,
-  because the write was issued but not answered. Software that takes entries
-  only up to ``RX_PROD`` therefore sees every received byte exactly once,
-  while software that polls headers in memory may see such an entry twice,
-  with the same sequence number.
+  has programmed and enabled the receive ring again. The FIFO starts no read
+  between ``rst_bus`` and that return. An entry whose header write was
+  answered before ``rst_bus`` is never written again, and every other entry
+  is written again, whole, to the new ring and ahead of any newer entry. Its
+  header may also stand in the old ring's memory, because the write was
+  issued but not answered.
+* ``rst_bus`` clears ``RX_PROD``, so an entry answered just before it can be
+  complete in the old ring although software never read a producer index
+  that covers it. ``RX_ENTRIES`` in the receive registers counts every step
+  of ``RX_PROD`` since ``rst`` and is left by ``rst_bus``. Software keeps its
+  own count of the entries it has taken since ``rst``. After ``rst_bus``, and
+  before it programs the receive ring again, it reads ``RX_ENTRIES``. The
+  entries of the old ring from its own count up to ``RX_ENTRIES`` (modulo
+  2^16) are complete in host memory, and it takes them from there. Every
+  later entry is written again to the new ring, first. Software that follows
+  this rule sees every received byte exactly once.
 * A host segment whose payload was still being read when ``rst_bus`` rose is
   discarded by the retransmit buffer on the first edge of the reset. Its
   blocks return to the free list, it is not sent and it moves no sequence
   number. A host segment whose payload was complete before that edge is kept
-  and sent. The segments of a session are taken in ring order and never
-  split, and ``HOST_SEGMENTS`` counts those taken since the session was
-  opened. After ``rst_bus`` software keeps the first ``HOST_SEGMENTS`` of the
-  descriptors it submitted for the session since the open, and submits the
-  rest again.
+  and sent. The descriptors of a session are taken in ring order and never
+  split. ``HOST_DESCRIPTORS`` counts those of the session that the DMA
+  finished since the open, with any status, and ``HOST_SEGMENTS`` those of
+  them that were kept. After ``rst_bus`` software takes the first
+  ``HOST_DESCRIPTORS`` descriptors it submitted for the session since the
+  open as finished, and submits the rest again. If the failures among the
+  finished ones that software saw in completion records are fewer than
+  ``HOST_DESCRIPTORS`` minus ``HOST_SEGMENTS``, the record of a failed
+  descriptor was lost, and software finds it from ``HOST_BYTES`` or resets
+  the session.
+* A register access to the DMA region is answered on the edge after it is
+  sampled, also while ``rst_bus`` is high. The interface document gives the
+  answer.
 * The cycle counter is 0 while ``rst`` is high. It counts the edges since
   ``rst`` fell, so it reads n in the cycle after the n-th edge, and the
   timestamp of an edge is the count that the edge loads.
@@ -766,17 +782,35 @@ the retransmit buffer when its last beat arrives, so it is never sent and
 moves no sequence number. The interface document gives the outcome of every
 AXI error response.
 
+A receive entry whose header write gets an error response is still released
+from the RX FIFO and covered by ``RX_PROD``, as after a good response, but
+its header may not be in host memory. Software therefore checks each entry's
+sequence number against its session's stream. ``STATUS`` bit 3 of the DMA
+region tells that some write failed.
+
 Every host segment that the retransmit buffer takes for sending is counted
 in its session's ``HOST_SEGMENTS``, and its length in ``HOST_BYTES``. These
 are exactly the segments whose transmit completion has the status ``OK``.
+Every transmit descriptor that the DMA finishes, with any status, is counted
+in ``HOST_DESCRIPTORS`` of the session it names. A descriptor finishes on the
+edge on which its completion record is made, whether or not the record later
+reaches the event ring. For a descriptor with payload this is the edge of its
+last payload beat. A descriptor counts for the session that its completion
+record names, which for a failed descriptor read is the session field that
+the read returned. A descriptor whose session field is outside the block
+(``BAD_DESC``) is counted nowhere. A descriptor cut by ``rst_bus`` before it
+finished is not counted.
+
 The counts belong to the block's core, so ``rst_bus`` leaves them, and they
 are cleared by ``rst`` and when an active or passive open of the session is
-accepted. A segment is counted on the edge after the one on which the buffer
-takes its last payload beat, which comes before the segment's completion
-record. A segment of a session that the engine resets while the segment is
-read is counted like any other, although the buffer drops it, because the
-session is CLOSED from then on and the counts matter again only after the next
-open, which clears them.
+accepted. Both kinds are counted on the edge after the one on which the
+descriptor finishes, which comes before the completion record. The retransmit
+buffer drops a segment whose session the engine resets (session reset, abort
+or RST) on any edge from the one on which the buffer takes the segment's
+header up to the one of its last beat. Such a descriptor is counted in
+neither ``HOST_SEGMENTS`` nor ``HOST_DESCRIPTORS``, even when the session is
+opened again before the last beat, because it belongs to the connection
+before the open.
 
 Send MSS
 ~~~~~~~~
