@@ -69,8 +69,8 @@ module mst_dma #(
     output wire         dma_rxf_release,
 
     // FINISHED TRANSMIT DESCRIPTORS
-    output wire         dma_desc_finish,
-    output wire [  5:0] dma_desc_session,
+    output wire       dma_desc_finish,
+    output wire [5:0] dma_desc_session,
 
     // EVENT SOURCES
     input  wire        eng_evt_valid,

@@ -47,8 +47,8 @@ module mst_dma_h2c #(
     output wire [15:0] done_index,
 
     // FINISHED DESCRIPTORS
-    output reg        finish_valid,  // a descriptor of a session inside the block finished
-    output reg  [5:0] finish_session
+    output reg       finish_valid,   // a descriptor of a session inside the block finished
+    output reg [5:0] finish_session
 );
 
   localparam [2:0] S_IDLE = 3'd0;

@@ -16,12 +16,12 @@ module mst_host_count #(
     input wire        dma_dat_error,
 
     // DESCRIPTORS THE DMA FINISHED
-    input wire        dma_desc_finish,
-    input wire [ 5:0] dma_desc_session,
+    input wire       dma_desc_finish,
+    input wire [5:0] dma_desc_session,
 
     // SESSION RESETS BY THE ENGINE
-    input wire        eng_reset_stb,
-    input wire [ 5:0] eng_reset_session,
+    input wire       eng_reset_stb,
+    input wire [5:0] eng_reset_session,
 
     // SESSION COMMANDS
     input wire        reg_req,
@@ -62,8 +62,7 @@ module mst_host_count #(
   wire beat_taken = dma_dat_valid && dma_dat_ready;
   wire reset_header = eng_reset_stb &&
       (eng_reset_session[MST_SESSION_W-1:0] == dma_seg_session[MST_SESSION_W-1:0]);
-  wire reset_current = eng_reset_stb &&
-      (eng_reset_session[MST_SESSION_W-1:0] == seg_session_reg);
+  wire reset_current = eng_reset_stb && (eng_reset_session[MST_SESSION_W-1:0] == seg_session_reg);
   wire last_taken = beat_taken && dma_dat_last && seg_session_valid_reg;
   wire last_stale = seg_stale_reg || reset_current;
   wire segment_kept = last_taken && !seg_error_reg && !dma_dat_error && !last_stale;
