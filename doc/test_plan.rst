@@ -508,6 +508,54 @@ segment-behind-rst              an exact RST from the peer and, back to    reply
                                 closed the session, and must draw
                                 ``<SEQ=ISS><CTL=RST>`` and move
                                 ``RST_SENT``. At least one must be found
+rx-entries-bus-reset            peer segments of 1,460, 1,201 and 999      ``RX_ENTRIES`` after rst_bus,    RST
+                                bytes to one session with host write       entry answered but unseen at
+                                responses 200 edges late, and rst_bus      the reset
+                                raised on the edge of a header's
+                                response and on each of the four edges
+                                after it, at the four cuts inside an
+                                entry of host-rx-bus-reset, and once
+                                with memory that stores a beat at once.
+                                Software keeps its own count of entries
+                                taken, and after each reset takes the
+                                old ring's entries up to ``RX_ENTRIES``
+                                and then programs a new ring, whose
+                                first entry must continue the stream
+                                exactly. Every byte must reach software
+                                once and in order. ``RX_ENTRIES`` must
+                                equal the entries taken whenever nothing
+                                is in flight, keep its value across a
+                                quiet rst_bus and read 0 after rst
+host-descriptors-bus-reset      one descriptor of every completion         ``HOST_DESCRIPTORS`` across      RST
+                                status on session 0, whose records and     rst_bus, failure with a lost
+                                ``HOST_DESCRIPTORS``, ``HOST_SEGMENTS``    record, session reset during a
+                                and ``HOST_BYTES`` must match the model.   payload read
+                                Session 1 is aborted and opened again
+                                while its segment's payload is read
+                                slowly, and the segment must not be sent
+                                or counted. Then three rounds of five
+                                descriptors on session 0, the second
+                                ending with ``BUS_ERROR``, ``TOO_LONG``
+                                or ``BAD_DESC``, with rst_bus raised on
+                                a middle payload beat of the fourth
+                                while every completion record of the
+                                round is still unanswered. Software
+                                must find the failed descriptor from the
+                                three counts, submit the rest again, and
+                                the peer must hold each kept byte once
+                                and none of a failed one. The counts
+                                keep their values across rst_bus and an
+                                abort and clear at both opens
+dma-register-bus-reset          register reads and writes of the DMA       register port in rst_bus,        RST
+                                region accepted one edge before rst_bus    first edge after rst_bus
+                                rises and on its first, a middle and its
+                                last edge must get ``SLVERR`` with read
+                                data 0, and a refused write must not
+                                reach its register. Accesses to the
+                                global and ARP regions in the middle of
+                                rst_bus, and to the DMA region on the
+                                first edge after it, must be answered
+                                normally
 order-conservative-nospec       order-conservative in the build without    ``SPEC_EN`` = 0                  shipped builds
                                 speculation
 order-conservative-noinstr      the same without instrumentation           ``INSTR_EN`` = 0                 shipped builds
@@ -1248,3 +1296,23 @@ handshake ACK did not cover the FIN, and a segment whose summary waited
 while a host abort closed its session got no reset. Back to back behind an
 RST, a minimum frame always found its session already CLOSED at its
 verdict, so only the host abort sweep reaches a waiting summary on that RTL.
+
+``test-top-rx-entries-bus-reset``, ``test-top-host-descriptors-bus-reset``
+and ``test-top-dma-register-bus-reset`` were added for ``RX_ENTRIES``,
+``HOST_DESCRIPTORS``, the count of a segment whose session is reset while it
+is read, and register accesses in rst_bus. We ran the three with seed 1 on
+the RTL before these rules were built, and each fails on the rule that it
+checks:
+
+* ``RX_ENTRIES`` and ``HOST_DESCRIPTORS`` answer ``SLVERR``. With the count
+  read as 0, the receive test lost the entry that was answered just before
+  each reset one to four edges after a header's response (4 entries). The
+  reset on the response's own edge and the cuts inside an entry lost none.
+* The segment of session 1 that was read while the session was aborted and
+  opened again was counted in the new open's ``HOST_SEGMENTS`` and
+  ``HOST_BYTES`` (1 and 1,400, where 0 is expected). The peer's streams and
+  the completion statuses matched the model.
+* The first DMA register read that was waiting for the DMA when rst_bus rose
+  was never answered, and the register port took no access after it.
+  Accesses to the global and ARP regions in rst_bus and to the DMA region on
+  the first edge after it were answered normally.

@@ -311,6 +311,7 @@ module tb_top;
   `include "tests_dma.svh"
   `include "tests_bus_reset.svh"
   `include "tests_release.svh"
+  `include "tests_bus_reset2.svh"
   `include "tests_cover.svh"
 
   // COVER POINTS
@@ -463,6 +464,7 @@ module tb_top;
     if (!found) run_dma(test_name, found);
     if (!found) run_bus_reset(test_name, found);
     if (!found) run_release(test_name, found);
+    if (!found) run_bus_reset2(test_name, found);
     if (!found) run_cover(test_name, found);
 `endif
     if (!found) $fatal(1, "unknown test %s", test_name);

@@ -99,6 +99,11 @@ $(eval $(call dv_top_test,ring-base-align,ring_base_align,0,0,+TX_BASE_LOW_BITS=
 $(eval $(call dv_top_test,syn-ack-fin,syn_ack_fin,0,0,))
 $(eval $(call dv_top_test,segment-behind-rst,segment_behind_rst,0,0,))
 
+# RESET RULES OF THE HOST BUS
+$(eval $(call dv_top_test,rx-entries-bus-reset,rx_entries_bus_reset,0,0,))
+$(eval $(call dv_top_test,host-descriptors-bus-reset,host_descriptors_bus_reset,0,0,+TIMEOUT=1500000))
+$(eval $(call dv_top_test,dma-register-bus-reset,dma_register_bus_reset,0,0,))
+
 # INSTRUMENTATION
 $(eval $(call dv_top_test,instr-counters,instr_counters,1,1,))
 $(eval $(call dv_top_test,instr-timestamps,instr_timestamps,0,0,))
