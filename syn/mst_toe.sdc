@@ -17,6 +17,8 @@ set register_latency {
   mst_timers         {32 73}
   mst_order_ctrl     {61 121}
   mst_rx_fifo        {138 271}
+  mst_patcher        {80 161}
+  mst_seq_acct       {108 219}
 }
 
 # Design name
