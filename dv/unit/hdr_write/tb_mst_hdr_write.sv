@@ -11,6 +11,7 @@ module tb_mst_hdr_write;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic rst_bus = 1'b0;
   always #1.28 clk = ~clk;
 
   int errors = 0;
@@ -65,6 +66,9 @@ module tb_mst_hdr_write;
   logic counter_reg_err = 1'b0;
   logic trace_reg_ack = 1'b0;
   logic [31:0] trace_reg_rdata = '0;
+  logic [31:0] hsc_st_segments = 32'd0;
+  logic [31:0] hsc_st_bytes = 32'd0;
+  logic [31:0] hsc_st_descriptors = 32'd0;
   logic trace_reg_err = 1'b0;
   logic dma_reg_ack = 1'b0;
   logic [31:0] dma_reg_rdata = '0;
