@@ -542,7 +542,7 @@ counts and the ring base alignment got the same review after it landed.
      - ``RX_ENTRIES`` (receive registers, 0x020) counts every step of
        ``RX_PROD`` since ``rst`` and is left by ``rst_bus``. Software reads
        it after ``rst_bus`` and takes the entries up to it from the old ring.
-     - ``test-rx_regs``, top-level tests of the receive rewind
+     - ``test-rx_regs``, ``test-top-rx-entries-bus-reset``
    * - A session is reset and opened again while its host segment is read.
        The open clears the counts, and the last beat then counts the segment
        that the buffer drops in the new connection.
@@ -550,7 +550,8 @@ counts and the ring base alignment got the same review after it landed.
      - The counts take the engine's reset strobe and leave out a segment
        whose session is reset from its header to its last beat, on the same
        edges as the buffer.
-     - ``test-dma``, ``test-session_table``
+     - ``test-dma``, ``test-session_table``,
+       ``test-top-host-descriptors-bus-reset``
    * - Descriptor A fails with ``BUS_ERROR``, B is kept and ``rst_bus``
        drops A's completion record. "Keep the first ``HOST_SEGMENTS``" keeps
        A and sends B again.
@@ -558,17 +559,20 @@ counts and the ring base alignment got the same review after it landed.
      - ``HOST_DESCRIPTORS`` (session registers, 0x70) counts every finished
        descriptor. Software takes the first ``HOST_DESCRIPTORS`` as finished
        and submits the rest again.
-     - ``test-dma``, ``test-session_table``
+     - ``test-dma``, ``test-session_table``,
+       ``test-top-host-descriptors-bus-reset``
    * - The register file pulses its request to the DMA for one edge and
        waits for the answer. The DMA held its answer in reset under
        ``rst_bus``, so an access during ``rst_bus`` was lost and the register
        port hung until ``rst``.
      - high
      - The DMA answers on the edge after every access, reset only by
-       ``rst``. An access sampled or answered while ``rst_bus`` is high gets
-       ``SLVERR`` and reads 0. A checker assertion requires the answer on the
-       next edge.
-     - ``test-dma``, ``test-axil_regs``
+       ``rst``. An access that the port takes, or the DMA samples or
+       answers, while ``rst_bus`` is high gets ``SLVERR`` and reads 0, and
+       one taken by the port then never reaches the DMA. A checker assertion
+       requires the answer on the next edge.
+     - ``test-dma``, ``test-axil_regs``,
+       ``test-top-dma-register-bus-reset``
    * - A receive header write gets an error response. The entry is released
        and covered by ``RX_PROD``, but its header may not be in host memory.
      - low

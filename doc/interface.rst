@@ -605,10 +605,12 @@ offset  access  meaning
 ======  ======  =====================================================================
 
 Every access to the region is answered on the edge after the DMA samples it.
-An access sampled while ``rst_bus`` is high, or answered while it is high,
-gets ``SLVERR``, reads 0 and changes nothing, so the register port never
-waits on a DMA in reset. An access sampled on the first edge after
-``rst_bus`` falls is served as usual.
+An access whose address, or for a write whose data, the port takes on an
+edge on which ``rst_bus`` is high never reaches the DMA and gets ``SLVERR``.
+So does an access that the DMA samples or answers while ``rst_bus`` is high.
+Such an access reads 0 and changes nothing, so the register port never
+waits on a DMA in reset. An access taken on the first edge after ``rst_bus``
+falls is served as usual.
 
 Indices are free-running 16-bit counts, and entry i of a ring of 2^n entries
 is at index i modulo 2^n. A ring's base and size can be written only while

@@ -572,6 +572,7 @@ module mst_toe #(
   ) u_regs (
       .clk               (clk),
       .rst               (rst),
+      .rst_bus           (rst_bus),
       .s_axil_awaddr     (s_axil_awaddr),
       .s_axil_awprot     (s_axil_awprot),
       .s_axil_awvalid    (s_axil_awvalid),

@@ -15,6 +15,7 @@ module mst_axil_regs #(
 ) (
     input  wire             clk,
     input  wire             rst,
+    input  wire             rst_bus,             // the DMA's reset, which refuses its region
     // AXI4-Lite slave
     input  wire [     19:0] s_axil_awaddr,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -196,6 +197,10 @@ module mst_axil_regs #(
   reg               cur_decerr_reg;
   reg [REGIONS-1:0] cur_region_reg;
   reg               req_reg;
+  reg               cur_refused_reg;  // a DMA-region access taken during rst_bus
+  reg               aw_bus_reset_reg;
+  reg               w_bus_reset_reg;
+  reg               ar_bus_reset_reg;
   reg               bvalid_reg;
   reg [        1:0] bresp_reg;
   reg               rvalid_reg;
@@ -227,7 +232,7 @@ module mst_axil_regs #(
   reg [       31:0] cycle_hi_latch_reg;
   reg               mac_staged_reg;  // a low MAC word waits for the high word
   reg [       31:0] mac_lo_staged_reg;
-  reg [       31:0] iss_key_reg                                               [0:3];
+  reg [       31:0] iss_key_reg                                                  [0:3];
 
   // ---------------------------------------------------------------------------
   // AXI CHANNELS
@@ -256,21 +261,24 @@ module mst_axil_regs #(
       ar_held_reg <= 1'b0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
-        aw_held_reg <= 1'b1;
-        aw_addr_reg <= s_axil_awaddr;
+        aw_held_reg      <= 1'b1;
+        aw_addr_reg      <= s_axil_awaddr;
+        aw_bus_reset_reg <= rst_bus;
       end else if (write_done) begin
         aw_held_reg <= 1'b0;
       end
       if (s_axil_wvalid && s_axil_wready) begin
-        w_held_reg <= 1'b1;
-        w_data_reg <= s_axil_wdata;
-        w_strb_reg <= s_axil_wstrb;
+        w_held_reg      <= 1'b1;
+        w_data_reg      <= s_axil_wdata;
+        w_strb_reg      <= s_axil_wstrb;
+        w_bus_reset_reg <= rst_bus;
       end else if (write_done) begin
         w_held_reg <= 1'b0;
       end
       if (s_axil_arvalid && s_axil_arready) begin
-        ar_held_reg <= 1'b1;
-        ar_addr_reg <= s_axil_araddr;
+        ar_held_reg      <= 1'b1;
+        ar_addr_reg      <= s_axil_araddr;
+        ar_bus_reset_reg <= rst_bus;
       end else if (read_done) begin
         ar_held_reg <= 1'b0;
       end
@@ -295,6 +303,11 @@ module mst_axil_regs #(
     start_region[R_DMA]      = (start_addr & MASK_64K) == MST_REG_DMA;
     start_region[R_RX]       = (start_addr & MASK_4K) == MST_REG_RX;
   end
+
+  // An access to the DMA region taken while rst_bus is high never reaches the DMA, because the
+  // DMA could sample it after rst_bus falls and act on it.
+  wire start_bus_reset = start_write ? (aw_bus_reset_reg || w_bus_reset_reg) : ar_bus_reset_reg;
+  wire start_refused = start_region[R_DMA] && PRESENT[R_DMA] && start_bus_reset;
 
   // ---------------------------------------------------------------------------
   // REGION ANSWERS
@@ -530,35 +543,37 @@ module mst_axil_regs #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg      <= ST_IDLE;
-      last_write_reg <= 1'b0;
-      cur_we_reg     <= 1'b0;
-      cur_global_reg <= 1'b0;
-      cur_decerr_reg <= 1'b0;
-      cur_region_reg <= {REGIONS{1'b0}};
-      req_reg        <= 1'b0;
-      bvalid_reg     <= 1'b0;
-      bresp_reg      <= MST_RESP_OKAY;
-      rvalid_reg     <= 1'b0;
-      rresp_reg      <= MST_RESP_OKAY;
-      rdata_reg      <= 32'd0;
+      state_reg       <= ST_IDLE;
+      last_write_reg  <= 1'b0;
+      cur_we_reg      <= 1'b0;
+      cur_global_reg  <= 1'b0;
+      cur_decerr_reg  <= 1'b0;
+      cur_region_reg  <= {REGIONS{1'b0}};
+      req_reg         <= 1'b0;
+      cur_refused_reg <= 1'b0;
+      bvalid_reg      <= 1'b0;
+      bresp_reg       <= MST_RESP_OKAY;
+      rvalid_reg      <= 1'b0;
+      rresp_reg       <= MST_RESP_OKAY;
+      rdata_reg       <= 32'd0;
     end else begin
       req_reg <= 1'b0;
       case (state_reg)
         ST_IDLE: begin
           if (start) begin
-            state_reg      <= ST_ACCESS;
-            last_write_reg <= start_write;
-            cur_we_reg     <= start_write;
-            cur_addr_reg   <= start_addr;
-            cur_global_reg <= start_global;
-            cur_decerr_reg <= !start_global && start_region == {REGIONS{1'b0}};
-            cur_region_reg <= start_region;
-            req_reg        <= |(start_region & PRESENT);
+            state_reg       <= ST_ACCESS;
+            last_write_reg  <= start_write;
+            cur_we_reg      <= start_write;
+            cur_addr_reg    <= start_addr;
+            cur_global_reg  <= start_global;
+            cur_decerr_reg  <= !start_global && start_region == {REGIONS{1'b0}};
+            cur_region_reg  <= start_region;
+            cur_refused_reg <= start_refused;
+            req_reg         <= |(start_region & PRESENT) && !start_refused;
           end
         end
         ST_ACCESS: begin
-          if (!cur_external || ext_ack) begin
+          if (!cur_external || cur_refused_reg || ext_ack) begin
             state_reg  <= ST_RESP;
             bvalid_reg <= cur_we_reg;
             rvalid_reg <= !cur_we_reg;
@@ -572,6 +587,9 @@ module mst_axil_regs #(
               rdata_reg <= global_error ? 32'd0 : global_rdata;
               bresp_reg <= global_error ? MST_RESP_SLVERR : MST_RESP_OKAY;
               rresp_reg <= global_error ? MST_RESP_SLVERR : MST_RESP_OKAY;
+            end else if (cur_refused_reg) begin
+              bresp_reg <= MST_RESP_SLVERR;
+              rresp_reg <= MST_RESP_SLVERR;
             end else if (cur_external) begin
               rdata_reg <= ext_rdata;
               bresp_reg <= ext_err ? MST_RESP_SLVERR : MST_RESP_OKAY;

@@ -86,6 +86,7 @@ module tb_mst_axil_regs;
   ) u_dut (
       .clk               (clk),
       .rst               (rst),
+      .rst_bus           (1'b0),
       .s_axil_awaddr     (awaddr),
       .s_axil_awprot     (3'b000),
       .s_axil_awvalid    (awvalid && target == 0),
@@ -174,6 +175,7 @@ module tb_mst_axil_regs;
   ) u_lean (
       .clk               (clk),
       .rst               (rst),
+      .rst_bus           (1'b0),
       .s_axil_awaddr     (awaddr),
       .s_axil_awprot     (3'b000),
       .s_axil_awvalid    (awvalid && target == 1),
