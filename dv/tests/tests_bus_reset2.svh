@@ -583,7 +583,8 @@ task automatic desc_all_statuses(int s);
 endtask
 
 // Session 1 is aborted and opened again while the payload of its segment is read slowly. The
-// segment must not be sent nor counted, and its descriptor finishes after the open.
+// segment must not be sent nor counted in either connection's counts, although its descriptor
+// finishes after the open.
 task automatic desc_reset_while_read();
   bytes_t payload;
   bit [63:0] middle, address;
@@ -609,14 +610,9 @@ task automatic desc_reset_while_read();
   session_open(1, 32'h6a00_0000);
   if (watch_last_seen) tb_error("the last payload beat came before the session was open again, so the case was not reached");
 
-  // the descriptor finishes after the open, so it belongs to the new count
-  begin
-    desc_t d;
-    d = desc_list[1][$];
-    desc_list[1].delete();
-    desc_list[1].push_back(d);
-    foreach (desc_pending[j]) if (desc_pending[j].session == 1) desc_pending[j].position = 0;
-  end
+  // the descriptor belongs to the connection before the open, so the new counts leave it out
+  desc_list[1].delete();
+  foreach (desc_pending[j]) if (desc_pending[j].session == 1) desc_pending[j].position = 1 << 20;
   host_mem.rvalid_percent = 100;
   wait_tx_consumed();
   keep_wire_quiet();
@@ -842,6 +838,11 @@ task automatic test_dma_register_bus_reset();
   port_case("write on the first edge of rst_bus", 1'b1, 0, REG_TX_BASE_LO, 32'h0009_abc0, 32'd0, 1'b1);
   port_case("write in the middle of rst_bus", 1'b1, 3, REG_TX_BASE_LO, 32'h0009_abc0, 32'd0, 1'b1);
   port_case("write on the last edge of rst_bus", 1'b1, PORT_HOLD - 1, REG_TX_BASE_LO, 32'h0009_abc0, 32'd0, 1'b1);
+
+  // the block still opens a session after the refused accesses
+  host_init();
+  session_setup(0, 1'b0, 1'b0, 1'b0);
+  session_open(0, 32'h6c00_0000);
 endtask
 
 task automatic run_bus_reset2(input string name, output bit found);
