@@ -67,12 +67,13 @@ equiv_run = rm -rf $(2) && mkdir -p $(2)/in && cp $(3) $(2)/in/net.v && \
 	  echo "coarse_cells: true"; echo "hints: ['in/stages']"; } >$(2)/job.yaml && \
 	($(call equiv_check,$(2)))
 
-# $(call equiv_unhinted,TOP,WORK_DIR,NETLIST,SYNTH_DIR): NETLIST against the reference that SYNTH_DIR
-# holds from other sources, with no stages, because those name the nets of another netlist
-equiv_unhinted = rm -rf $(2) && mkdir -p $(2)/in && cp $(3) $(2)/in/net.v && \
-	cp $(4)/ref.v $(4)/ref.v.boxes $(2)/in/ && \
-	{ $(call equiv_job,['in/ref.v'$(,) 'in/ref.v.boxes'],$(1)); echo "golden_x: free"; \
-	  echo "coarse_cells: true"; } >$(2)/job.yaml && \
+# $(call equiv_from_reset,TOP,WORK_DIR,GOLDEN_NETLIST,NETLIST,SYNTH_DIR): two netlists of the same
+# unit from different RTL, compared from two edges of rst, because the newer RTL may hold fewer
+# registers
+equiv_from_reset = rm -rf $(2) && mkdir -p $(2)/in && cp $(3) $(2)/in/ref.v && cp $(4) $(2)/in/net.v && \
+	cp $(5)/ref.v.boxes $(2)/in/ && \
+	{ $(call equiv_job,['in/ref.v'$(,) 'in/ref.v.boxes'],$(1)); echo "reset: {rst: 1}"; \
+	  echo "reset_cycles: 2"; } >$(2)/job.yaml && \
 	($(call equiv_check,$(2)))
 
 # $(call equiv_netlists,TOP,WORK_DIR,GOLDEN_NETLIST,NETLIST,SYNTH_DIR): a routed netlist against the
