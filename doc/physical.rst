@@ -33,9 +33,9 @@ target                  what it does
                         sign-off figures below, and proves the routed netlist
                         equal to the synthesized one and that to the RTL.
 ``equiv-split-<unit>``  Proves a unit that was split into modules equal to the
-                        same unit at the commit ``SPLIT_BASE``. The netlist of
-                        the old RTL is proved against the old RTL, then against
-                        the new RTL.
+                        same unit at the commit ``SPLIT_BASE``. Each netlist is
+                        proved against its own RTL, then the old netlist
+                        against the new one from two edges of ``rst``.
 ``make gate``           Runs the synthesized ``mst_mac_tx`` and the synthesized
                         whole block from unknown state through reset in the
                         simulator, with the kit's cell models, the macro

@@ -76,8 +76,9 @@ equiv-nospec-%: synth-nospec-%
 	$(call equiv_run,$*,$(SYN_DIR)/nospec/$*/equiv,$(SYN_DIR)/nospec/$*/$*.v,$(SYN_DIR)/nospec/$*)
 
 # SPLIT PROOFS
-# A unit that was split into modules is proved equal to the same unit at SPLIT_BASE. The netlist of the
-# old RTL is proved against the old RTL, then against the new one.
+# A unit that was split into modules is proved equal to the same unit at SPLIT_BASE in three steps:
+# each netlist against its own RTL, then the old netlist against the new one from reset. Renamed
+# hierarchy leaves the checker no names to pair the old netlist with the new RTL directly.
 SPLIT_DIR := $(BUILD)/split
 
 equiv-split-%:
@@ -87,7 +88,8 @@ equiv-split-%:
 	$(MAKE) --no-print-directory -C $(SPLIT_DIR)/$*/base BUILD=build synth-$*
 	$(call synth_run,$*,$(SPLIT_DIR)/$*/new,$(SYN_SDC))
 	$(call equiv_run,$*,$(SPLIT_DIR)/$*/equiv_base,$(SPLIT_DIR)/$*/base/build/syn/$*/$*.v,$(SPLIT_DIR)/$*/base/build/syn/$*)
-	$(call equiv_unhinted,$*,$(SPLIT_DIR)/$*/equiv_new,$(SPLIT_DIR)/$*/base/build/syn/$*/$*.v,$(SPLIT_DIR)/$*/new)
+	$(call equiv_run,$*,$(SPLIT_DIR)/$*/equiv_new,$(SPLIT_DIR)/$*/new/$*.v,$(SPLIT_DIR)/$*/new)
+	$(call equiv_from_reset,$*,$(SPLIT_DIR)/$*/equiv_split,$(SPLIT_DIR)/$*/new/$*.v,$(SPLIT_DIR)/$*/base/build/syn/$*/$*.v,$(SPLIT_DIR)/$*/new)
 
 # GATE-LEVEL RESET CHECK
 GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
