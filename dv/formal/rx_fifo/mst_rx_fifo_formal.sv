@@ -1,10 +1,13 @@
-// Formal harness of mst_rx_fifo with 128 rows, two slots and one tracked payload byte.
 module mst_rx_fifo_formal #(
     parameter integer ROWS = 128,
     parameter integer SLOTS = 2,
     parameter integer SEGMENT_MAX = 2047,
+    parameter integer SEGMENT_LIMIT = 1460,  // trim and length of a committed range
+    parameter integer ENTRIES = 8,  // allocations the harness remembers, a power of two
+    parameter integer SEQ_W = 4,  // low sequence bits the engine may set
     parameter integer BEAT_CHECKS = 1,  // C2H beats against the records
-    parameter integer BYTE_CHECKS = 1   // the kept byte in its beat
+    parameter integer BYTE_CHECKS = 1,  // the kept byte in its beat
+    parameter integer HELPERS = 0  // invariants of the read pipeline for the induction
 ) (
     input wire                                     clk,
     input wire                                     rst,
@@ -31,8 +34,10 @@ module mst_rx_fifo_formal #(
   localparam integer ROW_W = $clog2(ROWS);
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer LEN_W = $clog2(SEGMENT_MAX + 1);
-  localparam integer ENTRIES = 8;  // allocations the harness remembers
-  localparam integer ENTRY_W = 3;
+  localparam integer SEG_ROWS_W = $clog2((SEGMENT_MAX + 31) / 32 + 1);
+  localparam integer ENTRY_W = $clog2(ENTRIES);
+  localparam integer INDEX_W = SEG_ROWS_W + 5 > LEN_W + 1 ? SEG_ROWS_W + 5 : LEN_W + 1;
+  localparam integer BEAT_W = LEN_W - 4;
 
   wire [        ROW_W:0] rxf_free_rows;
   wire                   rxf_slot_free;
@@ -63,7 +68,7 @@ module mst_rx_fifo_formal #(
   reg [ROW_W:0] used_rows = 0;
 
   reg [ROW_W:0] e_base[0:ENTRIES-1];
-  reg [6:0] e_rows[0:ENTRIES-1];
+  reg [SEG_ROWS_W-1:0] e_rows[0:ENTRIES-1];
   reg [ENTRIES-1:0] e_pub = 0;
   reg [ENTRIES-1:0] e_decided = 0;
   reg [ENTRIES-1:0] e_deliver = 0;
@@ -71,10 +76,10 @@ module mst_rx_fifo_formal #(
   reg [ENTRIES-1:0] e_answered = 0;
   reg [LEN_W-1:0] e_trim[0:ENTRIES-1];
   reg [LEN_W-1:0] e_len[0:ENTRIES-1];
-  reg [3:0] e_seq[0:ENTRIES-1];
+  reg [SEQ_W-1:0] e_seq[0:ENTRIES-1];
   reg [1:0] e_session[0:ENTRIES-1];
   reg [ENTRIES-1:0] e_has_track = 0;
-  reg [11:0] e_track_index[0:ENTRIES-1];
+  reg [INDEX_W-1:0] e_track_index[0:ENTRIES-1];
   reg [7:0] e_track_byte[0:ENTRIES-1];
 
   // latest allocation of a slot
@@ -127,8 +132,8 @@ module mst_rx_fifo_formal #(
       assume (dut.u_ram.track_addr == dut.u_ram.track_addr_reg);
       assume (dut.u_ram.track_lane == dut.u_ram.track_lane_reg);
     end
-    if (prs_rxf_wr_valid) assume ({3'd0, prs_rxf_wr_offset} < rxf_free_rows);
-    if (prs_rxf_alloc_valid) assume (rxf_slot_free && {3'd0, prs_rxf_alloc_rows} <= rxf_free_rows);
+    if (prs_rxf_wr_valid) assume (prs_rxf_wr_offset < rxf_free_rows);
+    if (prs_rxf_alloc_valid) assume (rxf_slot_free && prs_rxf_alloc_rows <= rxf_free_rows);
     if (prs_rxf_pub_valid) begin
       assume (pub_live && !e_pub[pub_e] && !e_decided[pub_e]);
     end
@@ -139,13 +144,14 @@ module mst_rx_fifo_formal #(
     if (rst_bus) assume (!rxf_c2h_ready);
     if (decide) begin
       assume (dec_live && e_pub[dec_e] && !e_decided[dec_e]);
-      // A segment payload is at most 1,460 bytes, and the unit sums trim and length in 11 bits.
+      // A segment payload is at most SEGMENT_LIMIT bytes, and the unit sums trim and length in
+      // LEN_W bits.
       if (eng_rxc_commit && eng_rxc_len != 0) begin
         assume ({1'b0, eng_rxc_trim_front} + {1'b0, eng_rxc_len} <= {e_rows[dec_e], 5'd0});
-        assume ({1'b0, eng_rxc_trim_front} + {1'b0, eng_rxc_len} <= 1460);
+        assume ({1'b0, eng_rxc_trim_front} + {1'b0, eng_rxc_len} <= SEGMENT_LIMIT);
       end
     end
-    assume (eng_rxc_seq[31:4] == 0);
+    assume (eng_rxc_seq[31:SEQ_W] == 0);
     assume (prs_rxf_pub_session[5:2] == 0);
   end
 
@@ -157,7 +163,8 @@ module mst_rx_fifo_formal #(
   wire beat = rxf_c2h_valid && rxf_c2h_ready;
   wire [ENTRY_W:0] live_count = alloc_n - retire_n;
   wire [ENTRY_W:0] kept_count = alloc_n - out_n;
-  reg [7:0] out_beat = 0;
+  wire [ENTRIES-1:0] alloc_bit = prs_rxf_alloc_valid ? ENTRIES'(1) << alloc_n[ENTRY_W-1:0] : 0;
+  reg [BEAT_W-1:0] out_beat = 0;
 
   // Discarded allocations ahead of the output are passed over, as the head does.
   reg [ENTRY_W:0] exp_n;
@@ -195,7 +202,7 @@ module mst_rx_fifo_formal #(
         e_sent[alloc_n[ENTRY_W-1:0]] <= 1'b0;
         e_answered[alloc_n[ENTRY_W-1:0]] <= 1'b0;
         e_has_track[alloc_n[ENTRY_W-1:0]] <= track_rel < prs_rxf_alloc_rows;
-        e_track_index[alloc_n[ENTRY_W-1:0]] <= {track_rel[6:0], track_lane};
+        e_track_index[alloc_n[ENTRY_W-1:0]] <= INDEX_W'({track_rel[SEG_ROWS_W-1:0], track_lane});
         e_track_byte[alloc_n[ENTRY_W-1:0]] <= track_write ? write_byte : track_value;
         alloc_n <= alloc_n + 1'b1;
         wr_base <= wr_base + prs_rxf_alloc_rows;
@@ -214,7 +221,7 @@ module mst_rx_fifo_formal #(
         e_deliver[dec_e] <= eng_rxc_commit && eng_rxc_len != 0;
         e_trim[dec_e]    <= eng_rxc_trim_front;
         e_len[dec_e]     <= eng_rxc_len;
-        e_seq[dec_e]     <= eng_rxc_seq[3:0];
+        e_seq[dec_e]     <= eng_rxc_seq[SEQ_W-1:0];
       end
       if (dma_rxf_release) e_answered[answer_e] <= 1'b1;
       if (retire) retire_n <= retire_n + 1'b1;
@@ -222,8 +229,10 @@ module mst_rx_fifo_formal #(
       else if (read_step) read_n <= read_n + 1'b1;
       used_rows <= used_rows + (prs_rxf_alloc_valid ? prs_rxf_alloc_rows : 0) -
           (retire ? e_rows[retire_e] : 0);
+      // A bus reset forgets the beats of every entry not yet answered. It can meet an allocation,
+      // whose bit must stay clear.
       if (rst_bus) begin
-        e_sent   <= e_sent & e_answered;
+        e_sent   <= e_sent & e_answered & ~alloc_bit;
         out_beat <= 0;
       end else if (beat && rxf_c2h_last) begin
         e_sent[exp_e] <= 1'b1;
@@ -243,10 +252,11 @@ module mst_rx_fifo_formal #(
   wire exp_last = out_beat == exp_last_beat;
   wire [LEN_W-1:0] exp_rem = exp_len - {out_beat, 4'd0};
   wire [15:0] exp_keep = exp_last ? ~(16'hffff << exp_rem[4:0]) : 16'hffff;
-  wire [11:0] track_offset = e_track_index[exp_e] - {1'b0, e_trim[exp_e]};
-  wire track_in_beat = e_has_track[exp_e] && e_track_index[exp_e] >= {1'b0, e_trim[exp_e]} &&
-      e_track_index[exp_e] < {1'b0, e_trim[exp_e]} + {1'b0, exp_len} &&
-      track_offset[11:4] == out_beat;
+  wire [INDEX_W-1:0] exp_trim = INDEX_W'(e_trim[exp_e]);
+  wire [INDEX_W-1:0] track_offset = e_track_index[exp_e] - exp_trim;
+  wire track_in_beat = e_has_track[exp_e] && e_track_index[exp_e] >= exp_trim &&
+      e_track_index[exp_e] < exp_trim + INDEX_W'(exp_len) &&
+      track_offset[INDEX_W-1:4] == INDEX_W'(out_beat);
   wire [7:0] beat_byte = rxf_c2h_data[{track_offset[3:0], 3'b000}+:8];
 
   // PROPERTIES
@@ -273,7 +283,7 @@ module mst_rx_fifo_formal #(
         assert (retire_n != alloc_n);
         assert (e_decided[retire_e]);
       end
-      if (BEAT_CHECKS != 0) assert (kept_count <= 7);
+      if (BEAT_CHECKS != 0) assert (kept_count <= SLOTS);
 
       // pointers of the unit against the records
       assert (wr_base == dut.wr_ptr_reg);
@@ -332,7 +342,7 @@ module mst_rx_fifo_formal #(
         assert (exp_n != alloc_n);
         assert (e_decided[exp_e] && e_deliver[exp_e]);
         assert (rxf_c2h_session == {4'd0, e_session[exp_e]});
-        assert (rxf_c2h_seq == {28'd0, e_seq[exp_e]});
+        assert (rxf_c2h_seq == 32'(e_seq[exp_e]));
         assert (rxf_c2h_len == exp_len);
         assert (rxf_c2h_last == exp_last);
         assert (rxf_c2h_keep == exp_keep);
@@ -341,11 +351,292 @@ module mst_rx_fifo_formal #(
     end
   end
 
+  // READ PIPELINE
+  // Each row in the read pipeline is matched to the records, from the read issue through the RAM,
+  // the row queue and the hold register to the output register. These invariants make the beat
+  // checks inductive.
+  wire [2:0] desc_count = dut.u_desc_queue.count_reg;
+  wire [1:0] desc_head = dut.u_desc_queue.g_flops.rd_ptr_reg;
+  wire [1:0] desc_tail = dut.u_desc_queue.wr_ptr_reg;
+  wire [2:0] row_count = dut.u_row_queue.count_reg;
+  wire [1:0] row_head = dut.u_row_queue.g_flops.rd_ptr_reg;
+  wire [1:0] row_tail = dut.u_row_queue.wr_ptr_reg;
+  wire issue_active = dut.issue_active_reg;
+  wire inflight = dut.inflight_reg;
+  wire out_valid = dut.out_valid_reg;
+  wire out_last = dut.out_last_reg;
+  wire hold_valid = dut.hold_valid_reg;
+  wire seg_started = dut.seg_started_reg;
+
+  reg [ENTRY_W:0] desc_entry[0:3];  // entry of each descriptor in the queue
+  always @(posedge clk) begin
+    if (dut.read_start && dut.desc_ready) desc_entry[desc_tail] <= read_n;
+  end
+
+  function automatic [ROW_W:0] first_row(input [ENTRY_W-1:0] e);
+    first_row = (ROW_W + 1)'(e_trim[e] >> 5);
+  endfunction
+
+  function automatic [LEN_W-1:0] final_byte(input [ENTRY_W-1:0] e);
+    final_byte = e_trim[e] + e_len[e] - 1'b1;
+  endfunction
+
+  function automatic [ROW_W:0] last_row(input [ENTRY_W-1:0] e);
+    last_row = (ROW_W + 1)'(final_byte(e) >> 5);
+  endfunction
+
+  function automatic [ROW_W+1:0] last_half(input [ENTRY_W-1:0] e);
+    last_half = (ROW_W + 2)'(final_byte(e) >> 4);
+  endfunction
+
+  function automatic [257:0] row_expect(input [ENTRY_W-1:0] e, input [ROW_W:0] row);
+    reg [255:0] data;
+    reg [LEN_W-1:0] last;
+    begin
+      data = 256'd0;
+      last = final_byte(e);
+      if (e_has_track[e] && (ROW_W + 1)'(e_track_index[e] >> 5) == row)
+        data[{e_track_index[e][4:0], 3'b000}+:8] = e_track_byte[e];
+      row_expect = {
+        !(row == last_row(e) && !last[4]), !(row == first_row(e) && e_trim[e][4]), data
+      };
+    end
+  endfunction
+
+  // entries strictly between first and last are discarded
+  function automatic discards_between(input [ENTRY_W:0] first, input [ENTRY_W:0] last);
+    reg [ENTRY_W:0] n;
+    integer m;
+    begin
+      discards_between = 1'b1;
+      for (m = 1; m <= SLOTS; m = m + 1) begin
+        n = first + m[ENTRY_W:0];
+        if (n - retire_n < last - retire_n)
+          if (!e_decided[n[ENTRY_W-1:0]] || e_deliver[n[ENTRY_W-1:0]]) discards_between = 1'b0;
+      end
+    end
+  endfunction
+
+  wire [ENTRY_W:0] head_n = desc_entry[desc_head];
+  wire [ENTRY_W-1:0] head_e = head_n[ENTRY_W-1:0];
+  wire [LEN_W-1:0] head_beats = out_valid ? (out_last ? 0 : LEN_W'(out_beat) + 1'b1) :
+      LEN_W'(out_beat);
+  wire [ROW_W+1:0] hold_half = (ROW_W + 2)'(e_trim[head_e] >> 4) + (ROW_W + 2)'(head_beats);
+  wire [ROW_W+1:0] next_half = hold_half + hold_valid;
+  wire next_in_head = desc_count != 0 && next_half <= last_half(head_e);
+  wire [257:0] hold_row = row_expect(head_e, hold_half[ROW_W+1:1]);
+  wire [127:0] hold_expect = hold_half[0] ? hold_row[255:128] : hold_row[127:0];
+  wire lo_taken_expect = next_in_head && next_half[0] &&
+      !(next_half[ROW_W+1:1] == first_row(head_e) && e_trim[head_e][4]);
+
+  // Walk the rows of the queued segments from the next half to the read issue.
+  reg [2:0] walk_desc;
+  reg [ROW_W:0] walk_row;
+  reg walk_rows_ok;
+  reg walk_end_ok;
+  reg [ENTRY_W:0] walk_n;
+  reg [257:0] pipe_row;
+  integer w;
+  always @(*) begin
+    walk_rows_ok = 1'b1;
+    walk_desc = 3'd0;
+    walk_n = head_n;
+    walk_row = next_half[ROW_W+1:1];
+    if (!next_in_head) begin
+      walk_desc = desc_count == 0 ? 3'd0 : 3'd1;
+      walk_n = desc_entry[desc_head+2'd1];
+      walk_row = first_row(walk_n[ENTRY_W-1:0]);
+    end
+    for (w = 0; w < 5; w = w + 1) begin
+      if (w[2:0] < row_count + inflight) begin
+        if (w[2:0] < row_count) pipe_row = dut.u_row_queue.g_flops.mem_reg[row_head+w[1:0]];
+        else pipe_row = {dut.inflight_hi_reg, dut.inflight_lo_reg, dut.u_ram.rd_data_reg};
+        walk_n = desc_entry[desc_head+walk_desc[1:0]];
+        if (walk_desc >= desc_count) walk_rows_ok = 1'b0;
+        else if (pipe_row != row_expect(walk_n[ENTRY_W-1:0], walk_row)) walk_rows_ok = 1'b0;
+        if (walk_desc < desc_count) begin
+          if (walk_row == last_row(walk_n[ENTRY_W-1:0])) begin
+            walk_desc = walk_desc + 1'b1;
+            walk_n = desc_entry[desc_head+walk_desc[1:0]];
+            walk_row = first_row(walk_n[ENTRY_W-1:0]);
+          end else begin
+            walk_row = walk_row + 1'b1;
+          end
+        end
+      end
+    end
+    if (issue_active)
+      walk_end_ok = walk_desc + 1'b1 == desc_count &&
+          walk_row == dut.issue_row_reg - dut.read_row_reg;
+    else walk_end_ok = walk_desc == desc_count;
+  end
+
+  reg [ENTRY_W:0] desc_n;
+  reg [ENTRY_W:0] desc_next_n;
+  reg [ENTRY_W:0] helper_n;
+  reg [LEN_W:0] helper_span;
+  reg [LEN_W-1:0] read_last;
+  integer d;
+  always @(posedge clk) begin
+    if (HELPERS != 0 && past_valid && !rst) begin
+      // queues
+      assert (desc_count <= 4 && row_count + inflight <= 4);
+      assert (dut.u_desc_queue.full_reg == (desc_count == 4));
+      assert (dut.u_desc_queue.free_reg == 3'd4 - desc_count);
+      assert (dut.u_desc_queue.g_flops.m_valid_reg == (desc_count != 0));
+      assert (desc_tail == desc_head + desc_count[1:0]);
+      assert (dut.u_row_queue.full_reg == (row_count == 4));
+      assert (dut.u_row_queue.free_reg == 3'd4 - row_count);
+      assert (dut.u_row_queue.g_flops.m_valid_reg == (row_count != 0));
+      assert (row_tail == row_head + row_count[1:0]);
+
+      // live entries against the slots and the RAM
+      for (d = 0; d < SLOTS; d = d + 1) begin
+        helper_n = retire_n + d[ENTRY_W:0];
+        if (d[ENTRY_W:0] < live_count) begin
+          assert (e_has_track[helper_n[ENTRY_W-1:0]] ==
+              ((track_addr - e_base[helper_n[ENTRY_W-1:0]][ROW_W-1:0]) <
+               ROW_W'(e_rows[helper_n[ENTRY_W-1:0]])));
+          assert (e_track_index[helper_n[ENTRY_W-1:0]] == INDEX_W'({
+              SEG_ROWS_W'(track_addr - e_base[helper_n[ENTRY_W-1:0]][ROW_W-1:0]), track_lane}));
+          if (e_has_track[helper_n[ENTRY_W-1:0]])
+            assert (track_value == e_track_byte[helper_n[ENTRY_W-1:0]]);
+          if (helper_n - retire_n >= out_n - retire_n) assert (!e_sent[helper_n[ENTRY_W-1:0]]);
+          if (dut.rewind_wait_reg && e_sent[helper_n[ENTRY_W-1:0]])
+            assert (e_answered[helper_n[ENTRY_W-1:0]]);
+          if (e_decided[helper_n[ENTRY_W-1:0]] && e_deliver[helper_n[ENTRY_W-1:0]]) begin
+            helper_span = {1'b0, e_trim[helper_n[ENTRY_W-1:0]]} +
+                {1'b0, e_len[helper_n[ENTRY_W-1:0]]};
+            assert (e_len[helper_n[ENTRY_W-1:0]] != 0);
+            assert (helper_span <= SEGMENT_LIMIT);
+            assert (helper_span <= {e_rows[helper_n[ENTRY_W-1:0]], 5'd0});
+            assert (dut.slot_trim_reg[helper_n[SLOT_W-1:0]] == e_trim[helper_n[ENTRY_W-1:0]]);
+            assert (dut.slot_len_reg[helper_n[SLOT_W-1:0]] == e_len[helper_n[ENTRY_W-1:0]]);
+            assert (dut.slot_seq_reg[helper_n[SLOT_W-1:0]] == 32'(e_seq[helper_n[ENTRY_W-1:0]]));
+            assert (e_pub[helper_n[ENTRY_W-1:0]]);
+          end
+          if (e_pub[helper_n[ENTRY_W-1:0]])
+            assert (dut.slot_session_reg[helper_n[SLOT_W-1:0]] ==
+                6'(e_session[helper_n[ENTRY_W-1:0]]));
+        end
+      end
+
+      // descriptors in entry order, read or being read, not yet sent
+      for (d = 0; d < 4; d = d + 1) begin
+        if (d[2:0] < desc_count) begin
+          desc_n = desc_entry[desc_head+d[1:0]];
+          assert (desc_n - retire_n < live_count);
+          assert (e_decided[desc_n[ENTRY_W-1:0]] && e_deliver[desc_n[ENTRY_W-1:0]]);
+          assert (!e_sent[desc_n[ENTRY_W-1:0]] && !e_answered[desc_n[ENTRY_W-1:0]]);
+          assert (dut.u_desc_queue.g_flops.mem_reg[desc_head+d[1:0]] == {
+              e_len[desc_n[ENTRY_W-1:0]], e_trim[desc_n[ENTRY_W-1:0]][3:0],
+              6'(e_session[desc_n[ENTRY_W-1:0]]), 32'(e_seq[desc_n[ENTRY_W-1:0]])});
+          if (d[2:0] + 1'b1 < desc_count) begin
+            desc_next_n = desc_entry[desc_head+d[1:0]+2'd1];
+            assert (desc_n - retire_n < desc_next_n - retire_n);
+            assert (discards_between(desc_n, desc_next_n));
+          end
+        end
+      end
+      desc_n = desc_entry[desc_tail-2'd1];
+      if (issue_active) begin
+        assert (desc_count != 0 && desc_n == read_n);
+      end else if (desc_count != 0) begin
+        assert (desc_n - retire_n < read_n - retire_n);
+        assert (discards_between(desc_n, read_n));
+      end
+
+      // read issue
+      if (issue_active) begin
+        read_last = final_byte(read_e);
+        assert (!dut.rewind_wait_reg);
+        assert (dut.issue_row_reg - dut.read_row_reg >= first_row(read_e));
+        assert (dut.issue_row_reg - dut.read_row_reg <= last_row(read_e));
+        assert (dut.issue_last_row_reg == dut.read_row_reg + last_row(read_e));
+        assert (dut.issue_first_odd_reg == e_trim[read_e][4]);
+        assert (dut.issue_last_odd_reg == read_last[4]);
+        assert (dut.issue_first_row_reg ==
+            (dut.issue_row_reg - dut.read_row_reg == first_row(read_e)));
+      end
+      if (dut.rewind_wait_reg)
+        assert (desc_count == 0 && row_count == 0 && !inflight && !issue_active && !out_valid);
+
+      // output position inside the live entries
+      assert (out_n - retire_n <= live_count);
+      assert (exp_n - retire_n <= live_count);
+      if (out_n - retire_n > read_n - retire_n) assert (discards_between(read_n - 1'b1, out_n));
+
+      // beat alignment and output register
+      if (out_valid) begin
+        assert (exp_n - retire_n < read_n - retire_n || exp_n == read_n && issue_active);
+        assert (!e_sent[exp_e] && !e_answered[exp_e]);
+      end
+      if (out_valid && out_last) begin
+        assert (!seg_started && !hold_valid);
+        assert (exp_n - retire_n < read_n - retire_n);
+        if (desc_count != 0) begin
+          assert (exp_n - retire_n < head_n - retire_n);
+          assert (discards_between(exp_n, head_n));
+        end
+      end else if (desc_count != 0) begin
+        assert (head_n == exp_n);
+        assert (seg_started == (head_beats != 0));
+        assert ({head_beats, 4'd0} < {1'b0, e_len[head_e]});
+        if (seg_started) assert (dut.rem_reg == e_len[head_e] - {head_beats, 4'd0});
+      end else begin
+        assert (!out_valid && out_beat == 0 && !seg_started);
+      end
+      // A bus reset empties the pipeline and leaves the read position until the rewind.
+      if (desc_count == 0 && !dut.rewind_wait_reg) begin
+        if (out_valid) assert (discards_between(exp_n, read_n));
+        else assert (exp_n - retire_n >= read_n - retire_n);
+      end
+      if (hold_valid) begin
+        assert (desc_count != 0 && hold_half <= last_half(head_e));
+        assert (dut.hold_reg == hold_expect);
+      end
+      assert (dut.lo_taken_reg == lo_taken_expect);
+      if (dut.lo_taken_reg) assert (row_count != 0);
+      assert (walk_rows_ok);
+      assert (walk_end_ok);
+    end
+  end
+
   // COVER
+  reg [BEAT_W:0] prior_beats = 0;  // beats of the last segment taken whole
+  reg [3:0] segments_out = 0;
+  reg replay = 1'b0;  // a bus reset came in the middle of a segment
+  always @(posedge clk) begin
+    if (rst) begin
+      prior_beats  <= 0;
+      segments_out <= 0;
+      replay       <= 1'b0;
+    end else begin
+      if (beat && rxf_c2h_last) begin
+        prior_beats <= (BEAT_W + 1)'(out_beat) + 1'b1;
+        if (segments_out != 4'hf) segments_out <= segments_out + 1'b1;
+      end
+      if (rst_bus && out_beat != 0) replay <= 1'b1;
+    end
+  end
+
+  wire [ROW_W:0] exp_end = {1'b0, e_base[exp_e][ROW_W-1:0]} + (ROW_W + 1)'(e_rows[exp_e]);
+
+  // The reduced size reaches four beats and the ring wrap within the cover depth.
+  localparam integer SHORT_SEGMENTS = SEGMENT_MAX < 128;
+
   always @(posedge clk) begin
     if (past_valid && !rst) begin
-      cover (beat && rxf_c2h_last && track_in_beat && out_beat == 2);
-      cover (beat && rxf_c2h_last && alloc_n == 4 && e_trim[exp_e][3:0] == 4'd9);
+      if (!SHORT_SEGMENTS) begin
+        cover (beat && rxf_c2h_last && track_in_beat && out_beat == 2);
+        cover (beat && rxf_c2h_last && alloc_n == 4 && e_trim[exp_e][3:0] == 4'd9);
+      end else begin
+        cover (beat && rxf_c2h_last && track_in_beat && out_beat == 3);
+        cover (beat && out_beat == 0 && prior_beats >= 3 && exp_len > 32);
+        cover (beat && rxf_c2h_last && exp_end > ROWS && segments_out >= 3);
+        cover (beat && rxf_c2h_last && replay && e_trim[exp_e][4:0] == 5'd25);
+        cover (dut.rewind && read_count == 2 && e_sent[read_e - 1'b1]);
+      end
     end
   end
 
