@@ -46,7 +46,31 @@ module mst_rx_fifo_chk #(
     input wire                                     eng_rxc_commit,
     input wire [        $clog2(SEGMENT_MAX+1)-1:0] eng_rxc_trim_front,
     input wire [        $clog2(SEGMENT_MAX+1)-1:0] eng_rxc_len,
-    input wire [                             31:0] eng_rxc_seq
+    input wire [                             31:0] eng_rxc_seq,
+    input wire                                     rewind_wait_reg,
+    input wire                                     issue_active_reg,
+    input wire [                   $clog2(ROWS):0] issue_row_reg,
+    input wire [                   $clog2(ROWS):0] issue_last_row_reg,
+    input wire                                     issue_first_odd_reg,
+    input wire                                     issue_last_odd_reg,
+    input wire                                     issue_first_row_reg,
+    input wire [                   $clog2(ROWS):0] first_row_offset,
+    input wire [                   $clog2(ROWS):0] last_row_offset,
+    input wire [        $clog2(SEGMENT_MAX+1)-1:0] read_trim,
+    input wire [        $clog2(SEGMENT_MAX+1)-1:0] read_final,
+    input wire [                              2:0] desc_count,
+    input wire [                              2:0] row_queue_count,
+    input wire                                     desc_valid,
+    input wire [        $clog2(SEGMENT_MAX+1)-1:0] desc_len,
+    input wire [                              3:0] desc_shift,
+    input wire [                              5:0] desc_session,
+    input wire [                             31:0] desc_seq,
+    input wire                                     lo_taken_reg,
+    input wire                                     hold_valid_reg,
+    input wire                                     seg_started_reg,
+    input wire [        $clog2(SEGMENT_MAX+1)-1:0] rem_reg,
+    input wire                                     out_valid_reg,
+    input wire                                     out_last_reg
 );
 
   localparam integer SLOT_W = $clog2(SLOTS);
@@ -360,6 +384,47 @@ module mst_rx_fifo_chk #(
   a_tracked_byte :
   assert property (@(posedge clk) disable iff ($sampled(rst))
       rxf_c2h_valid && track_in_beat |-> rxf_c2h_data[track_offset[3:0]*8+:8] == e_track_byte[exp_e]);
+
+  // READ PIPELINE
+  // The control part of the invariants that close the formal proof by induction.
+  wire [ROW_W:0] issue_offset = issue_row_reg - read_row_reg;
+  wire [LEN_W+3:0] beats_done = {(LEN_W)'(out_beat) + (LEN_W)'(out_valid_reg), 4'd0};
+
+  a_issue_in_segment :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) issue_active_reg |->
+      issue_offset >= first_row_offset && issue_offset <= last_row_offset &&
+      issue_last_row_reg == read_row_reg + last_row_offset &&
+      issue_first_odd_reg == read_trim[4] && issue_last_odd_reg == read_final[4] &&
+      issue_first_row_reg == (issue_offset == first_row_offset));
+  a_issue_described :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) issue_active_reg |-> desc_count != 0);
+  a_row_queue_room :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      {1'b0, row_queue_count} + {3'd0, inflight_reg} <= 4'd4);
+  a_empty_until_rewind :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) rewind_wait_reg |->
+      desc_count == 0 && row_queue_count == 0 && !inflight_reg && !issue_active_reg &&
+      !out_valid_reg);
+  a_last_beat_alone :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) out_valid_reg && out_last_reg |->
+      !seg_started_reg && !hold_valid_reg);
+  a_hold_described :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) hold_valid_reg |-> desc_valid);
+  a_lo_taken_queued :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      lo_taken_reg |-> row_queue_count != 0);
+  a_mid_segment :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) out_valid_reg && !out_last_reg |->
+      desc_valid && seg_started_reg);
+  a_desc_head_expected :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      desc_valid && !(out_valid_reg && out_last_reg) |-> exp_n != alloc_n &&
+      desc_len == e_len[exp_e] && desc_shift == e_trim[exp_e][3:0] &&
+      desc_session == e_session[exp_e] && desc_seq == e_seq[exp_e]);
+  a_remaining_bytes :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) seg_started_reg |->
+      beats_done < (LEN_W + 4)'(desc_len) &&
+      (LEN_W + 4)'(rem_reg) == (LEN_W + 4)'(desc_len) - beats_done);
 
   // COVER
   c_rewind_behind_read :
