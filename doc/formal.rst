@@ -30,7 +30,7 @@ Running
 job. A single job runs as ``make formal-unit-<unit>.<task>`` (for example
 ``make formal-unit-fifo.ram4``), with its log in
 ``build/formal/<unit>_<task>.log``. The jobs are independent and
-single-threaded, so ``make -j`` runs them side by side, and the four longest
+single-threaded, so ``make -j`` runs them side by side, and the five longest
 are started first.
 
 Common FIFO
@@ -124,14 +124,31 @@ no event drop                                   ``a_no_event_overflow``
 Receive payload FIFO
 --------------------
 
-``mst_rx_fifo`` is proved at 128 rows and 2 slots, with the default longest
-segment of 2,047 bytes. The widths of the ports now follow the row count, the
-slot count and ``SEGMENT_MAX``, so a smaller FIFO elaborates, but the jobs
-below still run at the sizes of their first runs. The RAM wrapper is replaced by a registered-read model that keeps one
-byte at a freely chosen row, in lane 5 or lane 21, and reads every other byte
-as zero. One lane in each half of the row is enough, because the trim is free
+``mst_rx_fifo`` is checked at two sizes from one harness. The delivery
+properties are proved by k-induction at a reduced size (``rx_fifo.prove``).
+The row accounting is proved, and every property is checked to depth 13, at
+a larger size that keeps the longest segment of the block
+(``rx_fifo.rows``, ``rx_fifo.bmc``).
+
+============================  =========  ==================  ====================
+parameter                     block      ``rows``, ``bmc``,  ``prove``,
+                                         ``cover``           ``small_cover``
+============================  =========  ==================  ====================
+``ROWS``                      512        128                 8
+``SLOTS``                     32         2                   2
+``SEGMENT_MAX`` (bytes)       2,047      2,047               63
+trim plus length of a commit  1,460      1,460               63
+rows of a committed range     1 to 46    1 to 46             1 or 2
+C2H beats of a segment        1 to 92    1 to 92             1 to 4
+sequence values               all        4 low bits          2 low bits
+session values                all        2 low bits          2 low bits
+============================  =========  ==================  ====================
+
+The RAM wrapper is replaced by a registered-read model that keeps one byte at
+a freely chosen row, in lane 5 or lane 21, and reads every other byte as
+zero. One lane in each half of the row is enough, because the trim is free
 and moves the byte to every position of a beat. With the low lane bits fixed,
-the other data bits of the RAM model fold to zero, which halves the delivery
+the other data bits of the RAM model fold to zero, which halves the bounded
 job's model.
 
 The harness keeps a record of every allocation in allocation order: its rows,
@@ -140,10 +157,10 @@ sequence). The parser and engine follow the rules that the checker already
 asserts: writes only into free rows, allocations only with a free slot and
 enough rows, a publish and a decision only for a live slot that is not yet
 decided, and a committed range inside the allocated rows and no longer than
-a 1,460-byte segment. The DMA answers a header only for the oldest delivered
-entry that has left the FIFO whole since the last bus reset and is not yet
-answered, and never while ``rst_bus`` is high. ``rst_bus`` is free in every
-cycle, and the C2H side takes no beat while it is high.
+the limit in the table. The DMA answers a header only for the oldest
+delivered entry that has left the FIFO whole since the last bus reset and is
+not yet answered, and never while ``rst_bus`` is high. ``rst_bus`` is free in
+every cycle, and the C2H side takes no beat while it is high.
 
 Beside the records, the harness follows the read position and asserts that
 the release position never passes it, that a delivered entry is released
@@ -161,8 +178,8 @@ payload, so the limit holds in the block. This proof does not check the MAC.
 
 The properties are:
 
-* ``rxf_free_rows`` equals 128 less the rows of the allocations not yet
-  retired, so every allocation frees its rows exactly once,
+* ``rxf_free_rows`` equals the row count less the rows of the allocations not
+  yet retired, so every allocation frees its rows exactly once,
 * an allocation is retired only after its decision, and in allocation order,
 * every C2H beat belongs to the oldest delivering allocation that has not
   finished, with its session, sequence, length, keep mask and last flag,
@@ -180,6 +197,75 @@ beat belongs to the oldest delivering allocation  ``a_beat_expected``
 session, sequence, length, keep and last          ``a_beat_fields``
 kept byte at its offset                           ``a_tracked_byte``
 ================================================  ======================================
+
+Induction at the reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rx_fifo.prove`` passes the base case and the induction step at depth 3, so
+every property holds in every reachable state of the reduced FIFO under the
+environment above, however long the run. This covers every wrap of the rows
+and slots, every hand-over from one segment to the next, the release
+position and the rewind on ``rst_bus`` in any cycle. The harness then
+remembers 2 allocations (``ENTRIES``), which is enough because no more than
+2 are ever live and every record it reads belongs to a live one.
+
+The properties are not inductive alone, so the harness adds helper
+invariants over the unit's state (``HELPERS``), and the proof checks them
+too:
+
+* both internal queues keep their count, pointers, valid, full and free
+  flags consistent, and the row queue plus the RAM read in flight hold at
+  most four rows,
+* the slot registers of every live entry equal its record, and the RAM
+  model's byte equals the record of the entry that holds its row,
+* the descriptor queue holds, in order, exactly the delivering entries from
+  the one at the output to the one being read, each with its own length,
+  trim, session and sequence, and none of them sent or answered,
+* the read issue's row, last row and half flags match the entry at the read
+  position,
+* the output register, ``seg_started_reg``, ``rem_reg`` and the hold register
+  match the beats already sent of the head entry, and ``lo_taken_reg`` the
+  half that comes next,
+* walking from that half through the row queue and the RAM read in flight,
+  each row is the next row of the queued entries, with its half flags and
+  data, and the walk ends on the row the read issue will read next,
+* while a rewind waits, the queues, the read issue and the output are empty,
+  and every live entry that has been sent has been answered.
+
+The control part of these invariants is also in the checker and runs in
+simulation at full size: ``a_issue_in_segment``, ``a_issue_described``,
+``a_row_queue_room``, ``a_empty_until_rewind``, ``a_last_beat_alone``,
+``a_hold_described``, ``a_lo_taken_queued``, ``a_mid_segment``,
+``a_desc_head_expected`` and ``a_remaining_bytes``. The row walk and the RAM
+model's byte depend on the harness's RAM model and stay in the proof.
+
+``rx_fifo.small_cover`` shows that the environment reaches the cases the
+proof is meant for (smtbmc, depth 40):
+
+=====================================================================  =====
+case                                                                   step
+=====================================================================  =====
+last beat of a four-beat segment, with the kept byte in it             13
+a rewind that takes back two read entries, the later one sent whole    13
+first beat of a segment of three beats or more after one of the same   14
+a segment sent again after ``rst_bus`` in its middle, from trim 25     18
+last beat of the third segment, whose rows wrap past row 7             21
+=====================================================================  =====
+
+The reduced size leaves out the following:
+
+* With 2 slots the descriptor queue holds at most 2 entries, so the read
+  issue never waits for room in it. That wait needs more than 4 slots.
+* A committed range spans at most 2 rows and 4 beats. Longer segments pass
+  the same row and beat logic more times, with wider row offsets
+  (``first_row_offset`` up to 45 under the 1,460-byte limit).
+* Positions are 4 bits wide and ``rem_reg`` 6 bits, against 10 and 11 bits
+  at full size, so the wrap of the wider counters is not proved.
+* Sequence and session values carry their 2 low bits only, and the RAM model
+  keeps one byte. The unit only moves these fields, but a fault confined to
+  their upper bits would be missed.
+* ``SEGMENT_MAX`` of 63 never reaches the 11-bit wrap of trim plus length,
+  which the assumption above excludes at full size as well.
 
 AXI isolation stage
 -------------------
@@ -245,11 +331,13 @@ Results
 -------
 
 The table gives the results of ``make formal-unit-<job>`` for every job of
-``make formal``. The receive FIFO and order control rows are from a run on
-the current RTL and harnesses, and the other rows from the run after the
-``rst_bus`` change, whose RTL and harnesses have not changed since. Both runs
-shared the 8 cores with other work (a load of 25 to 60), so the run times
-are far above those of an idle machine.
+``make formal``. The receive FIFO rows are from runs on the current RTL and
+harness at a load of 40 to 75, the order control rows from a run on the
+current RTL, and the other rows from the run after the ``rst_bus`` change,
+whose RTL and harnesses have not changed since. Every run shared the 8 cores
+with other work (a load of 25 to 75), so the run times are far above those
+of an idle machine. ``rx_fifo.prove`` took 183 s of processor time for its
+210 s.
 
 ========================  ================================  ======================  ===============  ===========  ===========
 job                       properties                        size                    engine, depth    result       run time
@@ -271,14 +359,19 @@ order_ctrl.cover          tracked order done, queue at 5,   4 tags, 2 sessions  
                           four busy tags and a start
 order_ctrl.spec_protocol  ``PROTOCOL`` id of a tag unused   4 tags, 2 sessions      smtbmc           proved       64 s
                           since reset is 0                                          k-induction, 6
-rx_fifo.rows              rows freed once, retire order,    128 rows, 2 slots       smtbmc           proved       7 s
+rx_fifo.rows              rows freed once, retire order,    128 rows, 2 slots       smtbmc           proved       14 s
                           retire after decision, release                            k-induction, 6
                           behind read and after answer
-rx_fifo.bmc               all receive FIFO properties,      128 rows, 2 slots,      ``abc bmc3``,    bounded      152 s
+rx_fifo.bmc               all receive FIFO properties,      128 rows, 2 slots,      ``abc bmc3``,    bounded      144 s
                           with beats, the kept byte and     lanes 5 and 21          13
                           rewinds
-rx_fifo.cover             kept byte in a third beat, odd    128 rows, 2 slots,      smtbmc, 24       all reached  40 s
+rx_fifo.cover             kept byte in a third beat, odd    128 rows, 2 slots,      smtbmc, 24       all reached  14 s
                           trim on the fourth allocation     lanes 5 and 21
+rx_fifo.prove             all receive FIFO properties and   8 rows, 2 slots,        smtbmc           proved       210 s
+                          the pipeline helpers              63-byte segments        k-induction, 3
+rx_fifo.small_cover       four-beat segment, hand-over,     8 rows, 2 slots,        smtbmc, 40       all reached  16 s
+                          replay after ``rst_bus``, ring    63-byte segments
+                          wrap, rewind of two entries
 axi_iso.prove             all stage properties except the   full burst length       smtbmc           proved       2 s
                           quiet bound, ``rst_bus`` in any                           k-induction, 4
                           cycle
@@ -316,12 +409,11 @@ fired.
 Bounded proofs
 --------------
 
-Two jobs are bounded. We tried k-induction on both with the helper
-invariants above: ``order_ctrl.bmc`` at depth 20 had not closed after 20
-minutes, and ``rx_fifo.bmc`` at depth 16 had not closed after 30 minutes.
-``abc pdr`` on the receive FIFO harness, with the lane model described
-above, had proved 13 of its 31 assertions after 20 minutes at a load of 40
-to 60 and was stopped with the others open, so both stay bounded.
+Two jobs are bounded. We tried k-induction on ``order_ctrl.bmc`` with the
+helper invariants above, and at depth 20 it had not closed after 20 minutes,
+so it stays bounded. ``rx_fifo.bmc`` runs at the larger size beside the
+induction proof at the reduced size (``rx_fifo.prove``), because it keeps the
+wider positions and longer segments that the reduced size leaves out.
 
 ``order_ctrl.bmc`` runs 13 cycles. Its properties reduce to facts that are
 proved without a bound, plus the status queue:
@@ -348,7 +440,7 @@ beat is first seen in step 10, because an allocation, its publish and its
 decision take three edges, and the segment then passes the slot registers,
 the read issue, the RAM, the row queue, the hold register and the output
 register. We found the first step of each case with cover properties on the
-same harness (smtbmc, depth 24):
+same harness (``rx_fifo.cover``, smtbmc, depth 24):
 
 =====================================================  =====
 case                                                   step
@@ -360,16 +452,33 @@ last beat that is the third, with the kept byte in it  12
 first beat of a segment behind one of two or more      13
 =====================================================  =====
 
-So the bound checks the first three beats of the first segment that
-delivers, with every trim, length, keep mask, session and sequence, and the
-kept byte at every position of those beats. It does not reach a fourth beat
-or the hand-over from a segment of several beats to the next one, which
-needs depth 14. A run to depth 14 had not finished step 13 after 17 minutes
-at a load of 40 to 60, when it reached its 30-minute limit, while depth 13
-took 6 minutes in the same conditions. We have no argument that the later
-beats behave as the first three, so this is a weakness and is listed in the
-known issues. The unit test keeps the same records in its checker and checks
-every beat in simulation.
+So at the larger size the bound checks the first three beats of the first
+segment that delivers, with every trim, length, keep mask, session and
+sequence, and the kept byte at every position of those beats. A fourth beat,
+the hand-over from a segment of several beats to the next one and the ring
+wrap are covered by ``rx_fifo.prove`` at the reduced size only.
+
+Before the induction, ``abc pdr`` on the reduced harness without the
+pipeline helpers proved 40 of its 51 assertions within 10 minutes at a load
+of about 50, and had not proved the beat checks after 17 minutes, when we
+stopped it. Its first run found a fault in the harness, not in the RTL. A
+bus reset on the edge of an allocation kept the new entry's sent flag from
+its slot's former entry. The receive FIFO rows of the table are from runs
+with the fixed harness.
+
+We checked that ``rx_fifo.prove`` can fail on edited copies of the RTL
+(smtbmc, bounded to 30 cycles at the reduced size):
+
+==========================================================  ====================================  ====
+edit                                                        first failing assertion               step
+==========================================================  ====================================  ====
+``needs_next`` with ``>=`` 16, so a full beat at shift 0    end of the row walk (helper)          11
+also takes the next half
+the rewind sets the read position to ``release_ptr_reg``,   read position against the records     6
+not to ``release_ptr_next``
+``inflight_hi_reg`` set from ``issue_last_odd_reg``         row walk (helper)                     7
+inverted
+==========================================================  ====================================  ====
 
 Findings
 --------
@@ -389,9 +498,10 @@ What is not proved
 
 * The owed-count properties of order control and the tracked order's id are
   bounded at 13 cycles, with the argument above.
-* The C2H beat properties of the receive FIFO are bounded at 13 cycles,
-  which reach the first three beats of a segment, as shown above. Its row
-  accounting is unbounded.
+* The C2H beat properties of the receive FIFO are proved without a bound
+  only at 8 rows, 2 slots and 63-byte segments. At 128 rows and segments of
+  up to 1,460 bytes they are bounded at 13 cycles, which reach the first
+  three beats of a segment. The row accounting is unbounded at 128 rows.
 * The quiet bound of the isolation stage is proved only for bursts of up to 8
   beats.
 * Order ids wrap after 65,536 ARMs. An order kept open across that many ARMs

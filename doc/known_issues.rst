@@ -201,11 +201,15 @@ Unrun checks
 * Formal proofs: order control's owed-count, final-beat latency and tracked-id
   properties are bounded at depth 13, with an argument for the bound in the
   formal note.
-* The RX FIFO's delivery checks (``formal-unit-rx_fifo.bmc``) are bounded at
-  depth 13, which reaches only the first three C2H beats of a segment. A
-  fourth beat and the hand-over from a segment of several beats to the next
-  one are checked in simulation only, by the unit test and its checker.
-  Neither k-induction nor ``abc pdr`` closed the proof.
+* The RX FIFO's delivery checks are proved by k-induction only at a reduced
+  size of 8 rows, 2 slots and committed ranges of up to 63 bytes
+  (``formal-unit-rx_fifo.prove``), which covers every beat, the hand-over
+  between segments, the ring wrap, the release position and the rewind on
+  ``rst_bus``. At 128 rows and ranges of up to 1,460 bytes they stay bounded
+  at depth 13 (``formal-unit-rx_fifo.bmc``), which reaches the first three
+  beats of a segment. The reduced size never fills the descriptor queue, and
+  its sequence and session values carry 2 low bits only. Both cases are
+  checked at full size in simulation only, by the unit test and its checker.
 * ``make pnr`` and the equivalence check of routed netlists were run on units
   only, as the physical design note says. The full block has not been placed,
   and its netlist has not been proved equal to its RTL. Each layout row of
