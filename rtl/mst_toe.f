@@ -18,6 +18,9 @@ mac/mst_mac_rx.v
 rx/mst_tuple_cam.v
 rx/mst_rx_tcp_opts.v
 rx/mst_rx_verdict.v
+rx/mst_rx_eth.v
+rx/mst_rx_ip.v
+rx/mst_rx_payload.v
 rx/mst_rx_parser.v
 rx/mst_rx_fifo.v
 rx/mst_rx_regs.v

@@ -108,14 +108,9 @@ module mst_rx_parser #(
 
   `include "mst_defs.vh"
 
-  localparam integer IDX_W = 8;
-  localparam [IDX_W-1:0] IDX_MAX = {IDX_W{1'b1}};
-  localparam [IDX_W-1:0] MIN_LAST_IDX = 8'd7;  // 60-byte frame without FCS
   localparam integer LEN_W = 11;
-  localparam integer ROW_OFFSET_W = 7;
   localparam integer OPT_BYTES = 40;
   localparam integer OPT_W = OPT_BYTES * 8;
-  localparam [47:0] MAC_BROADCAST = 48'hffff_ffff_ffff;
   localparam [15:0] ARP_HTYPE_ETHER = 16'd1;
   localparam [15:0] ARP_OPER_REQUEST = 16'd1;
   localparam [15:0] ARP_OPER_REPLY = 16'd2;
@@ -124,586 +119,156 @@ module mst_rx_parser #(
   localparam [3:0] HDR_WORDS_MIN = 4'd5;
   localparam [LEN_W-1:0] TCP_HDR_BYTES = 11'd20;
 
-  function automatic [3:0] lane_count(input [7:0] keep);
-    integer lane;
-    begin
-      lane_count = 4'd0;
-      for (lane = 0; lane < 8; lane = lane + 1) begin
-        lane_count = lane_count + {3'b000, keep[lane]};
-      end
-    end
-  endfunction
+  // ETHERNET HEADER AND L3 STREAM
+  wire        frame_end;
+  wire        frame_runt;
+  wire        end_dmac_local;
+  wire        end_dmac_bcast;
+  wire        end_ipv4;
+  wire        end_arp;
+  wire        end_bad;
+  wire [11:0] end_vlan_id;
+  wire        end_vlan;
+  wire [15:0] end_tci;
+  wire [47:0] end_smac;
+  wire        l3_valid;
+  wire [63:0] l3_data;
+  wire [ 7:0] l3_keep;
+  wire [ 7:0] l3_idx;
+  wire        l3_last;
+  wire        l3_runt;
+  wire        l3_ipv4;
 
-  // INPUT REGISTER
-  reg             in_valid_reg;
-  reg [     63:0] in_data_reg;
-  reg [      7:0] in_keep_reg;
-  reg             in_last_reg;
-  reg             in_bad_reg;
-  reg [IDX_W-1:0] in_idx_reg;
-  reg             in_long_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      in_valid_reg <= 1'b0;
-    end else begin
-      in_valid_reg <= mrx_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mrx_valid) begin
-      in_data_reg <= mrx_data;
-      in_keep_reg <= mrx_keep;
-      in_last_reg <= mrx_last;
-      in_bad_reg  <= mrx_bad;
-      if (mrx_first) begin
-        in_idx_reg  <= {IDX_W{1'b0}};
-        in_long_reg <= 1'b0;
-      end else if (in_idx_reg != IDX_MAX) begin
-        in_idx_reg <= in_idx_reg + 1'b1;
-      end else begin
-        in_long_reg <= 1'b1;
-      end
-    end
-  end
-
-  wire        in_word = in_valid_reg;
-  wire        in_end = in_valid_reg && in_last_reg;
-
-  // ETHERNET HEADER
-  reg  [47:0] in_dmac;
-  reg         dmac_local_reg;
-  reg         dmac_bcast_reg;
-  reg         vlan_reg;
-  reg  [15:0] etype_reg;
-  reg  [15:0] tci_reg;
-  reg  [47:0] smac_reg;
-
-  always @(*) begin
-    in_dmac = {
-      in_data_reg[7:0],
-      in_data_reg[15:8],
-      in_data_reg[23:16],
-      in_data_reg[31:24],
-      in_data_reg[39:32],
-      in_data_reg[47:40]
-    };
-  end
-
-  always @(posedge clk) begin
-    if (in_word) begin
-      if (in_idx_reg == 8'd0) begin
-        dmac_local_reg <= (in_dmac == cfg_local_mac);
-        dmac_bcast_reg <= (in_dmac == MAC_BROADCAST);
-        vlan_reg       <= 1'b0;
-        etype_reg      <= 16'd0;
-        smac_reg[47:32] <= {in_data_reg[55:48], in_data_reg[63:56]};
-      end
-      if (in_idx_reg == 8'd1) begin
-        vlan_reg  <= ({in_data_reg[39:32], in_data_reg[47:40]} == MST_ETYPE_VLAN);
-        etype_reg <= {in_data_reg[39:32], in_data_reg[47:40]};
-        tci_reg   <= {in_data_reg[55:48], in_data_reg[63:56]};
-        smac_reg[31:0] <= {
-          in_data_reg[7:0], in_data_reg[15:8], in_data_reg[23:16], in_data_reg[31:24]
-        };
-      end
-      if (in_idx_reg == 8'd2 && vlan_reg) begin
-        etype_reg <= {in_data_reg[7:0], in_data_reg[15:8]};
-      end
-    end
-  end
-
-  // Frame-level facts are copied at the last word, because the next frame
-  // overwrites the header registers before this one reaches its verdict.
-  reg end_dmac_local_reg;
-  reg end_dmac_bcast_reg;
-  reg end_ipv4_reg;
-  reg end_arp_reg;
-  reg end_bad_reg;
-  reg [11:0] end_vlan_id_reg;
-  reg end_vlan_reg;
-  reg [15:0] end_tci_reg;
-  reg [47:0] end_smac_reg;
-  reg runt_reg;
-
-  always @(posedge clk) begin
-    if (in_end) begin
-      end_dmac_local_reg <= dmac_local_reg;
-      end_dmac_bcast_reg <= dmac_bcast_reg;
-      end_ipv4_reg       <= (etype_reg == MST_ETYPE_IPV4);
-      end_arp_reg        <= (etype_reg == MST_ETYPE_ARP);
-      end_bad_reg        <= in_bad_reg || in_long_reg;
-      end_vlan_id_reg    <= vlan_reg ? tci_reg[11:0] : 12'd0;
-      end_vlan_reg       <= vlan_reg;
-      end_tci_reg        <= tci_reg;
-      end_smac_reg       <= smac_reg;
-      runt_reg           <= (in_idx_reg < MIN_LAST_IDX);
-    end
-  end
-
-  // L3 STREAM
-  // Network byte 0 sits in frame lane 6 (lane 2 behind a VLAN tag), so two
-  // consecutive words are merged. One extra word is sent in the cycle after
-  // the last frame word and carries the last marker.
-  reg [    63:16] hold_data_reg;
-  reg [      7:2] hold_keep_reg;
-  reg [IDX_W-1:0] hold_idx_reg;
-  reg             flush_l3_reg;
-
-  always @(posedge clk) begin
-    if (in_word) begin
-      hold_data_reg <= in_data_reg[63:16];
-      hold_keep_reg <= in_keep_reg[7:2];
-      hold_idx_reg  <= in_idx_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      flush_l3_reg <= 1'b0;
-    end else begin
-      flush_l3_reg <= in_end;
-    end
-  end
-
-  wire [IDX_W-1:0] l3_base = vlan_reg ? 8'd3 : 8'd2;
-  wire l3_emit = in_word && (in_idx_reg >= 8'd2) && (!vlan_reg || (in_idx_reg >= 8'd3));
-  wire [63:0] l3_merge_data = vlan_reg ? {in_data_reg[15:0], hold_data_reg[63:16]} :
-      {in_data_reg[47:0], hold_data_reg[63:48]};
-  wire [7:0] l3_merge_keep = vlan_reg ? {in_keep_reg[1:0], hold_keep_reg[7:2]} :
-      {in_keep_reg[5:0], hold_keep_reg[7:6]};
-  wire [63:0] l3_tail_data = vlan_reg ? {16'd0, hold_data_reg[63:16]} :
-      {48'd0, hold_data_reg[63:48]};
-  wire [7:0] l3_tail_keep = vlan_reg ? {2'd0, hold_keep_reg[7:2]} : {6'd0, hold_keep_reg[7:6]};
-
-  reg l3_valid_reg;
-  reg [63:0] l3_data_reg;
-  reg [7:0] l3_keep_reg;
-  reg [IDX_W-1:0] l3_idx_reg;
-  reg l3_last_reg;
-  reg l3_runt_reg;
-  reg l3_ipv4_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      l3_valid_reg <= 1'b0;
-    end else begin
-      l3_valid_reg <= l3_emit || flush_l3_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flush_l3_reg) begin
-      l3_data_reg <= l3_tail_data;
-      l3_keep_reg <= l3_tail_keep;
-      l3_idx_reg  <= hold_idx_reg - l3_base + 1'b1;
-      l3_last_reg <= 1'b1;
-      l3_runt_reg <= runt_reg;
-      l3_ipv4_reg <= end_ipv4_reg;
-    end else if (l3_emit) begin
-      l3_data_reg <= l3_merge_data;
-      l3_keep_reg <= l3_merge_keep;
-      l3_idx_reg  <= in_idx_reg - l3_base;
-      l3_last_reg <= 1'b0;
-      l3_runt_reg <= 1'b0;
-      l3_ipv4_reg <= (etype_reg == MST_ETYPE_IPV4);
-    end
-  end
-
-  wire l3_first = l3_valid_reg && (l3_idx_reg == 8'd0) && !l3_last_reg;
-  wire l3_end = l3_valid_reg && l3_last_reg;
-
-  // L3 HEADER WORDS
-  reg [63:0] l3_word0_reg;
-  reg [63:0] l3_word1_reg;
-  reg [31:0] l3_word2_reg;
-  reg [31:0] l3_word3_reg;
-  reg [LEN_W-1:0] l3_bytes_reg;
-
-  always @(posedge clk) begin
-    if (l3_valid_reg) begin
-      if (l3_first) begin
-        l3_word0_reg <= l3_data_reg;
-        l3_bytes_reg <= {7'd0, lane_count(l3_keep_reg)};
-      end else begin
-        l3_bytes_reg <= l3_bytes_reg + {7'd0, lane_count(l3_keep_reg)};
-        if (l3_idx_reg == 8'd1) begin
-          l3_word1_reg <= l3_data_reg;
-        end
-        if (l3_idx_reg == 8'd2) begin
-          l3_word2_reg <= l3_data_reg[31:0];
-        end
-        if (l3_idx_reg == 8'd3) begin
-          l3_word3_reg <= l3_data_reg[31:0];
-        end
-      end
-    end
-  end
-
-  wire [3:0] ip_version = l3_word0_reg[7:4];
-  wire [3:0] ip_ihl = l3_word0_reg[3:0];
-  wire [15:0] ip_total_len = {l3_word0_reg[23:16], l3_word0_reg[31:24]};
-  wire ip_more_frags = l3_word0_reg[53];
-  wire [12:0] ip_frag_offset = {l3_word0_reg[52:48], l3_word0_reg[63:56]};
-  wire [7:0] ip_proto = l3_word1_reg[15:8];
-  wire [31:0] ip_src = {
-    l3_word1_reg[39:32], l3_word1_reg[47:40], l3_word1_reg[55:48], l3_word1_reg[63:56]
-  };
-  wire [31:0] ip_dst = {
-    l3_word2_reg[7:0], l3_word2_reg[15:8], l3_word2_reg[23:16], l3_word2_reg[31:24]
-  };
-  wire [5:0] ip_hdr_bytes = {ip_ihl, 2'b00};
-
-  // CHECKSUM LANES
-  // The IPv4 sum takes the header. The TCP sum takes the source and
-  // destination addresses of the pseudo-header straight from the header
-  // bytes, then the segment, and the protocol and length are added at the
-  // verdict.
-  reg [7:0] ip_sum_keep;
-  reg [7:0] tcp_sum_keep;
-  reg [7:0] segment_keep;
-  reg [LEN_W-1:0] lane_pos;
-  integer lane;
-
-  always @(*) begin
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      lane_pos = {l3_idx_reg, lane[2:0]};
-      if (l3_idx_reg == 8'd0) begin
-        ip_sum_keep[lane]  = l3_keep_reg[lane];
-        tcp_sum_keep[lane] = 1'b0;
-        segment_keep[lane] = l3_keep_reg[lane];
-      end else begin
-        ip_sum_keep[lane] = l3_keep_reg[lane] && (lane_pos < {5'd0, ip_hdr_bytes});
-        tcp_sum_keep[lane] = l3_keep_reg[lane] &&
-            (((lane_pos >= 11'd12) && (lane_pos < 11'd20)) ||
-             ((lane_pos >= {5'd0, ip_hdr_bytes}) && ({5'd0, lane_pos} < ip_total_len)));
-        segment_keep[lane] = l3_keep_reg[lane] && ({5'd0, lane_pos} < ip_total_len);
-      end
-    end
-  end
-
-  reg        sum_valid_reg;
-  reg        sum_first_reg;
-  reg        sum_last_reg;
-  reg [63:0] sum_data_reg;
-  reg [ 7:0] sum_ip_keep_reg;
-  reg [ 7:0] sum_tcp_keep_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      sum_valid_reg <= 1'b0;
-    end else begin
-      sum_valid_reg <= l3_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (l3_valid_reg) begin
-      sum_first_reg    <= l3_first;
-      sum_last_reg     <= l3_last_reg && !l3_runt_reg;
-      sum_data_reg     <= l3_data_reg;
-      sum_ip_keep_reg  <= ip_sum_keep;
-      sum_tcp_keep_reg <= tcp_sum_keep;
-    end
-  end
-
-  wire        ip_acc_valid;
-  wire [15:0] ip_acc_sum;
-  wire        tcp_acc_valid;
-  wire [15:0] tcp_acc_sum;
-
-  mst_csum_acc64 u_ip_sum (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (sum_valid_reg),
-      .in_first (sum_first_reg),
-      .in_last  (sum_last_reg),
-      .in_data  (sum_data_reg),
-      .in_keep  (sum_ip_keep_reg),
-      .out_valid(ip_acc_valid),
-      .out_sum  (ip_acc_sum)
+  mst_rx_eth u_eth (
+      .clk           (clk),
+      .rst           (rst),
+      .mrx_valid     (mrx_valid),
+      .mrx_data      (mrx_data),
+      .mrx_keep      (mrx_keep),
+      .mrx_first     (mrx_first),
+      .mrx_last      (mrx_last),
+      .mrx_bad       (mrx_bad),
+      .cfg_local_mac (cfg_local_mac),
+      .frame_end     (frame_end),
+      .frame_runt    (frame_runt),
+      .end_dmac_local(end_dmac_local),
+      .end_dmac_bcast(end_dmac_bcast),
+      .end_ipv4      (end_ipv4),
+      .end_arp       (end_arp),
+      .end_bad       (end_bad),
+      .end_vlan_id   (end_vlan_id),
+      .end_vlan      (end_vlan),
+      .end_tci       (end_tci),
+      .end_smac      (end_smac),
+      .l3_valid      (l3_valid),
+      .l3_data       (l3_data),
+      .l3_keep       (l3_keep),
+      .l3_idx        (l3_idx),
+      .l3_last       (l3_last),
+      .l3_runt       (l3_runt),
+      .l3_ipv4       (l3_ipv4)
   );
 
-  mst_csum_acc64 u_tcp_sum (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (sum_valid_reg),
-      .in_first (sum_first_reg),
-      .in_last  (sum_last_reg),
-      .in_data  (sum_data_reg),
-      .in_keep  (sum_tcp_keep_reg),
-      .out_valid(tcp_acc_valid),
-      .out_sum  (tcp_acc_sum)
+  // IPV4 HEADER, SUMS AND TCP STREAM
+  wire [     63:0] l3_word0;
+  wire [     63:0] l3_word1;
+  wire [     31:0] l3_word2;
+  wire [     31:0] l3_word3;
+  wire [LEN_W-1:0] l3_bytes;
+  wire             ip_acc_valid;
+  wire [     15:0] ip_acc_sum;
+  wire             tcp_acc_valid;
+  wire [     15:0] tcp_acc_sum;
+  wire             tcp_valid;
+  wire [     63:0] tcp_data;
+  wire [      7:0] tcp_keep;
+  wire [      7:0] tcp_idx;
+  wire             tcp_last;
+  wire             tcp_runt;
+  wire             tcp_payload_ok;
+
+  mst_rx_ip u_ip (
+      .clk           (clk),
+      .rst           (rst),
+      .l3_valid      (l3_valid),
+      .l3_data       (l3_data),
+      .l3_keep       (l3_keep),
+      .l3_idx        (l3_idx),
+      .l3_last       (l3_last),
+      .l3_runt       (l3_runt),
+      .l3_ipv4       (l3_ipv4),
+      .l3_word0      (l3_word0),
+      .l3_word1      (l3_word1),
+      .l3_word2      (l3_word2),
+      .l3_word3      (l3_word3),
+      .l3_bytes      (l3_bytes),
+      .ip_acc_valid  (ip_acc_valid),
+      .ip_acc_sum    (ip_acc_sum),
+      .tcp_acc_valid (tcp_acc_valid),
+      .tcp_acc_sum   (tcp_acc_sum),
+      .tcp_valid     (tcp_valid),
+      .tcp_data      (tcp_data),
+      .tcp_keep      (tcp_keep),
+      .tcp_idx       (tcp_idx),
+      .tcp_last      (tcp_last),
+      .tcp_runt      (tcp_runt),
+      .tcp_payload_ok(tcp_payload_ok)
   );
 
-  // TCP STREAM
-  // TCP byte 0 sits in L3 lane 0 or 4, set by the parity of the header length.
-  reg [    63:32] hold3_data_reg;
-  reg [      7:4] hold3_keep_reg;
-  reg             flush_tcp_reg;
-  reg [IDX_W-1:0] tcp_count_reg;
-  reg             tcp_end_runt_reg;
-  reg             tcp_end_ipv4_reg;
+  wire [      3:0] ip_version = l3_word0[7:4];
+  wire [      3:0] ip_ihl = l3_word0[3:0];
+  wire [     15:0] ip_total_len = {l3_word0[23:16], l3_word0[31:24]};
+  wire             ip_more_frags = l3_word0[53];
+  wire [     12:0] ip_frag_offset = {l3_word0[52:48], l3_word0[63:56]};
+  wire [      7:0] ip_proto = l3_word1[15:8];
+  wire [     31:0] ip_src = {l3_word1[39:32], l3_word1[47:40], l3_word1[55:48], l3_word1[63:56]};
+  wire [     31:0] ip_dst = {l3_word2[7:0], l3_word2[15:8], l3_word2[23:16], l3_word2[31:24]};
+  wire [      5:0] ip_hdr_bytes = {ip_ihl, 2'b00};
 
-  always @(posedge clk) begin
-    if (l3_valid_reg) begin
-      hold3_data_reg <= l3_data_reg[63:32];
-      hold3_keep_reg <= segment_keep[7:4];
-    end
-  end
+  // TCP HEADER AND PAYLOAD ROWS
+  wire [     15:0] tcp_src_port;
+  wire [     15:0] tcp_dst_port;
+  wire [     31:0] tcp_seq;
+  wire [     31:0] tcp_ack;
+  wire [      3:0] tcp_doff;
+  wire [      7:0] tcp_flags;
+  wire [     15:0] tcp_wnd;
+  wire [OPT_W-1:0] opt_area;
+  wire             payload_valid;
+  wire             payload_alloc;
+  wire             payload_overflow;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      flush_tcp_reg <= 1'b0;
-    end else begin
-      flush_tcp_reg <= l3_end;
-    end
-  end
+  mst_rx_payload u_payload (
+      .clk                (clk),
+      .rst                (rst),
+      .tcp_valid          (tcp_valid),
+      .tcp_data           (tcp_data),
+      .tcp_keep           (tcp_keep),
+      .tcp_idx            (tcp_idx),
+      .tcp_last           (tcp_last),
+      .tcp_runt           (tcp_runt),
+      .tcp_payload_ok     (tcp_payload_ok),
+      .tcp_src_port       (tcp_src_port),
+      .tcp_dst_port       (tcp_dst_port),
+      .tcp_seq            (tcp_seq),
+      .tcp_ack            (tcp_ack),
+      .tcp_doff           (tcp_doff),
+      .tcp_flags          (tcp_flags),
+      .tcp_wnd            (tcp_wnd),
+      .opt_area           (opt_area),
+      .prs_rxf_wr_valid   (prs_rxf_wr_valid),
+      .prs_rxf_wr_offset  (prs_rxf_wr_offset),
+      .prs_rxf_wr_data    (prs_rxf_wr_data),
+      .rxf_free_rows      (rxf_free_rows),
+      .prs_rxf_alloc_valid(prs_rxf_alloc_valid),
+      .prs_rxf_alloc_rows (prs_rxf_alloc_rows),
+      .rxf_slot_free      (rxf_slot_free),
+      .payload_valid      (payload_valid),
+      .payload_alloc      (payload_alloc),
+      .payload_overflow   (payload_overflow)
+  );
 
-  always @(posedge clk) begin
-    if (l3_end) begin
-      tcp_end_runt_reg <= l3_runt_reg;
-      tcp_end_ipv4_reg <= l3_ipv4_reg;
-    end
-  end
-
-  wire             ihl_odd = ip_ihl[0];
-  wire [IDX_W-1:0] tcp_base = {5'd0, ip_ihl[3:1]} + {7'd0, ihl_odd};
-  wire             tcp_emit = l3_valid_reg && !l3_first && (l3_idx_reg >= tcp_base) && !l3_last_reg;
-  wire             tcp_emit_last = l3_end && !l3_first && (l3_idx_reg >= tcp_base);
-  wire             tcp_ok_frame = (ip_ihl >= HDR_WORDS_MIN) && (ip_proto == MST_IPPROTO_TCP);
-
-  reg              tcp_valid_reg;
-  reg  [     63:0] tcp_data_reg;
-  reg  [      7:0] tcp_keep_reg;
-  reg  [IDX_W-1:0] tcp_idx_reg;
-  reg              tcp_last_reg;
-  reg              tcp_runt_reg;
-  reg              tcp_payload_ok_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tcp_valid_reg <= 1'b0;
-    end else begin
-      tcp_valid_reg <= tcp_emit || tcp_emit_last || flush_tcp_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (l3_first) begin
-      tcp_count_reg <= {IDX_W{1'b0}};
-    end else if (tcp_emit || tcp_emit_last) begin
-      tcp_count_reg <= tcp_count_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flush_tcp_reg) begin
-      tcp_data_reg <= {32'd0, hold3_data_reg[63:32]};
-      tcp_keep_reg <= ihl_odd ? {4'd0, hold3_keep_reg[7:4]} : 8'd0;
-      tcp_idx_reg <= tcp_count_reg;
-      tcp_last_reg <= 1'b1;
-      tcp_runt_reg <= tcp_end_runt_reg;
-      tcp_payload_ok_reg <= tcp_end_ipv4_reg && tcp_ok_frame;
-    end else if (tcp_emit || tcp_emit_last) begin
-      tcp_data_reg <= ihl_odd ? {l3_data_reg[31:0], hold3_data_reg[63:32]} : l3_data_reg;
-      tcp_keep_reg <= ihl_odd ? {segment_keep[3:0], hold3_keep_reg[7:4]} : segment_keep;
-      tcp_idx_reg <= tcp_count_reg;
-      tcp_last_reg <= 1'b0;
-      tcp_runt_reg <= 1'b0;
-      tcp_payload_ok_reg <= l3_ipv4_reg && tcp_ok_frame;
-    end
-  end
-
-  wire tcp_word = tcp_valid_reg && (tcp_keep_reg != 8'd0);
-  wire tcp_end = tcp_valid_reg && tcp_last_reg;
-
-  // TCP HEADER WORDS
-  reg [63:0] tcp_word0_reg;
-  reg [31:0] tcp_ack_reg;
-  reg [63:36] tcp_control_reg;
-  reg [OPT_W-1:0] opt_area_reg;
-
-  always @(posedge clk) begin
-    if (tcp_word) begin
-      case (tcp_idx_reg)
-        8'd0: tcp_word0_reg <= tcp_data_reg;
-        8'd1: begin
-          tcp_ack_reg     <= tcp_data_reg[31:0];
-          tcp_control_reg <= tcp_data_reg[63:36];
-        end
-        8'd2: opt_area_reg[31:0] <= tcp_data_reg[63:32];
-        8'd3: opt_area_reg[95:32] <= tcp_data_reg;
-        8'd4: opt_area_reg[159:96] <= tcp_data_reg;
-        8'd5: opt_area_reg[223:160] <= tcp_data_reg;
-        8'd6: opt_area_reg[287:224] <= tcp_data_reg;
-        8'd7: opt_area_reg[319:288] <= tcp_data_reg[31:0];
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  wire [15:0] tcp_src_port = {tcp_word0_reg[7:0], tcp_word0_reg[15:8]};
-  wire [15:0] tcp_dst_port = {tcp_word0_reg[23:16], tcp_word0_reg[31:24]};
-  wire [31:0] tcp_seq = {
-    tcp_word0_reg[39:32], tcp_word0_reg[47:40], tcp_word0_reg[55:48], tcp_word0_reg[63:56]
-  };
-  wire [31:0] tcp_ack = {
-    tcp_ack_reg[7:0], tcp_ack_reg[15:8], tcp_ack_reg[23:16], tcp_ack_reg[31:24]
-  };
-  wire [3:0] tcp_doff = tcp_control_reg[39:36];
-  wire [7:0] tcp_flags = tcp_control_reg[47:40];
-  wire [15:0] tcp_wnd = {tcp_control_reg[55:48], tcp_control_reg[63:56]};
   wire [5:0] tcp_hdr_bytes = {tcp_doff, 2'b00};
-
-  // PAYLOAD STREAM
-  // Payload byte 0 sits in TCP lane 0 or 4, set by the parity of the data offset.
-  reg [63:32] hold4_data_reg;
-  reg [7:4] hold4_keep_reg;
-  reg flush_pay_reg;
-  reg pay_end_runt_reg;
-  reg pay_end_ok_reg;
-
-  always @(posedge clk) begin
-    if (tcp_valid_reg) begin
-      hold4_data_reg <= tcp_data_reg[63:32];
-      hold4_keep_reg <= tcp_keep_reg[7:4];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      flush_pay_reg <= 1'b0;
-    end else begin
-      flush_pay_reg <= tcp_end;
-    end
-  end
-
-  wire doff_odd = tcp_doff[0];
-  wire [IDX_W-1:0] pay_base = {5'd0, tcp_doff[3:1]} + {7'd0, doff_odd};
-  wire pay_emit = tcp_valid_reg && (tcp_idx_reg >= 8'd2) && (tcp_idx_reg >= pay_base);
-  wire pay_ok_word = tcp_payload_ok_reg && (tcp_doff >= HDR_WORDS_MIN);
-
-  always @(posedge clk) begin
-    if (tcp_end) begin
-      pay_end_runt_reg <= tcp_runt_reg;
-      pay_end_ok_reg   <= pay_ok_word;
-    end
-  end
-
-  reg        pay_valid_reg;
-  reg [63:0] pay_data_reg;
-  reg [ 7:0] pay_keep_reg;
-  reg        pay_last_reg;
-  reg        pay_runt_reg;
-  reg        pay_ok_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pay_valid_reg <= 1'b0;
-    end else begin
-      pay_valid_reg <= pay_emit || flush_pay_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flush_pay_reg) begin
-      pay_data_reg <= {32'd0, hold4_data_reg[63:32]};
-      pay_keep_reg <= doff_odd ? {4'd0, hold4_keep_reg[7:4]} : 8'd0;
-      pay_last_reg <= 1'b1;
-      pay_runt_reg <= pay_end_runt_reg;
-      pay_ok_reg   <= pay_end_ok_reg;
-    end else if (pay_emit) begin
-      pay_data_reg <= doff_odd ? {tcp_data_reg[31:0], hold4_data_reg[63:32]} : tcp_data_reg;
-      pay_keep_reg <= doff_odd ? {tcp_keep_reg[3:0], hold4_keep_reg[7:4]} : tcp_keep_reg;
-      pay_last_reg <= 1'b0;
-      pay_runt_reg <= 1'b0;
-      pay_ok_reg   <= pay_ok_word;
-    end
-  end
-
-  // ROW PACKING
-  // Payload goes into 32-byte rows from byte 0 of the segment. A row that
-  // would not fit in the free space is not written and marks the segment
-  // as dropped, so committed payload is never overwritten.
-  reg [191:0] row_data_reg;
-  reg [IDX_W-1:0] pay_words_reg;
-  reg overflow_reg;
-  reg wr_valid_reg;
-  reg [ROW_OFFSET_W-1:0] wr_offset_reg;
-  reg [255:0] wr_data_reg;
-  reg alloc_valid_reg;
-  reg [ROW_OFFSET_W-1:0] alloc_rows_reg;
-  reg [255:0] row_merge;
-
-  wire pay_word = pay_valid_reg && pay_ok_reg && (pay_keep_reg != 8'd0);
-  wire pay_end = pay_valid_reg && pay_last_reg;
-  wire [1:0] pay_quarter = pay_words_reg[1:0];
-  wire [IDX_W-1:0] pay_words_after = pay_words_reg + {7'd0, pay_word};
-  wire row_full_write = pay_word && (pay_quarter == 2'd3);
-  wire row_tail_write = pay_end && (pay_words_after[1:0] != 2'd0);
-  wire row_write = row_full_write || row_tail_write;
-  wire [ROW_OFFSET_W-1:0] write_row = {1'b0, pay_words_reg[IDX_W-1:2]};
-  wire row_fits = {3'd0, write_row} < rxf_free_rows;
-  wire [ROW_OFFSET_W-1:0] rows_used = {1'b0, pay_words_after[IDX_W-1:2]} +
-      {{(ROW_OFFSET_W - 1) {1'b0}}, (pay_words_after[1:0] != 2'd0)};
-  wire overflow_now = overflow_reg || (row_write && !row_fits);
-  wire alloc_now = pay_end && !pay_runt_reg && (rows_used != {ROW_OFFSET_W{1'b0}}) &&
-      !overflow_now && rxf_slot_free;
-
-  always @(*) begin
-    row_merge = {64'd0, row_data_reg};
-    if (pay_word) begin
-      row_merge[{pay_quarter, 6'd0}+:64] = pay_data_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pay_words_reg <= {IDX_W{1'b0}};
-      overflow_reg  <= 1'b0;
-    end else if (pay_end) begin
-      pay_words_reg <= {IDX_W{1'b0}};
-      overflow_reg  <= 1'b0;
-    end else begin
-      pay_words_reg <= pay_words_after;
-      overflow_reg  <= overflow_now;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pay_word) begin
-      row_data_reg <= row_merge[191:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wr_valid_reg    <= 1'b0;
-      alloc_valid_reg <= 1'b0;
-    end else begin
-      wr_valid_reg    <= row_write && !overflow_now;
-      alloc_valid_reg <= alloc_now;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (row_write) begin
-      wr_offset_reg <= write_row;
-      wr_data_reg   <= row_merge;
-    end
-    if (pay_end) begin
-      alloc_rows_reg <= rows_used;
-    end
-  end
-
-  assign prs_rxf_wr_valid    = wr_valid_reg;
-  assign prs_rxf_wr_offset   = wr_offset_reg;
-  assign prs_rxf_wr_data     = wr_data_reg;
-  assign prs_rxf_alloc_valid = alloc_valid_reg;
-  assign prs_rxf_alloc_rows  = alloc_rows_reg;
 
   // QUEUE STATUS
   // The option queue is never pushed when full, which the bound checker
@@ -717,34 +282,29 @@ module mst_rx_parser #(
   // FRAME RECORD
   // Taken when the last TCP-stream word is in its register, the last cycle in
   // which the L3 header words still belong to this frame.
-  wire record_push = tcp_end && !tcp_runt_reg;
+  wire record_push = tcp_valid && tcp_last && !tcp_runt;
   wire [LEN_W-1:0] tcp_len = ip_total_len[LEN_W-1:0] - {5'd0, ip_hdr_bytes};
   wire ip_hdr_error = (ip_version != IP_VERSION_4) || (ip_ihl < HDR_WORDS_MIN) ||
-      (ip_total_len < {10'd0, ip_hdr_bytes}) || (ip_total_len > {5'd0, l3_bytes_reg});
+      (ip_total_len < {10'd0, ip_hdr_bytes}) || (ip_total_len > {5'd0, l3_bytes});
   wire tcp_hdr_error = (tcp_len < TCP_HDR_BYTES) || (tcp_doff < HDR_WORDS_MIN) ||
       ({5'd0, tcp_hdr_bytes} > tcp_len);
   wire [5:0] opt_length = tcp_hdr_error ? 6'd0 : (tcp_hdr_bytes - 6'd20);
 
-  wire [15:0] arp_htype = {l3_word0_reg[7:0], l3_word0_reg[15:8]};
-  wire [15:0] arp_ptype = {l3_word0_reg[23:16], l3_word0_reg[31:24]};
-  wire [15:0] arp_oper = {l3_word0_reg[55:48], l3_word0_reg[63:56]};
+  wire [15:0] arp_htype = {l3_word0[7:0], l3_word0[15:8]};
+  wire [15:0] arp_ptype = {l3_word0[23:16], l3_word0[31:24]};
+  wire [15:0] arp_oper = {l3_word0[55:48], l3_word0[63:56]};
   wire [47:0] arp_sha = {
-    l3_word1_reg[7:0],
-    l3_word1_reg[15:8],
-    l3_word1_reg[23:16],
-    l3_word1_reg[31:24],
-    l3_word1_reg[39:32],
-    l3_word1_reg[47:40]
+    l3_word1[7:0],
+    l3_word1[15:8],
+    l3_word1[23:16],
+    l3_word1[31:24],
+    l3_word1[39:32],
+    l3_word1[47:40]
   };
-  wire [31:0] arp_spa = {
-    l3_word1_reg[55:48], l3_word1_reg[63:56], l3_word2_reg[7:0], l3_word2_reg[15:8]
-  };
-  wire [31:0] arp_tpa = {
-    l3_word3_reg[7:0], l3_word3_reg[15:8], l3_word3_reg[23:16], l3_word3_reg[31:24]
-  };
+  wire [31:0] arp_spa = {l3_word1[55:48], l3_word1[63:56], l3_word2[7:0], l3_word2[15:8]};
+  wire [31:0] arp_tpa = {l3_word3[7:0], l3_word3[15:8], l3_word3[23:16], l3_word3[31:24]};
   wire arp_format_ok = (arp_htype == ARP_HTYPE_ETHER) && (arp_ptype == MST_ETYPE_IPV4) &&
-      (l3_word0_reg[39:32] == 8'd6) && (l3_word0_reg[47:40] == 8'd4) &&
-      (l3_bytes_reg >= ARP_BYTES);
+      (l3_word0[39:32] == 8'd6) && (l3_word0[47:40] == 8'd4) && (l3_bytes >= ARP_BYTES);
 
   // SESSION LOOKUP
   wire cam_valid;
@@ -768,7 +328,7 @@ module mst_rx_parser #(
       .lookup_peer_ip       (ip_src),
       .lookup_peer_port     (tcp_src_port),
       .lookup_local_port    (tcp_dst_port),
-      .lookup_vlan_id       (end_vlan_id_reg),
+      .lookup_vlan_id       (end_vlan_id),
       .result_valid         (cam_valid),
       .result_hit           (cam_hit),
       .result_index         (cam_index),
@@ -797,7 +357,7 @@ module mst_rx_parser #(
       .rst    (rst),
       .s_valid(record_push),
       .s_ready(opt_in_ready),
-      .s_data ({opt_length, opt_area_reg}),
+      .s_data ({opt_length, opt_area}),
       .m_valid(opt_in_valid),
       .m_ready(opt_walk_ready),
       .m_data (opt_in_data),
@@ -829,14 +389,14 @@ module mst_rx_parser #(
   ) u_verdict (
       .clk                (clk),
       .rst                (rst),
-      .frame_end          (in_end),
-      .frame_runt         (in_end && (in_idx_reg < MIN_LAST_IDX)),
+      .frame_end          (frame_end),
+      .frame_runt         (frame_runt),
       .record_valid       (record_push),
-      .frame_bad          (end_bad_reg),
-      .dmac_local         (end_dmac_local_reg),
-      .dmac_bcast         (end_dmac_bcast_reg),
-      .is_ipv4            (end_ipv4_reg),
-      .is_arp             (end_arp_reg),
+      .frame_bad          (end_bad),
+      .dmac_local         (end_dmac_local),
+      .dmac_bcast         (end_dmac_bcast),
+      .is_ipv4            (end_ipv4),
+      .is_arp             (end_arp),
       .ip_hdr_error       (ip_hdr_error),
       .ip_frag            (ip_more_frags || (ip_frag_offset != 13'd0)),
       .ip_proto_tcp       (ip_proto == MST_IPPROTO_TCP),
@@ -854,15 +414,15 @@ module mst_rx_parser #(
       .flags              (tcp_flags),
       .wnd                (tcp_wnd),
       .payload_len        (tcp_len - {5'd0, tcp_hdr_bytes}),
-      .src_mac            (end_smac_reg),
-      .vlan               (end_vlan_reg),
-      .tci                (end_tci_reg),
+      .src_mac            (end_smac),
+      .vlan               (end_vlan),
+      .tci                (end_tci),
       .src_ip             (ip_src),
       .src_port           (tcp_src_port),
       .dst_port           (tcp_dst_port),
-      .payload_valid      (pay_end && !pay_runt_reg),
-      .payload_alloc      (alloc_now),
-      .payload_overflow   ((rows_used != {ROW_OFFSET_W{1'b0}}) && !alloc_now),
+      .payload_valid      (payload_valid),
+      .payload_alloc      (payload_alloc),
+      .payload_overflow   (payload_overflow),
       .payload_slot       (rxf_alloc_slot),
       .cam_valid          (cam_valid),
       .cam_hit            (cam_hit),
