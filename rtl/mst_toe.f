@@ -33,6 +33,9 @@ tcp/mst_tcp_update.v
 tcp/mst_tcp_engine.v
 session/mst_session_table.v
 template/mst_tmpl_rules.v
+template/mst_tmpl_desc.v
+template/mst_tmpl_rows.v
+template/mst_tmpl_meta.v
 template/mst_tmpl_store.v
 order/mst_order_mpq.v
 order/mst_order_spec.v

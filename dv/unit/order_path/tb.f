@@ -11,6 +11,9 @@
 ../../../rtl/checksum/mst_csum_add16.v
 ../../../rtl/checksum/mst_csum_csa.v
 ../../../rtl/template/mst_tmpl_rules.v
+../../../rtl/template/mst_tmpl_desc.v
+../../../rtl/template/mst_tmpl_rows.v
+../../../rtl/template/mst_tmpl_meta.v
 ../../../rtl/template/mst_tmpl_store.v
 ../../../rtl/order/mst_order_mpq.v
 ../../../rtl/order/mst_order_spec.v
