@@ -39,6 +39,9 @@ template/mst_tmpl_meta.v
 template/mst_tmpl_store.v
 order/mst_order_mpq.v
 order/mst_order_spec.v
+order/mst_order_arm.v
+order/mst_order_pick.v
+order/mst_order_report.v
 order/mst_order_ctrl.v
 patcher/mst_dec_fmt.v
 patcher/mst_patcher.v

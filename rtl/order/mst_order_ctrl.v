@@ -80,7 +80,7 @@ module mst_order_ctrl #(
     output wire [15:0] ord_evt_order_id,
     output wire [ 3:0] ord_evt_status,
     output wire [ 2:0] ord_evt_template,
-    output wire [23:0] ord_evt_arm_time,   // low bits of the edge of the ARM
+    output wire [23:0] ord_evt_arm_time,  // low bits of the edge of the ARM
     input  wire [23:0] cycle_count_low,
 
     // PATCHER
@@ -106,19 +106,13 @@ module mst_order_ctrl #(
   `include "mst_defs.vh"
 
   localparam integer SLOTS = MST_SLOTS;
-  localparam integer STATUS_W = MST_TAG_W + MST_ORDER_ID_W + MST_SESSION_W + MST_STATUS_W;
-  localparam integer EVT_BODY_W = 3 + MST_TMPL_W + STATUS_W;
-  localparam integer EVT_W = MST_ARM_TIME_W + EVT_BODY_W;
   localparam integer STATUS_DEPTH = 8;
-  localparam integer STATUS_PUSH = SLOTS + 1;
   localparam integer EVT_DEPTH = 16;
-  localparam integer EVT_PUSH = SLOTS + 3;
   localparam integer EVT_OWED = SLOTS + 4;  // events that can follow an accepted beat
   localparam integer EVT_COUNT_W = $clog2(EVT_DEPTH + 1);
   localparam integer EVT_READY_LIMIT = EVT_DEPTH - EVT_OWED;
   localparam [EVT_COUNT_W-1:0] EVT_READY_MAX = EVT_READY_LIMIT[EVT_COUNT_W-1:0];
   localparam integer READY_FREE = 5;
-  localparam [8:0] ONE_BLOCK_BYTES = 9'd128;
   localparam integer READY_LIMIT = STATUS_DEPTH - READY_FREE;
   localparam [3:0] READY_COUNT_MAX = READY_LIMIT[3:0];
 
@@ -127,21 +121,6 @@ module mst_order_ctrl #(
   localparam [1:0] SLOT_ARMING = 2'd1;  // metadata read in flight, resolves on the next edge
   localparam [1:0] SLOT_OPEN = 2'd2;
   localparam [1:0] SLOT_ACTIVE = 2'd3;  // frame started
-
-  // EVENT QUEUE LANES, IN QUEUE ORDER
-  // Finals come before the beat's own event, as in the status queue.
-  localparam integer EVT_ARM_LANE = 0;
-  localparam integer EVT_ARM_COMMIT_LANE = 1;
-  localparam integer EVT_FINAL_LANE = 2;
-  localparam integer EVT_BEAT_LANE = SLOTS + 2;
-
-  // EVENT KINDS
-  localparam [2:0] EVT_ARM = 3'd0;
-  localparam [2:0] EVT_COMMIT = 3'd1;
-  localparam [2:0] EVT_ABORT = 3'd2;
-  localparam [2:0] EVT_MISS = 3'd3;
-  localparam [2:0] EVT_SENT = 3'd4;
-  localparam [2:0] EVT_REJECT = 3'd5;
 
   // SLOT REGISTERS
   reg [1:0] state_reg[0:SLOTS-1];
@@ -193,93 +172,91 @@ module mst_order_ctrl #(
   wire beat_ctrl = accept && s_strat_op == MST_OP_CTRL;
   wire [1:0] tag = s_strat_tag;
 
-  // ARM RESOLUTION
-  // At most one slot is ARMING, because it resolves on the edge after its ARM.
-  reg arming_any;
-  reg [1:0] arming_tag;
+  // SLOT VECTORS
+  wire [SLOTS-1:0] slot_arming;
+  wire [SLOTS-1:0] slot_open;
+  wire [SLOTS-1:0] slot_live;
+  wire [SLOTS*MST_SESSION_W-1:0] session_vec;
+  wire [SLOTS*MST_PLEN_W-1:0] len_vec;
+  wire [SLOTS*MST_TMPL_W-1:0] tmpl_vec;
+  wire [SLOTS*MST_ORDER_ID_W-1:0] order_id_vec;
+
   integer i;
   integer j;
-  always @(*) begin
-    arming_any = 1'b0;
-    arming_tag = 2'd0;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (state_reg[i] == SLOT_ARMING) begin
-        arming_any = 1'b1;
-        arming_tag = i[1:0];
-      end
+  genvar g;
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot_vec
+      assign slot_arming[g] = state_reg[g] == SLOT_ARMING;
+      assign slot_open[g] = state_reg[g] == SLOT_OPEN;
+      assign slot_live[g] = state_reg[g] != SLOT_FREE;
+      assign session_vec[g*MST_SESSION_W+:MST_SESSION_W] = session_reg[g];
+      assign len_vec[g*MST_PLEN_W+:MST_PLEN_W] = len_reg[g];
+      assign tmpl_vec[g*MST_TMPL_W+:MST_TMPL_W] = tmpl_reg[g];
+      assign order_id_vec[g*MST_ORDER_ID_W+:MST_ORDER_ID_W] = order_id_reg[g];
     end
-  end
+  endgenerate
 
-  wire [5:0] arming_session = session_reg[arming_tag];
-  wire arming_reset = eng_reset_stb && eng_reset_session == arming_session;
-  reg arming_waiting;
-  always @(*) begin
-    arming_waiting = 1'b0;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (state_reg[i] != SLOT_FREE && i[1:0] != arming_tag && session_reg[i] == arming_session &&
-          wnd_wait_reg[i]) begin
-        arming_waiting = 1'b1;
-      end
-    end
-  end
+  // ARM RESOLUTION
+  wire arming_any;
+  wire [1:0] arming_tag;
+  wire [5:0] arming_session;
+  wire arm_ok;
+  wire [3:0] arm_code;
+  wire [1:0] arm_blocks;
 
-  wire arm_checks_ok = arming_any && !arming_reset && eng_sendable[arming_session] &&
-      tpl_meta_valid && !arming_waiting;
-  wire [1:0] arm_blocks = (tpl_meta_len > ONE_BLOCK_BYTES) ? 2'd2 : 2'd1;
-  wire arm_ok = arm_checks_ok && rtb_rsv_ok;
-  reg [3:0] arm_code;
-  always @(*) begin
-    if (arming_reset) arm_code = MST_ST_SESS_RESET;
-    else if (!eng_sendable[arming_session]) arm_code = MST_ST_REJ_SESSION;
-    else if (!tpl_meta_valid) arm_code = MST_ST_REJ_TEMPLATE;
-    else if (arming_waiting) arm_code = MST_ST_REJ_WAITING;
-    else arm_code = MST_ST_REJ_BLOCKS;
-  end
-
-  assign ord_rsv_req   = arm_checks_ok;
-  assign ord_rsv_count = arm_blocks;
+  mst_order_arm u_arm (
+      .slot_arming      (slot_arming),
+      .slot_live        (slot_live),
+      .session          (session_vec),
+      .wnd_wait         (wnd_wait_reg),
+      .eng_sendable     (eng_sendable),
+      .eng_reset_stb    (eng_reset_stb),
+      .eng_reset_session(eng_reset_session),
+      .tpl_meta_valid   (tpl_meta_valid),
+      .tpl_meta_len     (tpl_meta_len),
+      .ord_rsv_req      (ord_rsv_req),
+      .ord_rsv_count    (ord_rsv_count),
+      .rtb_rsv_ok       (rtb_rsv_ok),
+      .arming_any       (arming_any),
+      .arming_tag       (arming_tag),
+      .arming_session   (arming_session),
+      .arm_ok           (arm_ok),
+      .arm_code         (arm_code),
+      .arm_blocks       (arm_blocks)
+  );
 
   // START CANDIDATE
   wire [SLOTS-1:0] spec_slot;  // speculative order, built with SPEC_EN only
   wire [SLOTS-1:0] late_due;  // speculative order with a field due before its start edge
-  reg [SLOTS-1:0] head;
-  reg [SLOTS-1:0] eligible;
-  reg [SLOTS-1:0] pool;
-  reg [SLOTS-1:0] candidate;
-  reg candidate_any;
-  reg [1:0] candidate_tag;
-  always @(*) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      head[i] = 1'b1;
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (j != i && state_reg[j] != SLOT_FREE && session_reg[j] == session_reg[i] &&
-            older_reg[j*SLOTS+i]) begin
-          head[i] = 1'b0;
-        end
-      end
-      // A commit start waits for the range check of a field on the commit beat, while a
-      // speculative start does not, because its frame can still be aborted on the wire.
-      eligible[i] = state_reg[i] == SLOT_OPEN && head[i] && eng_data_ok[session_reg[i]] &&
-          ((spec_slot[i] && !wnd_wait_reg[i]) || (committed_reg[i] && !pt_rc_busy[i])) &&
-          !pt_rc_fail[i] && !(eng_reset_stb && eng_reset_session == session_reg[i]);
-    end
-    pool = ((eligible & ~skip_reg) != {SLOTS{1'b0}}) ? (eligible & ~skip_reg) : eligible;
-    candidate_any = 1'b0;
-    candidate_tag = 2'd0;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      candidate[i] = pool[i];
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (j != i && pool[j] && older_reg[j*SLOTS+i]) candidate[i] = 1'b0;
-      end
-      if (candidate[i]) begin
-        candidate_any = 1'b1;
-        candidate_tag = i[1:0];
-      end
-    end
-  end
+  wire [SLOTS-1:0] eligible;
+  wire candidate_any;
+  wire [1:0] candidate_tag;
+  wire window_ok;
 
-  assign ord_uw_session = session_reg[candidate_tag];
-  wire window_ok = sqa_uw_bytes >= {8'd0, len_reg[candidate_tag]};
+  mst_order_pick u_pick (
+      .slot_open        (slot_open),
+      .slot_live        (slot_live),
+      .session          (session_vec),
+      .len              (len_vec),
+      .older            (older_reg),
+      .spec             (spec_slot),
+      .committed        (committed_reg),
+      .wnd_wait         (wnd_wait_reg),
+      .skip             (skip_reg),
+      .eng_data_ok      (eng_data_ok),
+      .eng_reset_stb    (eng_reset_stb),
+      .eng_reset_session(eng_reset_session),
+      .pt_rc_busy       (pt_rc_busy),
+      .pt_rc_fail       (pt_rc_fail),
+      .ord_uw_session   (ord_uw_session),
+      .sqa_uw_bytes     (sqa_uw_bytes),
+      .eligible         (eligible),
+      .candidate_any    (candidate_any),
+      .candidate_tag    (candidate_tag),
+      .window_ok        (window_ok)
+  );
+
   // The scheduler sees a start only after it, so no start follows one directly.
   wire start_turn = candidate_any && window_ok && sch_order_ok && !start_reg;
 
@@ -609,174 +586,62 @@ module mst_order_ctrl #(
   end
 
   // STATUS AND EVENT QUEUES
-  reg [STATUS_PUSH-1:0] status_push;
-  reg [STATUS_PUSH*STATUS_W-1:0] status_data;
-  reg [EVT_PUSH-1:0] evt_push;
-  reg [EVT_PUSH*EVT_W-1:0] evt_data;
-  reg [3:0] beat_code;
-  reg [2:0] final_kind;
+  wire [SLOTS*MST_STATUS_W-1:0] final_code_vec;
 
-  // A rejected ARM's record carries the edge of the ARM. The beat's own events are decided on
-  // that edge, whose count is one above the counter's value now, and the arm resolution on the
-  // next edge, whose count is the counter's value now.
-  wire [MST_ARM_TIME_W-1:0] beat_edge_time = cycle_count_low + 1'b1;
-  wire [MST_ARM_TIME_W-1:0] arm_edge_time = cycle_count_low;
-
-  always @(*) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      status_push[i] = final_valid[i];
-      status_data[i*STATUS_W+:STATUS_W] = {i[1:0], order_id_reg[i], session_reg[i], final_code[i]};
-      case (final_code[i])
-        MST_ST_SENT: final_kind = EVT_SENT;
-        MST_ST_LATE_MISS: final_kind = EVT_MISS;
-        MST_ST_ABORTED, MST_ST_RANGE, MST_ST_SESS_RESET: final_kind = EVT_ABORT;
-        default: final_kind = EVT_REJECT;
-      endcase
-      evt_push[EVT_FINAL_LANE+i] = final_valid[i];
-      evt_data[(EVT_FINAL_LANE+i)*EVT_W+:EVT_W] = {
-        arm_edge_time, final_kind, tmpl_reg[i], status_data[i*STATUS_W+:STATUS_W]
-      };
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_final_vec
+      assign final_code_vec[g*MST_STATUS_W+:MST_STATUS_W] = final_code[g];
     end
+  endgenerate
 
-    beat_code = beat_rej_tag ? MST_ST_REJ_TAG : MST_ST_PROTOCOL;
-    status_push[SLOTS] = beat_rej_tag || beat_protocol;
-    status_data[SLOTS*STATUS_W+:STATUS_W] = {
-      tag, beat_rej_tag ? order_count_reg : order_id_reg[tag], s_strat_session, beat_code
-    };
-
-    evt_push[EVT_BEAT_LANE] = status_push[SLOTS] || beat_commit;
-    evt_data[EVT_BEAT_LANE*EVT_W+:EVT_W] = status_push[SLOTS] ?
-        {beat_edge_time, EVT_REJECT, beat_rej_tag ? s_strat_template : tmpl_reg[tag],
-         status_data[SLOTS*STATUS_W+:STATUS_W]} :
-        {beat_edge_time, EVT_COMMIT, tmpl_reg[tag], tag, order_id_reg[tag], session_reg[tag],
-         MST_ST_SENT};
-
-    // A commit that rode on the ARM is an event of its own, after the arm, unless an abort rode
-    // with it.
-    evt_push[EVT_ARM_LANE] = arm_event;
-    evt_data[EVT_ARM_LANE*EVT_W+:EVT_W] = {
-      arm_edge_time,
-      EVT_ARM,
-      tmpl_reg[arming_tag],
-      arming_tag,
-      order_id_reg[arming_tag],
-      session_reg[arming_tag],
-      MST_ST_SENT
-    };
-    evt_push[EVT_ARM_COMMIT_LANE] = arm_event && arm_commit_reg[arming_tag] &&
-        !arm_abort_reg[arming_tag];
-    evt_data[EVT_ARM_COMMIT_LANE*EVT_W+:EVT_W] = {
-      arm_edge_time,
-      EVT_COMMIT,
-      tmpl_reg[arming_tag],
-      arming_tag,
-      order_id_reg[arming_tag],
-      session_reg[arming_tag],
-      MST_ST_SENT
-    };
-  end
-
-  // Read only by the bound checker, because the ready rule keeps the status queue from overflowing.
+  // Read only by the bound checker, because the ready rule keeps the queues from overflowing.
   /* verilator lint_off UNUSEDSIGNAL */
   wire status_overflow;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mst_order_mpq #(
-      .WIDTH(STATUS_W),
-      .DEPTH(STATUS_DEPTH),
-      .PUSH (STATUS_PUSH)
-  ) u_status (
-      .clk(clk),
-      .rst(rst),
-      .push_valid(status_push),
-      .push_data(status_data),
-      .m_valid(m_strat_status_valid),
-      .m_data({
-        m_strat_status_tag, m_strat_status_order_id, m_strat_status_session, m_strat_status_code
-      }),
-      .count(status_count),
-      .overflow(status_overflow)
-  );
-
-  // Read only by the bound checker, because the ready rule keeps the event queue from overflowing.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire evt_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  generate
-    if (INSTR_EN != 0) begin : g_events
-      // EVENT INPUT STAGE
-      // The lanes are registered before the queue to keep the slot logic off its write decode.
-      // Staged events count as queued in the ready rule, so the bound on the queue still holds.
-      reg [EVT_PUSH-1:0] evt_push_reg;
-      reg [EVT_PUSH*EVT_W-1:0] evt_data_reg;
-      reg [EVT_COUNT_W-1:0] evt_staged_reg;
-      reg [EVT_COUNT_W-1:0] evt_staged_next;
-      wire [EVT_COUNT_W-1:0] evt_queue_count;
-      integer lane;
-
-      always @(*) begin
-        evt_staged_next = {EVT_COUNT_W{1'b0}};
-        for (lane = 0; lane < EVT_PUSH; lane = lane + 1) begin
-          evt_staged_next = evt_staged_next + {{(EVT_COUNT_W - 1) {1'b0}}, evt_push[lane]};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rst) begin
-          evt_push_reg   <= {EVT_PUSH{1'b0}};
-          evt_staged_reg <= {EVT_COUNT_W{1'b0}};
-        end else begin
-          evt_push_reg   <= evt_push;
-          evt_staged_reg <= evt_staged_next;
-        end
-      end
-
-      always @(posedge clk) begin
-        evt_data_reg <= evt_data;
-      end
-
-      assign evt_count = evt_queue_count + evt_staged_reg;
-
-      mst_order_mpq #(
-          .WIDTH(EVT_W),
-          .DEPTH(EVT_DEPTH),
-          .PUSH (EVT_PUSH)
-      ) u_events (
-          .clk(clk),
-          .rst(rst),
-          .push_valid(evt_push_reg),
-          .push_data(evt_data_reg),
-          .m_valid(ord_evt_valid),
-          .m_data({
-            ord_evt_arm_time,
-            ord_evt_kind,
-            ord_evt_template,
-            ord_evt_tag,
-            ord_evt_order_id,
-            ord_evt_session,
-            ord_evt_status
-          }),
-          .count(evt_queue_count),
-          .overflow(evt_overflow)
-      );
-    end else begin : g_no_events
-      assign ord_evt_valid    = 1'b0;
-      assign ord_evt_arm_time = {MST_ARM_TIME_W{1'b0}};
-      assign ord_evt_kind     = 3'd0;
-      assign ord_evt_template = {MST_TMPL_W{1'b0}};
-      assign ord_evt_tag      = 2'd0;
-      assign ord_evt_order_id = {MST_ORDER_ID_W{1'b0}};
-      assign ord_evt_session  = {MST_SESSION_W{1'b0}};
-      assign ord_evt_status   = {MST_STATUS_W{1'b0}};
-      assign evt_count        = {EVT_COUNT_W{1'b0}};
-      assign evt_overflow     = 1'b0;
-
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire events_unused = ^{evt_push, evt_data, cycle_count_low};
-      /* verilator lint_on UNUSEDSIGNAL */
-    end
-  endgenerate
+  mst_order_report #(
+      .INSTR_EN    (INSTR_EN),
+      .STATUS_DEPTH(STATUS_DEPTH),
+      .EVT_DEPTH   (EVT_DEPTH)
+  ) u_report (
+      .clk                    (clk),
+      .rst                    (rst),
+      .final_valid            (final_valid),
+      .final_code             (final_code_vec),
+      .order_id               (order_id_vec),
+      .session                (session_vec),
+      .tmpl                   (tmpl_vec),
+      .tag                    (tag),
+      .beat_rej_tag           (beat_rej_tag),
+      .beat_protocol          (beat_protocol),
+      .beat_commit            (beat_commit),
+      .beat_session           (s_strat_session),
+      .beat_template          (s_strat_template),
+      .order_count            (order_count_reg),
+      .arm_event              (arm_event),
+      .arming_tag             (arming_tag),
+      .arm_commit             (arm_commit_reg),
+      .arm_abort              (arm_abort_reg),
+      .cycle_count_low        (cycle_count_low),
+      .m_strat_status_valid   (m_strat_status_valid),
+      .m_strat_status_tag     (m_strat_status_tag),
+      .m_strat_status_order_id(m_strat_status_order_id),
+      .m_strat_status_session (m_strat_status_session),
+      .m_strat_status_code    (m_strat_status_code),
+      .status_count           (status_count),
+      .status_overflow        (status_overflow),
+      .ord_evt_valid          (ord_evt_valid),
+      .ord_evt_kind           (ord_evt_kind),
+      .ord_evt_tag            (ord_evt_tag),
+      .ord_evt_session        (ord_evt_session),
+      .ord_evt_order_id       (ord_evt_order_id),
+      .ord_evt_status         (ord_evt_status),
+      .ord_evt_template       (ord_evt_template),
+      .ord_evt_arm_time       (ord_evt_arm_time),
+      .evt_count              (evt_count),
+      .evt_overflow           (evt_overflow)
+  );
 
   // OUTPUTS
   assign s_strat_ready = ready;
@@ -801,7 +666,6 @@ module mst_order_ctrl #(
   assign ord_slot_commit = committed_reg;
   assign ord_slot_kill = kill_reg;
 
-  genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot_out
       assign ord_tmpl_busy[g] = state_reg[g] != SLOT_FREE;

@@ -1,3 +1,6 @@
 mst_order_mpq.v
 mst_order_spec.v
+mst_order_arm.v
+mst_order_pick.v
+mst_order_report.v
 mst_order_ctrl.v

@@ -234,9 +234,9 @@ module mst_order_ctrl_formal #(
     busy_count = 3'd0;
     for (t = 0; t < 4; t = t + 1) busy_count = busy_count + ord_tmpl_busy[t];
     for (k = 0; k < 8; k = k + 1) begin
-      slot_offset = k[2:0] - dut.u_status.rd_ptr_reg;
-      entry = dut.u_status.mem_reg[k];
-      if ({1'b0, slot_offset} < dut.u_status.count_reg && entry[3:0] != ST_PROTOCOL &&
+      slot_offset = k[2:0] - dut.u_report.u_status.rd_ptr_reg;
+      entry = dut.u_report.u_status.mem_reg[k];
+      if ({1'b0, slot_offset} < dut.u_report.u_status.count_reg && entry[3:0] != ST_PROTOCOL &&
           entry[3:0] != ST_REJ_TAG) begin
         queued_final[entry[27:26]] = queued_final[entry[27:26]] + 4'd1;
         if ({1'b0, slot_offset} < first_final[entry[27:26]]) first_final[entry[27:26]] = {1'b0, slot_offset};
@@ -247,7 +247,8 @@ module mst_order_ctrl_formal #(
   always @(posedge clk) begin
     if (past_valid && !rst && BASE_CHECKS != 0) begin
       assert ({1'b0, dut.status_count} + {2'b00, busy_count} <= 5'd8);
-      assert (dut.u_status.wr_ptr_reg == dut.u_status.rd_ptr_reg + dut.u_status.count_reg[2:0]);
+      assert (dut.u_report.u_status.wr_ptr_reg ==
+          dut.u_report.u_status.rd_ptr_reg + dut.u_report.u_status.count_reg[2:0]);
       assert ((dut.state_reg[0] == 2'd1) + (dut.state_reg[1] == 2'd1) + (dut.state_reg[2] == 2'd1) +
           (dut.state_reg[3] == 2'd1) <= 1);
       if (COUNT_CHECKS != 0) begin
@@ -283,11 +284,11 @@ module mst_order_ctrl_formal #(
   // STATUS QUEUE
   always @(posedge clk) begin
     if (past_valid && !rst && BASE_CHECKS != 0) begin
-      assert (!dut.u_status.dropped);
+      assert (!dut.u_report.u_status.dropped);
       assert (!dut.status_overflow);
       assert (dut.status_count <= 4'd8);
       assert (s_strat_ready == (dut.status_count <= 4'd3 && dut.evt_count <= 5'd8));
-      assert (!dut.g_events.u_events.dropped);
+      assert (!dut.u_report.g_events.u_events.dropped);
     end
   end
 
@@ -322,8 +323,9 @@ module mst_order_ctrl_formal #(
       integer    s;
       always @(posedge clk) begin
         if (past_valid && !rst && SPEC_CHECKS[1]) begin
-          assert (dut.u_status.count_reg <= 4'd8);
-          assert (dut.u_status.wr_ptr_reg == dut.u_status.rd_ptr_reg + dut.u_status.count_reg[2:0]);
+          assert (dut.u_report.u_status.count_reg <= 4'd8);
+          assert (dut.u_report.u_status.wr_ptr_reg ==
+              dut.u_report.u_status.rd_ptr_reg + dut.u_report.u_status.count_reg[2:0]);
           for (s = 0; s < 4; s = s + 1) begin
             if (!spec_used_reg[s]) begin
               assert (dut.order_id_reg[s] == 16'd0);
@@ -331,9 +333,10 @@ module mst_order_ctrl_formal #(
             end
           end
           for (s = 0; s < 8; s = s + 1) begin
-            spec_offset = s[2:0] - dut.u_status.rd_ptr_reg;
-            spec_entry  = dut.u_status.mem_reg[s];
-            if ({1'b0, spec_offset} < dut.u_status.count_reg && !spec_used_reg[spec_entry[27:26]])
+            spec_offset = s[2:0] - dut.u_report.u_status.rd_ptr_reg;
+            spec_entry  = dut.u_report.u_status.mem_reg[s];
+            if ({1'b0, spec_offset} < dut.u_report.u_status.count_reg &&
+                !spec_used_reg[spec_entry[27:26]])
               assert (spec_entry[25:10] == 16'd0);
           end
           if (m_strat_status_valid && !spec_used_reg[m_strat_status_tag])

@@ -17,6 +17,9 @@
 ../../../rtl/template/mst_tmpl_store.v
 ../../../rtl/order/mst_order_mpq.v
 ../../../rtl/order/mst_order_spec.v
+../../../rtl/order/mst_order_arm.v
+../../../rtl/order/mst_order_pick.v
+../../../rtl/order/mst_order_report.v
 ../../../rtl/order/mst_order_ctrl.v
 ../../../rtl/patcher/mst_dec_fmt.v
 ../../../rtl/patcher/mst_patcher.v

@@ -1,0 +1,84 @@
+// Start candidate among the open order slots and its window check.
+module mst_order_pick (
+    // SLOTS
+    input wire [ 3:0] slot_open,
+    input wire [ 3:0] slot_live,
+    input wire [23:0] session,    // slot i in bits 6i+5:6i
+    input wire [35:0] len,        // slot i in bits 9i+8:9i
+    input wire [15:0] older,      // bit j*4+i: slot j was armed before slot i
+    input wire [ 3:0] spec,
+    input wire [ 3:0] committed,
+    input wire [ 3:0] wnd_wait,
+    input wire [ 3:0] skip,
+
+    // SESSION STATE
+    input wire [63:0] eng_data_ok,
+    input wire        eng_reset_stb,
+    input wire [ 5:0] eng_reset_session,
+
+    // PATCHER RANGE CHECKS
+    input wire [3:0] pt_rc_busy,
+    input wire [3:0] pt_rc_fail,
+
+    // USABLE WINDOW
+    output wire [ 5:0] ord_uw_session,
+    input  wire [16:0] sqa_uw_bytes,
+
+    // CANDIDATE
+    output reg  [3:0] eligible,
+    output reg        candidate_any,
+    output reg  [1:0] candidate_tag,
+    output wire       window_ok
+);
+
+  `include "mst_defs.vh"
+
+  localparam integer SLOTS = MST_SLOTS;
+
+  // ELIGIBLE SLOTS
+  // Only the oldest live slot of a session can start.
+  reg [SLOTS-1:0] head;
+  reg [SLOTS-1:0] pool;
+  reg [SLOTS-1:0] candidate;
+  integer i;
+  integer j;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      head[i] = 1'b1;
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (j != i && slot_live[j] &&
+            session[j*MST_SESSION_W+:MST_SESSION_W] == session[i*MST_SESSION_W+:MST_SESSION_W] &&
+            older[j*SLOTS+i]) begin
+          head[i] = 1'b0;
+        end
+      end
+      // A commit start waits for the range check of a field on the commit beat, while a
+      // speculative start does not, because its frame can still be aborted on the wire.
+      eligible[i] = slot_open[i] && head[i] &&
+          eng_data_ok[session[i*MST_SESSION_W+:MST_SESSION_W]] &&
+          ((spec[i] && !wnd_wait[i]) || (committed[i] && !pt_rc_busy[i])) && !pt_rc_fail[i] &&
+          !(eng_reset_stb && eng_reset_session == session[i*MST_SESSION_W+:MST_SESSION_W]);
+    end
+
+    // OLDEST IN THE POOL
+    // A slot passed over for lack of window is left out while another eligible slot is untried.
+    pool = ((eligible & ~skip) != {SLOTS{1'b0}}) ? (eligible & ~skip) : eligible;
+    candidate_any = 1'b0;
+    candidate_tag = 2'd0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      candidate[i] = pool[i];
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (j != i && pool[j] && older[j*SLOTS+i]) candidate[i] = 1'b0;
+      end
+      if (candidate[i]) begin
+        candidate_any = 1'b1;
+        candidate_tag = i[1:0];
+      end
+    end
+  end
+
+  // WINDOW
+  assign ord_uw_session = session[candidate_tag*MST_SESSION_W+:MST_SESSION_W];
+  assign window_ok = sqa_uw_bytes >= {8'd0, len[candidate_tag*MST_PLEN_W+:MST_PLEN_W]};
+
+endmodule

@@ -1,0 +1,247 @@
+// Final status queue to the strategy port and order event queue to the instrumentation.
+module mst_order_report #(
+    parameter integer INSTR_EN     = 1,
+    parameter integer STATUS_DEPTH = 8,
+    parameter integer EVT_DEPTH    = 16
+) (
+    input wire clk,
+    input wire rst,
+
+    // SLOT FINALS
+    input wire [ 3:0] final_valid,
+    input wire [15:0] final_code,   // slot i in bits 4i+3:4i
+    input wire [63:0] order_id,     // slot i in bits 16i+15:16i
+    input wire [23:0] session,      // slot i in bits 6i+5:6i
+    input wire [11:0] tmpl,         // slot i in bits 3i+2:3i
+
+    // BEAT
+    input wire [ 1:0] tag,
+    input wire        beat_rej_tag,
+    input wire        beat_protocol,
+    input wire        beat_commit,
+    input wire [ 5:0] beat_session,
+    input wire [ 2:0] beat_template,
+    input wire [15:0] order_count,
+
+    // ARM RESOLUTION
+    input wire       arm_event,
+    input wire [1:0] arming_tag,
+    input wire [3:0] arm_commit,
+    input wire [3:0] arm_abort,
+
+    input wire [23:0] cycle_count_low,
+
+    // STATUS QUEUE
+    output wire                              m_strat_status_valid,
+    output wire [                       1:0] m_strat_status_tag,
+    output wire [                      15:0] m_strat_status_order_id,
+    output wire [                       5:0] m_strat_status_session,
+    output wire [                       3:0] m_strat_status_code,
+    output wire [$clog2(STATUS_DEPTH+1)-1:0] status_count,
+    output wire                              status_overflow,
+
+    // EVENT QUEUE
+    output wire                           ord_evt_valid,
+    output wire [                    2:0] ord_evt_kind,
+    output wire [                    1:0] ord_evt_tag,
+    output wire [                    5:0] ord_evt_session,
+    output wire [                   15:0] ord_evt_order_id,
+    output wire [                    3:0] ord_evt_status,
+    output wire [                    2:0] ord_evt_template,
+    output wire [                   23:0] ord_evt_arm_time,
+    output wire [$clog2(EVT_DEPTH+1)-1:0] evt_count,         // queue and its input stage
+    output wire                           evt_overflow
+);
+
+  `include "mst_defs.vh"
+
+  localparam integer SLOTS = MST_SLOTS;
+  localparam integer STATUS_W = MST_TAG_W + MST_ORDER_ID_W + MST_SESSION_W + MST_STATUS_W;
+  localparam integer EVT_BODY_W = 3 + MST_TMPL_W + STATUS_W;
+  localparam integer EVT_W = MST_ARM_TIME_W + EVT_BODY_W;
+  localparam integer STATUS_PUSH = SLOTS + 1;
+  localparam integer EVT_PUSH = SLOTS + 3;
+  localparam integer EVT_COUNT_W = $clog2(EVT_DEPTH + 1);
+
+  // EVENT QUEUE LANES, IN QUEUE ORDER
+  // Finals come before the beat's own event, as in the status queue.
+  localparam integer EVT_ARM_LANE = 0;
+  localparam integer EVT_ARM_COMMIT_LANE = 1;
+  localparam integer EVT_FINAL_LANE = 2;
+  localparam integer EVT_BEAT_LANE = SLOTS + 2;
+
+  // EVENT KINDS
+  localparam [2:0] EVT_ARM = 3'd0;
+  localparam [2:0] EVT_COMMIT = 3'd1;
+  localparam [2:0] EVT_ABORT = 3'd2;
+  localparam [2:0] EVT_MISS = 3'd3;
+  localparam [2:0] EVT_SENT = 3'd4;
+  localparam [2:0] EVT_REJECT = 3'd5;
+
+  // QUEUE LANES
+  reg [STATUS_PUSH-1:0] status_push;
+  reg [STATUS_PUSH*STATUS_W-1:0] status_data;
+  reg [EVT_PUSH-1:0] evt_push;
+  reg [EVT_PUSH*EVT_W-1:0] evt_data;
+  reg [3:0] beat_code;
+  reg [2:0] final_kind;
+  integer i;
+
+  wire [MST_ORDER_ID_W-1:0] tag_order_id = order_id[tag*MST_ORDER_ID_W+:MST_ORDER_ID_W];
+  wire [MST_TMPL_W-1:0] tag_tmpl = tmpl[tag*MST_TMPL_W+:MST_TMPL_W];
+  wire [MST_SESSION_W-1:0] tag_session = session[tag*MST_SESSION_W+:MST_SESSION_W];
+  wire [MST_ORDER_ID_W-1:0] arming_order_id = order_id[arming_tag*MST_ORDER_ID_W+:MST_ORDER_ID_W];
+  wire [MST_TMPL_W-1:0] arming_tmpl = tmpl[arming_tag*MST_TMPL_W+:MST_TMPL_W];
+  wire [MST_SESSION_W-1:0] arming_session = session[arming_tag*MST_SESSION_W+:MST_SESSION_W];
+
+  // A rejected ARM's record carries the edge of the ARM. The beat's own events are decided on
+  // that edge, whose count is one above the counter's value now, and the arm resolution on the
+  // next edge, whose count is the counter's value now.
+  wire [MST_ARM_TIME_W-1:0] beat_edge_time = cycle_count_low + 1'b1;
+  wire [MST_ARM_TIME_W-1:0] arm_edge_time = cycle_count_low;
+
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      status_push[i] = final_valid[i];
+      status_data[i*STATUS_W+:STATUS_W] = {
+        i[1:0],
+        order_id[i*MST_ORDER_ID_W+:MST_ORDER_ID_W],
+        session[i*MST_SESSION_W+:MST_SESSION_W],
+        final_code[i*MST_STATUS_W+:MST_STATUS_W]
+      };
+      case (final_code[i*MST_STATUS_W+:MST_STATUS_W])
+        MST_ST_SENT: final_kind = EVT_SENT;
+        MST_ST_LATE_MISS: final_kind = EVT_MISS;
+        MST_ST_ABORTED, MST_ST_RANGE, MST_ST_SESS_RESET: final_kind = EVT_ABORT;
+        default: final_kind = EVT_REJECT;
+      endcase
+      evt_push[EVT_FINAL_LANE+i] = final_valid[i];
+      evt_data[(EVT_FINAL_LANE+i)*EVT_W+:EVT_W] = {
+        arm_edge_time, final_kind, tmpl[i*MST_TMPL_W+:MST_TMPL_W], status_data[i*STATUS_W+:STATUS_W]
+      };
+    end
+
+    beat_code = beat_rej_tag ? MST_ST_REJ_TAG : MST_ST_PROTOCOL;
+    status_push[SLOTS] = beat_rej_tag || beat_protocol;
+    status_data[SLOTS*STATUS_W+:STATUS_W] = {
+      tag, beat_rej_tag ? order_count : tag_order_id, beat_session, beat_code
+    };
+
+    evt_push[EVT_BEAT_LANE] = status_push[SLOTS] || beat_commit;
+    evt_data[EVT_BEAT_LANE*EVT_W+:EVT_W] = status_push[SLOTS] ?
+        {beat_edge_time, EVT_REJECT, beat_rej_tag ? beat_template : tag_tmpl,
+         status_data[SLOTS*STATUS_W+:STATUS_W]} :
+        {beat_edge_time, EVT_COMMIT, tag_tmpl, tag, tag_order_id, tag_session, MST_ST_SENT};
+
+    // A commit that rode on the ARM is an event of its own, after the arm, unless an abort rode
+    // with it.
+    evt_push[EVT_ARM_LANE] = arm_event;
+    evt_data[EVT_ARM_LANE*EVT_W+:EVT_W] = {
+      arm_edge_time, EVT_ARM, arming_tmpl, arming_tag, arming_order_id, arming_session, MST_ST_SENT
+    };
+    evt_push[EVT_ARM_COMMIT_LANE] = arm_event && arm_commit[arming_tag] && !arm_abort[arming_tag];
+    evt_data[EVT_ARM_COMMIT_LANE*EVT_W+:EVT_W] = {
+      arm_edge_time,
+      EVT_COMMIT,
+      arming_tmpl,
+      arming_tag,
+      arming_order_id,
+      arming_session,
+      MST_ST_SENT
+    };
+  end
+
+  // STATUS QUEUE
+  mst_order_mpq #(
+      .WIDTH(STATUS_W),
+      .DEPTH(STATUS_DEPTH),
+      .PUSH (STATUS_PUSH)
+  ) u_status (
+      .clk(clk),
+      .rst(rst),
+      .push_valid(status_push),
+      .push_data(status_data),
+      .m_valid(m_strat_status_valid),
+      .m_data({
+        m_strat_status_tag, m_strat_status_order_id, m_strat_status_session, m_strat_status_code
+      }),
+      .count(status_count),
+      .overflow(status_overflow)
+  );
+
+  generate
+    if (INSTR_EN != 0) begin : g_events
+      // EVENT INPUT STAGE
+      // The lanes are registered before the queue to keep the slot logic off its write decode.
+      // Staged events count as queued in the ready rule, so the bound on the queue still holds.
+      reg [EVT_PUSH-1:0] evt_push_reg;
+      reg [EVT_PUSH*EVT_W-1:0] evt_data_reg;
+      reg [EVT_COUNT_W-1:0] evt_staged_reg;
+      reg [EVT_COUNT_W-1:0] evt_staged_next;
+      wire [EVT_COUNT_W-1:0] evt_queue_count;
+      integer lane;
+
+      always @(*) begin
+        evt_staged_next = {EVT_COUNT_W{1'b0}};
+        for (lane = 0; lane < EVT_PUSH; lane = lane + 1) begin
+          evt_staged_next = evt_staged_next + {{(EVT_COUNT_W - 1) {1'b0}}, evt_push[lane]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          evt_push_reg   <= {EVT_PUSH{1'b0}};
+          evt_staged_reg <= {EVT_COUNT_W{1'b0}};
+        end else begin
+          evt_push_reg   <= evt_push;
+          evt_staged_reg <= evt_staged_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        evt_data_reg <= evt_data;
+      end
+
+      assign evt_count = evt_queue_count + evt_staged_reg;
+
+      mst_order_mpq #(
+          .WIDTH(EVT_W),
+          .DEPTH(EVT_DEPTH),
+          .PUSH (EVT_PUSH)
+      ) u_events (
+          .clk(clk),
+          .rst(rst),
+          .push_valid(evt_push_reg),
+          .push_data(evt_data_reg),
+          .m_valid(ord_evt_valid),
+          .m_data({
+            ord_evt_arm_time,
+            ord_evt_kind,
+            ord_evt_template,
+            ord_evt_tag,
+            ord_evt_order_id,
+            ord_evt_session,
+            ord_evt_status
+          }),
+          .count(evt_queue_count),
+          .overflow(evt_overflow)
+      );
+    end else begin : g_no_events
+      assign ord_evt_valid    = 1'b0;
+      assign ord_evt_arm_time = {MST_ARM_TIME_W{1'b0}};
+      assign ord_evt_kind     = 3'd0;
+      assign ord_evt_template = {MST_TMPL_W{1'b0}};
+      assign ord_evt_tag      = 2'd0;
+      assign ord_evt_order_id = {MST_ORDER_ID_W{1'b0}};
+      assign ord_evt_session  = {MST_SESSION_W{1'b0}};
+      assign ord_evt_status   = {MST_STATUS_W{1'b0}};
+      assign evt_count        = {EVT_COUNT_W{1'b0}};
+      assign evt_overflow     = 1'b0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire events_unused = ^{evt_push, evt_data, cycle_count_low};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+endmodule
