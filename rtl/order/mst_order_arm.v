@@ -21,7 +21,7 @@ module mst_order_arm (
     // DECISION
     output reg        arming_any,
     output reg  [1:0] arming_tag,
-    output wire [5:0] arming_session,
+    output reg  [5:0] arming_session,
     output wire       arm_ok,
     output reg  [3:0] arm_code,
     output wire [1:0] arm_blocks
@@ -46,7 +46,13 @@ module mst_order_arm (
     end
   end
 
-  assign arming_session = session[arming_tag*MST_SESSION_W+:MST_SESSION_W];
+  always @(*) begin
+    arming_session = {MST_SESSION_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (arming_tag == i[1:0]) arming_session = session[i*MST_SESSION_W+:MST_SESSION_W];
+    end
+  end
+
   wire arming_reset = eng_reset_stb && eng_reset_session == arming_session;
 
   reg  arming_waiting;

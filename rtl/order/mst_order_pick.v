@@ -21,7 +21,7 @@ module mst_order_pick (
     input wire [3:0] pt_rc_fail,
 
     // USABLE WINDOW
-    output wire [ 5:0] ord_uw_session,
+    output reg  [ 5:0] ord_uw_session,
     input  wire [16:0] sqa_uw_bytes,
 
     // CANDIDATE
@@ -78,7 +78,18 @@ module mst_order_pick (
   end
 
   // WINDOW
-  assign ord_uw_session = session[candidate_tag*MST_SESSION_W+:MST_SESSION_W];
-  assign window_ok = sqa_uw_bytes >= {8'd0, len[candidate_tag*MST_PLEN_W+:MST_PLEN_W]};
+  reg [MST_PLEN_W-1:0] candidate_len;
+  always @(*) begin
+    ord_uw_session = {MST_SESSION_W{1'b0}};
+    candidate_len  = {MST_PLEN_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (candidate_tag == i[1:0]) begin
+        ord_uw_session = session[i*MST_SESSION_W+:MST_SESSION_W];
+        candidate_len  = len[i*MST_PLEN_W+:MST_PLEN_W];
+      end
+    end
+  end
+
+  assign window_ok = sqa_uw_bytes >= {8'd0, candidate_len};
 
 endmodule

@@ -87,12 +87,33 @@ module mst_order_report #(
   reg [2:0] final_kind;
   integer i;
 
-  wire [MST_ORDER_ID_W-1:0] tag_order_id = order_id[tag*MST_ORDER_ID_W+:MST_ORDER_ID_W];
-  wire [MST_TMPL_W-1:0] tag_tmpl = tmpl[tag*MST_TMPL_W+:MST_TMPL_W];
-  wire [MST_SESSION_W-1:0] tag_session = session[tag*MST_SESSION_W+:MST_SESSION_W];
-  wire [MST_ORDER_ID_W-1:0] arming_order_id = order_id[arming_tag*MST_ORDER_ID_W+:MST_ORDER_ID_W];
-  wire [MST_TMPL_W-1:0] arming_tmpl = tmpl[arming_tag*MST_TMPL_W+:MST_TMPL_W];
-  wire [MST_SESSION_W-1:0] arming_session = session[arming_tag*MST_SESSION_W+:MST_SESSION_W];
+  // RECORDS OF THE BEAT'S SLOT AND THE ARMING SLOT
+  reg [MST_ORDER_ID_W-1:0] tag_order_id;
+  reg [MST_TMPL_W-1:0] tag_tmpl;
+  reg [MST_SESSION_W-1:0] tag_session;
+  reg [MST_ORDER_ID_W-1:0] arming_order_id;
+  reg [MST_TMPL_W-1:0] arming_tmpl;
+  reg [MST_SESSION_W-1:0] arming_session;
+  always @(*) begin
+    tag_order_id = {MST_ORDER_ID_W{1'b0}};
+    tag_tmpl = {MST_TMPL_W{1'b0}};
+    tag_session = {MST_SESSION_W{1'b0}};
+    arming_order_id = {MST_ORDER_ID_W{1'b0}};
+    arming_tmpl = {MST_TMPL_W{1'b0}};
+    arming_session = {MST_SESSION_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (tag == i[1:0]) begin
+        tag_order_id = order_id[i*MST_ORDER_ID_W+:MST_ORDER_ID_W];
+        tag_tmpl = tmpl[i*MST_TMPL_W+:MST_TMPL_W];
+        tag_session = session[i*MST_SESSION_W+:MST_SESSION_W];
+      end
+      if (arming_tag == i[1:0]) begin
+        arming_order_id = order_id[i*MST_ORDER_ID_W+:MST_ORDER_ID_W];
+        arming_tmpl = tmpl[i*MST_TMPL_W+:MST_TMPL_W];
+        arming_session = session[i*MST_SESSION_W+:MST_SESSION_W];
+      end
+    end
+  end
 
   // A rejected ARM's record carries the edge of the ARM. The beat's own events are decided on
   // that edge, whose count is one above the counter's value now, and the arm resolution on the
