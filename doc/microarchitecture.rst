@@ -43,15 +43,15 @@ rtl/common             mst_ram_sp, mst_ram_1r1w,            RAM wrappers and mac
 rtl/mac                mst_mac_tx, mst_mac_rx,              25GMII framing, CRC-32, error
                        mst_crc32_d64                        termination, start lane alignment
 rtl/checksum           mst_csum_*                           modulo 2^16-1 and 2^64-1 arithmetic
-rtl/template           mst_tmpl_store                       templates, metadata, sums at commit
-rtl/order              mst_order_ctrl, mst_order_spec       strategy port, slots, start decision
+rtl/template           mst_tmpl_store, mst_tmpl_*           templates, metadata, sums at commit
+rtl/order              mst_order_ctrl, mst_order_*          strategy port, slots, start decision
 rtl/patcher            mst_patcher, mst_dec_fmt             late fields, decimal conversion, TCP
                                                             checksum of order frames
 rtl/rtx                mst_tx_sched, mst_frame_builder,     scheduling, headers, payload streaming,
                        mst_seq_acct, mst_rtx_buf            SND.NXT, retransmit store
-rtl/rx                 mst_rx_parser, mst_tuple_cam,        receive parsing and payload FIFO,
-                       mst_rx_fifo, mst_rx_regs,            receive registers and counters,
-                       mst_rst_reply                        reset replies
+rtl/rx                 mst_rx_parser, mst_rx_*,             receive parsing and payload FIFO,
+                       mst_tuple_cam, mst_rx_fifo,          receive registers and counters,
+                       mst_rx_regs, mst_rst_reply           reset replies
 rtl/tcp                mst_tcp_engine, mst_timers,          connection state, timers, RTT estimator,
                        mst_rtt_est, mst_iss_hash            ISS hash
 rtl/session            mst_session_table                    session configuration and ARP cache
@@ -59,6 +59,64 @@ rtl/host               mst_axil_regs, mst_dma,              registers, DMA rings
                        mst_axi_iso, mst_send_mss
 rtl/instr              mst_instr                            counters, timestamps, trace buffer
 =====================  ===================================  ==========================================
+
+Unit structure
+--------------
+
+The receive parser, the template store and order control are each split into
+modules along their pipeline stages or functions, so that no file grows past
+about 600 lines of logic. The parent of each keeps the unit's ports and its
+control state, and connects the modules by name. The bound checkers still
+bind to the parent, where the internal nets that they read keep their names.
+
+The receive parser is a chain of stages, each one register deep, followed by
+the frame record:
+
+=====================  ====================================================================
+module                 job
+=====================  ====================================================================
+mst_rx_eth             input register, Ethernet header and VLAN tag, frame-end copies,
+                       realignment of network byte 0 to lane 0 (L3 stream)
+mst_rx_ip              IPv4 header words, checksum lanes and the two sums
+                       (``mst_csum_acc64``), realignment of TCP byte 0 (TCP stream)
+mst_rx_payload         TCP header words and option area, payload realignment, packing
+                       of the payload into 32-byte rows of the receive FIFO
+mst_rx_parser          header checks and ARP fields of the frame record, tuple CAM,
+                       option queue and walker (``mst_rx_tcp_opts``), verdict
+                       (``mst_rx_verdict``)
+=====================  ====================================================================
+
+The template store keeps its host request state machine, the valid bits and
+the payload SRAM port:
+
+=====================  ====================================================================
+module                 job
+=====================  ====================================================================
+mst_tmpl_desc          descriptor staging registers, offset decode and register read mux
+mst_tmpl_rules         descriptor rules checked at commit
+mst_tmpl_rows          commit datapath: BodyLength text, row merge, payload, late-field,
+                       FIX and balance-slot sums over each row
+mst_tmpl_meta          the two metadata copies and the ARM read port
+mst_tmpl_store         register bus, commit sequence, valid bits, payload SRAM
+=====================  ====================================================================
+
+Order control keeps the slot registers, the beat decode and the slot next
+state:
+
+=====================  ====================================================================
+module                 job
+=====================  ====================================================================
+mst_order_arm          ARM decision on the edge after the metadata read: checks, reject
+                       code and order block request
+mst_order_pick         start candidate among the open slots and its window check
+mst_order_spec         speculative mode and early-field deadlines (``SPEC_EN`` only)
+mst_order_report       lanes of the status and event queues, the event input stage
+                       (``INSTR_EN`` only) and both queues (``mst_order_mpq``)
+mst_order_ctrl         strategy port, slot registers and next state, start and release
+=====================  ====================================================================
+
+Every reason to refuse an ARM before its slot opens is decided in
+``mst_order_arm``, which gives order control one code and one grant.
 
 Transmit word stream
 --------------------
