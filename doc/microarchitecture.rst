@@ -69,8 +69,8 @@ about 600 lines of logic. The parent of each keeps the unit's ports and its
 control state, and connects the modules by name. The bound checkers still
 bind to the parent, where the internal nets that they read keep their names.
 
-The receive parser is a chain of stages, each one register deep, followed by
-the frame record:
+The receive parser is a chain of stages, each of which registers the word
+stream that it hands on, followed by the frame record:
 
 =====================  ====================================================================
 module                 job
