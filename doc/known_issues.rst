@@ -216,4 +216,17 @@ Unrun checks
   the physical design note names the RTL it ran on: nine units on
   ``7e51d10``, five on ``ccea95d``, the retransmit buffer on ``f787115``, the
   session table on ``875f864`` and the DMA on ``9b961c4``. The RTL of each
-  unit is unchanged since its run.
+  unit is unchanged since its run, apart from the split of the receive
+  parser, the template store and order control into modules, which was proved
+  equal to the RTL before it as the next item says.
+* The split proof of the receive parser (``make equiv-split-mst_rx_parser
+  SPLIT_BASE=149a9a6``) ends without an answer. Its first step, the old
+  netlist against the old RTL, passes. The second, the old netlist against
+  the new RTL, finds no relation between the registers, also when run by hand
+  with the reset given and a longer time budget. We proved the split at RTL
+  instead, with Yosys's ``equiv_make``, ``equiv_simple -seq 2`` and
+  ``equiv_induct -seq 2`` on the flattened old and new parser, every register
+  of the new stage modules paired by name with its old register. All 25,241
+  points were proven, and a planted one-line fault left 3 unproven. This
+  proof is not a make target. The split proofs of the template store and
+  order control pass both steps.
