@@ -250,5 +250,7 @@ Unrun checks
   session table on ``875f864`` and the DMA on ``9b961c4``. The RX FIFO, the
   DMA and the session table have changed since their runs (read and release
   positions, the header answer report, base alignment and the host segment
-  counts), and their synthesis and layout have not been run again. The RTL
-  of every other unit is unchanged since its run.
+  counts), and their synthesis and layout have not been run again. The
+  receive parser, the template store and order control were split into
+  modules, with no change of behaviour, after their runs. The RTL of every
+  other unit is unchanged since its run.

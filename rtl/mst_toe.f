@@ -18,6 +18,9 @@ mac/mst_mac_rx.v
 rx/mst_tuple_cam.v
 rx/mst_rx_tcp_opts.v
 rx/mst_rx_verdict.v
+rx/mst_rx_eth.v
+rx/mst_rx_ip.v
+rx/mst_rx_payload.v
 rx/mst_rx_parser.v
 rx/mst_rx_fifo.v
 rx/mst_rx_regs.v
@@ -34,9 +37,15 @@ tcp/mst_tcp_results.v
 tcp/mst_tcp_engine.v
 session/mst_session_table.v
 template/mst_tmpl_rules.v
+template/mst_tmpl_desc.v
+template/mst_tmpl_rows.v
+template/mst_tmpl_meta.v
 template/mst_tmpl_store.v
 order/mst_order_mpq.v
 order/mst_order_spec.v
+order/mst_order_arm.v
+order/mst_order_pick.v
+order/mst_order_report.v
 order/mst_order_ctrl.v
 patcher/mst_dec_fmt.v
 patcher/mst_patcher.v

@@ -11,9 +11,15 @@
 ../../../rtl/checksum/mst_csum_add16.v
 ../../../rtl/checksum/mst_csum_csa.v
 ../../../rtl/template/mst_tmpl_rules.v
+../../../rtl/template/mst_tmpl_desc.v
+../../../rtl/template/mst_tmpl_rows.v
+../../../rtl/template/mst_tmpl_meta.v
 ../../../rtl/template/mst_tmpl_store.v
 ../../../rtl/order/mst_order_mpq.v
 ../../../rtl/order/mst_order_spec.v
+../../../rtl/order/mst_order_arm.v
+../../../rtl/order/mst_order_pick.v
+../../../rtl/order/mst_order_report.v
 ../../../rtl/order/mst_order_ctrl.v
 ../../../rtl/patcher/mst_dec_fmt.v
 ../../../rtl/patcher/mst_patcher.v
