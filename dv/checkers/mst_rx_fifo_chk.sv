@@ -50,8 +50,6 @@ module mst_rx_fifo_chk #(
     input wire [        $clog2(SEGMENT_MAX+1)-1:0] eng_rxc_trim_front,
     input wire [        $clog2(SEGMENT_MAX+1)-1:0] eng_rxc_len,
     input wire [                             31:0] eng_rxc_seq,
-    input wire                                     rewind_wait_reg,
-    input wire                                     issue_active_reg,
     input wire [                   $clog2(ROWS):0] issue_row_reg,
     input wire [                   $clog2(ROWS):0] issue_last_row_reg,
     input wire                                     issue_first_odd_reg,
