@@ -19,6 +19,7 @@ set register_latency {
   mst_rx_fifo        {138 271}
   mst_patcher        {80 161}
   mst_seq_acct       {108 219}
+  mst_rx_parser      {101 206}
 }
 
 # Design name
