@@ -20,6 +20,8 @@ set register_latency {
   mst_patcher        {80 161}
   mst_seq_acct       {108 219}
   mst_rx_parser      {101 206}
+  mst_tmpl_store     {343 661}
+  mst_instr          {182 369}
 }
 
 # Design name
