@@ -46,6 +46,10 @@ rtx/mst_rtx_free.v
 rtx/mst_rtx_copy.v
 rtx/mst_rtx_dma_in.v
 rtx/mst_rtx_banks.v
+rtx/mst_rtx_tables.v
+rtx/mst_rtx_events.v
+rtx/mst_rtx_lists.v
+rtx/mst_rtx_lookup.v
 rtx/mst_rtx_buf.v
 host/mst_axil_regs.v
 host/mst_axi_iso.v

@@ -229,6 +229,18 @@ bind mst_rtx_buf mst_rtx_buf_chk #(
     .BLOCK_W (BLOCK_W)
 ) u_chk (
     .*,
+    .order_evt_reg     (u_events.order_evt_reg),
+    .host_evt_reg      (u_events.host_evt_reg),
+    .copy_seen_reg     (u_events.copy_seen_reg),
+    .order_good_reg    (u_events.order_good_reg),
+    .order_seq_reg     (u_events.order_seq_reg),
+    .order_owner_reg   (u_events.order_owner_reg),
+    .prep_pin_valid_reg(u_lookup.prep_pin_valid_reg),
+    .prep_pin_block_reg(u_lookup.prep_pin_block_reg),
+    .send_pin_valid_reg(u_lookup.send_pin_valid_reg),
+    .send_pin_block_reg(u_lookup.send_pin_block_reg),
+    .stream_valid_reg  (u_lookup.stream_valid_reg),
+    .stream_block_reg  (u_lookup.stream_block_reg),
     .free_push      (u_free.push),
     .free_push_block(u_free.push_block),
     .copy_row_full  (u_copy.row_full_reg),

@@ -770,7 +770,7 @@ module tb_mst_rtx_buf;
     bld_txe_seq <= snd_nxt[aborted];
     bld_txe_good <= 1'b0;
     eng_reset_session <= 6'(reset_sessions[2]);
-    if (dut.order_evt_reg !== 1'b1 || dut.do_order !== 1'b0)
+    if (dut.u_events.order_evt_reg !== 1'b1 || dut.do_order !== 1'b0)
       $error("the first order's event was taken before the aborted frame's event came");
     checks++;
     @(negedge clk);
@@ -1040,7 +1040,7 @@ module tb_mst_rtx_buf;
     repeat (2) @(negedge clk);
     seg_cancel();
     settle(200);
-    if (dut.flush_valid_reg !== 1'b0) $error("the release after the reset of session %0d stalls", s);
+    if (dut.u_lists.flush_valid_reg !== 1'b0) $error("the release after the reset of session %0d stalls", s);
     check_blocks("after a reset with a prepared host frame");
     stat_cancel++;
 
@@ -1259,7 +1259,7 @@ module tb_mst_rtx_buf;
     queue_host(s, 600);
     queue_host(s, 90);
     wait_pending(s, 2);
-    if (dut.flush_valid_reg !== 1'b1) $error("the release ended before the reopened session sent");
+    if (dut.u_lists.flush_valid_reg !== 1'b1) $error("the release ended before the reopened session sent");
     send_host(s);
     send_order(s, 128, 1'b0);
     retransmit(s);
