@@ -40,6 +40,9 @@ rtx/mst_sched_rr_pick.v
 rtx/mst_tx_sched.v
 rtx/mst_hdr_image.v
 rtx/mst_frame_prep.v
+rtx/mst_frame_start.v
+rtx/mst_frame_header.v
+rtx/mst_frame_events.v
 rtx/mst_frame_builder.v
 rtx/mst_seq_acct.v
 rtx/mst_rtx_free.v

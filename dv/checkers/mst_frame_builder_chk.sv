@@ -143,4 +143,11 @@ module mst_frame_builder_chk (
 
 endmodule
 
-bind mst_frame_builder mst_frame_builder_chk u_chk (.*);
+bind mst_frame_builder mst_frame_builder_chk u_chk (
+    .*,
+    .drain_valid_reg(u_events.drain_valid_reg),
+    .drain_wait_reg (u_events.drain_wait_reg),
+    .drain_order_reg(u_events.drain_order_reg),
+    .drain_rsp_reg  (u_events.drain_rsp_reg),
+    .drain_end      (u_events.drain_end)
+);

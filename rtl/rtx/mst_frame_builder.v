@@ -164,17 +164,6 @@ module mst_frame_builder (
 
   localparam integer RTB_PAY_LAT = 4;
   localparam [MST_WORD_IDX_W-1:0] WORD_AFTER_START = 8'd2;  // words 0 and 1 come from the start
-  localparam integer IMAGE_WORDS = 11;
-  localparam integer TCP_SUM_OPERANDS = 21;
-  localparam [7:0] FLAG_ACK = 8'h10;
-  localparam [7:0] FLAG_PSH = 8'h08;
-  localparam [7:0] FLAG_SYN = 8'h02;
-  localparam [7:0] FLAG_FIN = 8'h01;
-  localparam [7:0] FLAG_RST = 8'h04;
-  localparam [15:0] ARP_OP_REQUEST = 16'd1;
-  localparam [15:0] ARP_OP_REPLY = 16'd2;
-  localparam [3:0] WSCALE_NONE = 4'd15;  // session option value for no window scale offered
-  localparam integer ARP_ENTRIES = 8;
 
   // PREPARED FRAME
   wire        prep_idle;
@@ -240,102 +229,58 @@ module mst_frame_builder (
   assign bld_prep_idle = prep_idle;
 
   // START
-  wire start_any = ord_start || sch_start;
-  wire [5:0] start_session = ord_start ? ord_start_session : prep_session;
-  wire start_lane4 = ord_start ? ord_start_lane4 : sch_start_lane4;
-  wire start_arp = !ord_start && prep_class == MST_CLASS_CTRL && prep_ctrl == MST_CTRL_ARP[2:0];
-  wire start_arp_reply = start_arp && prep_arp_reply;
-  wire [47:0] start_src_mac = cfg_local_mac;
-  wire [15:0] start_vlan_tci = stb_vlan_tci_vec[{start_session, 4'd0}+:16];
-  wire start_vlan = stb_vlan_on_vec[start_session];
-  wire start_ts = eng_ts_on_vec[start_session];
-  wire [ARP_ENTRIES-1:0] start_hits = stb_hop_match[{start_session, 3'd0}+:ARP_ENTRIES] &
-      stb_arp_valid;
-  reg [47:0] start_peer_mac;
-  reg [47:0] start_dst_mac;
-  reg [6:0] start_payload_pos;
-  reg [6:0] start_csum_pos;
-  integer entry;
+  wire        start_any;
+  wire [ 5:0] start_session;
+  wire        start_lane4;
+  wire        start_arp;
+  wire        start_arp_reply;
+  wire        start_rsp;
+  wire        start_frame_vlan;
+  wire [15:0] start_frame_tci;
+  wire        start_frame_ts;
+  wire [47:0] start_frame_dst;
+  wire [ 6:0] start_frame_csum_pos;
+  wire [ 6:0] start_frame_payload_pos;
+  wire [63:0] start_word;
+  wire [63:0] start_second_word;
 
-  // peer MAC from the lowest valid entry that holds the next hop, zero if none
-  always @(*) begin
-    start_peer_mac = 48'd0;
-    for (entry = ARP_ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (start_hits[entry]) start_peer_mac = stb_arp_mac[entry*48+:48];
-    end
-  end
-
-  always @(*) begin
-    if (start_arp_reply) start_dst_mac = prep_arp_mac;
-    else if (start_arp) start_dst_mac = 48'hffff_ffff_ffff;
-    else start_dst_mac = start_peer_mac;
-
-    start_csum_pos = 7'd50 + {4'd0, start_lane4, 2'b00} + {4'd0, start_vlan, 2'b00};
-    start_payload_pos = start_csum_pos + 7'd4 + {3'd0, start_ts, start_ts, 2'b00};
-  end
-
-  // RESET REPLY START
-  // A reset reply belongs to no session. Its first words take the local MAC as every frame does
-  // and everything else from the reply queue, without timestamps.
-  wire start_rsp = !ord_start && prep_class == MST_CLASS_CTRL && prep_rst_reply;
-  wire start_frame_vlan = start_rsp ? rsp_vlan : start_vlan;
-  wire [15:0] start_frame_tci = start_rsp ? rsp_tci : start_vlan_tci;
-  wire start_frame_ts = !start_rsp && start_ts;
-  wire [47:0] start_frame_dst = start_rsp ? rsp_mac : start_dst_mac;
-  wire [6:0] start_rsp_csum_pos = 7'd50 + {4'd0, start_lane4, 2'b00} + {4'd0, rsp_vlan, 2'b00};
-  wire [6:0] start_frame_csum_pos = start_rsp ? start_rsp_csum_pos : start_csum_pos;
-  wire [6:0] start_frame_payload_pos = start_rsp ? start_rsp_csum_pos + 7'd4 : start_payload_pos;
-
-  // FIRST TWO WORDS
-  // Both come from registered fields and constants only. Synthesis keeps the 16 bytes used here.
-  /* verilator lint_off UNUSEDSIGNAL */  // the IPv4 and TCP part of the start image is not used
-  wire [703:0] start_image;
-  wire [  6:0] start_header_len;
-  wire [  6:0] start_ip_pos;
-  wire [  6:0] start_tcp_pos;
-  wire [ 15:0] start_ip_total;
-  wire [ 15:0] start_tcp_seg_len;
-  wire [287:0] start_tcp_words;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mst_hdr_image u_start_image (
-      .lane4         (start_lane4),
-      .vlan_on       (start_frame_vlan),
-      .vlan_tci      (start_frame_tci),
-      .dst_mac       (start_frame_dst),
-      .src_mac       (start_src_mac),
-      .is_arp        (start_arp),
-      .arp_oper      (ARP_OP_REQUEST),
-      .arp_target_mac(48'd0),
-      .arp_target_ip (32'd0),
-      .src_ip        (32'd0),
-      .dst_ip        (32'd0),
-      .src_port      (16'd0),
-      .dst_port      (16'd0),
-      .ip_id         (16'd0),
-      .payload_len   (11'd0),
-      .seq           (32'd0),
-      .ack           (32'd0),
-      .flags         (8'd0),
-      .window        (16'd0),
-      .mss_on        (1'b0),
-      .mss           (16'd0),
-      .wscale_on     (1'b0),
-      .wscale        (4'd0),
-      .ts_on         (1'b0),
-      .tsval         (32'd0),
-      .tsecr         (32'd0),
-      .image         (start_image),
-      .header_len    (start_header_len),
-      .ip_csum_pos   (start_ip_pos),
-      .tcp_csum_pos  (start_tcp_pos),
-      .ip_total_len  (start_ip_total),
-      .tcp_seg_len   (start_tcp_seg_len),
-      .tcp_sum_words (start_tcp_words)
+  mst_frame_start u_start (
+      .ord_start              (ord_start),
+      .ord_start_session      (ord_start_session),
+      .ord_start_lane4        (ord_start_lane4),
+      .sch_start              (sch_start),
+      .sch_start_lane4        (sch_start_lane4),
+      .prep_session           (prep_session),
+      .prep_class             (prep_class),
+      .prep_ctrl              (prep_ctrl),
+      .prep_arp_reply         (prep_arp_reply),
+      .prep_rst_reply         (prep_rst_reply),
+      .prep_arp_mac           (prep_arp_mac),
+      .cfg_local_mac          (cfg_local_mac),
+      .stb_vlan_on_vec        (stb_vlan_on_vec),
+      .stb_vlan_tci_vec       (stb_vlan_tci_vec),
+      .stb_hop_match          (stb_hop_match),
+      .stb_arp_valid          (stb_arp_valid),
+      .stb_arp_mac            (stb_arp_mac),
+      .eng_ts_on_vec          (eng_ts_on_vec),
+      .rsp_mac                (rsp_mac),
+      .rsp_vlan               (rsp_vlan),
+      .rsp_tci                (rsp_tci),
+      .start_any              (start_any),
+      .start_session          (start_session),
+      .start_lane4            (start_lane4),
+      .start_arp              (start_arp),
+      .start_arp_reply        (start_arp_reply),
+      .start_rsp              (start_rsp),
+      .start_frame_vlan       (start_frame_vlan),
+      .start_frame_tci        (start_frame_tci),
+      .start_frame_ts         (start_frame_ts),
+      .start_frame_dst        (start_frame_dst),
+      .start_frame_csum_pos   (start_frame_csum_pos),
+      .start_frame_payload_pos(start_frame_payload_pos),
+      .start_word             (start_word),
+      .start_second_word      (start_second_word)
   );
-
-  wire [63:0] start_word = start_image[63:0];
-  wire [63:0] start_second_word = start_image[127:64];
 
   // SHARED READ PORTS
   assign bld_stb_session = start_session;
@@ -376,237 +321,98 @@ module mst_frame_builder (
   reg [MST_WORD_IDX_W-1:0] pay_first_word_reg;
   reg pay_offset6_reg;
   reg has_payload_reg;
-  reg [IMAGE_WORDS*64-1:0] image_reg;
-  reg [6:0] ip_pos_reg;
-  reg [6:0] tcp_pos_reg;
-  reg [15:0] ip_const_sum_reg;
-  reg [15:0] ip_total_reg;
-  reg [15:0] tcp_const_sum_reg;
-  reg [15:0] tcp_seg_len_reg;
-  reg [287:0] tcp_words_reg;
 
-  // event record of the running frame
-  reg [7:0] run_flags_reg;
-  reg [31:0] run_seq_reg;
-  reg [31:0] run_ack_reg;
-  reg [15:0] run_wnd_reg;
-  reg [31:0] run_txe_tsval_reg;
-
-  // HEADER FIELDS OF THE FRAME
-  // Valid in the cycle after the start, when the table and engine reads return.
+  // HEADER
+  // The fields are valid in the cycle after the start, when the table and engine reads return.
+  // The checksums are summed in the cycle after that.
   wire layout_cycle = run_active_reg && word_index_reg == 2;
-  wire wscale_offered = stb_wscale != WSCALE_NONE;
-  reg [31:0] field_seq;
-  reg field_ack_on;
-  reg [31:0] field_ack_value;
-  reg [7:0] field_flags;
-  reg field_mss_on;
-  reg field_wscale_on;
-  reg field_ts_on;
-
-  always @(*) begin
-    field_seq       = run_snd_nxt_reg;
-    field_ack_on    = 1'b1;
-    field_ack_value = eng_rcv_nxt;
-    field_flags     = FLAG_ACK;
-    field_mss_on    = 1'b0;
-    field_wscale_on = 1'b0;
-    field_ts_on     = run_ts_reg;
-    if (run_order_reg) begin
-      field_flags = FLAG_ACK | FLAG_PSH;
-      field_ts_on = run_ts_reg;
-    end else begin
-      case (run_class_reg)
-        MST_CLASS_RETX: begin
-          field_seq   = run_desc_seq_reg;
-          field_flags = run_desc_flags_reg | FLAG_ACK;
-        end
-        MST_CLASS_HOST: begin
-          field_flags = run_desc_flags_reg | FLAG_ACK;
-        end
-        default: begin
-          case (run_ctrl_reg)
-            MST_CTRL_SYN[2:0]: begin
-              field_seq       = eng_iss;
-              field_ack_on    = 1'b0;
-              field_flags     = FLAG_SYN;
-              field_mss_on    = 1'b1;
-              field_wscale_on = wscale_offered;
-              field_ts_on     = stb_ts_offer;
-            end
-            MST_CTRL_SYNACK[2:0]: begin
-              field_seq       = eng_iss;
-              field_flags     = FLAG_SYN | FLAG_ACK;
-              field_mss_on    = 1'b1;
-              field_wscale_on = eng_snd_wscale_ok && wscale_offered;
-            end
-            MST_CTRL_FIN[2:0]: begin
-              // SND.NXT already counts a FIN that was sent, so its retransmission steps back.
-              field_flags = FLAG_FIN | FLAG_ACK;
-              if (eng_fin_sent) field_seq = run_snd_nxt_reg - 32'd1;
-            end
-            MST_CTRL_RST[2:0]: begin
-              // A reply to a segment takes the engine's stored SEQ or ACK. A host abort
-              // sends SND.NXT.
-              field_ack_on = 1'b0;
-              field_flags  = FLAG_RST;
-              if (eng_rst_reply) begin
-                field_seq = eng_rst_seq;
-                if (eng_rst_ack_form) begin
-                  field_seq       = 32'd0;
-                  field_ack_on    = 1'b1;
-                  field_ack_value = eng_rst_seq;
-                  field_flags     = FLAG_RST | FLAG_ACK;
-                end
-              end
-            end
-            MST_CTRL_PROBE[2:0]: field_seq = eng_snd_una - 32'd1;
-            MST_CTRL_KEEPALIVE[2:0]: field_seq = run_snd_nxt_reg - 32'd1;
-            default: ;
-          endcase
-        end
-      endcase
-    end
-    if (run_arp_reg) begin
-      field_seq    = 32'd0;
-      field_ack_on = 1'b0;
-      field_flags  = run_arp_reply_reg ? ARP_OP_REPLY[7:0] : ARP_OP_REQUEST[7:0];
-    end
-    if (run_rsp_reg) begin
-      field_seq       = rsp_seq;
-      field_ack_on    = 1'b1;
-      field_ack_value = rsp_ack;
-      field_flags     = rsp_flags;
-      field_ts_on     = 1'b0;
-    end
-  end
-
-  wire [31:0] field_ack = field_ack_on ? field_ack_value : 32'd0;
-  wire [ 31:0] field_tsecr = (run_ctrl_reg == MST_CTRL_SYN[2:0] && !run_order_reg &&
-      run_class_reg == MST_CLASS_CTRL) ? 32'd0 : eng_ts_recent;
-
-  // HEADER IMAGE
-  wire [703:0] image;
+  wire sum_cycle = run_active_reg && layout_valid_reg && word_index_reg == 3 && !run_arp_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // words and the 6-byte offset need bits 6:2 only
   wire [6:0] image_header_len;
-  wire [6:0] image_ip_pos;
-  wire [6:0] image_tcp_pos;
-  wire [15:0] image_ip_total;
-  wire [15:0] image_tcp_seg_len;
-  wire [287:0] image_tcp_words;
-
-  mst_hdr_image u_image (
-      .lane4         (run_lane4_reg),
-      .vlan_on       (run_vlan_reg),
-      .vlan_tci      (run_vlan_tci_reg),
-      .dst_mac       (run_dst_mac_reg),
-      .src_mac       (run_src_mac_reg),
-      .is_arp        (run_arp_reg),
-      .arp_oper      (run_arp_reply_reg ? ARP_OP_REPLY : ARP_OP_REQUEST),
-      .arp_target_mac(run_arp_reply_reg ? run_dst_mac_reg : 48'd0),
-      .arp_target_ip (run_arp_reply_reg ? run_arp_ip_reg : stb_peer_ip),
-      .src_ip        (stb_local_ip),
-      .dst_ip        (run_rsp_reg ? rsp_ip : stb_peer_ip),
-      .src_port      (run_rsp_reg ? rsp_local_port : stb_local_port),
-      .dst_port      (run_rsp_reg ? rsp_peer_port : stb_peer_port),
-      .ip_id         (run_ip_id_reg),
-      .payload_len   (run_len_reg),
-      .seq           (field_seq),
-      .ack           (field_ack),
-      .flags         (field_flags),
-      .window        (run_rsp_reg ? 16'd0 : eng_rcv_wnd),
-      .mss_on        (field_mss_on),
-      .mss           (stb_mss),
-      .wscale_on     (field_wscale_on),
-      .wscale        (stb_wscale),
-      .ts_on         (field_ts_on),
-      .tsval         (run_tsval_reg),
-      .tsecr         (field_tsecr),
-      .image         (image),
-      .header_len    (image_header_len),
-      .ip_csum_pos   (image_ip_pos),
-      .tcp_csum_pos  (image_tcp_pos),
-      .ip_total_len  (image_ip_total),
-      .tcp_seg_len   (image_tcp_seg_len),
-      .tcp_sum_words (image_tcp_words)
-  );
-
-  wire [10:0] frame_bytes = {4'd0, image_header_len} + run_len_reg;
-  wire [10:0] frame_end = frame_bytes - 11'd1;
-
-  // REPLY HEADER SUMS
-  // The sums of a reset reply leave out LOCAL_IP, which is added here from the same register
-  // that the header takes it from.
-  wire [15:0] rsp_ip_sum_local;
-  wire [15:0] rsp_tcp_sum_local;
-
-  mst_csum_csa #(
-      .N    (3),
-      .WIDTH(MST_SUM_W)
-  ) u_rsp_ip_sum (
-      .operands({rsp_ip_sum, stb_local_ip[31:16], stb_local_ip[15:0]}),
-      .sum     (rsp_ip_sum_local)
-  );
-
-  mst_csum_csa #(
-      .N    (3),
-      .WIDTH(MST_SUM_W)
-  ) u_rsp_tcp_sum (
-      .operands({rsp_tcp_sum, stb_local_ip[31:16], stb_local_ip[15:0]}),
-      .sum     (rsp_tcp_sum_local)
-  );
-
-  // CHECKSUMS
-  // Summed in the second cycle after the start from the registered fields. The IPv4 checksum
-  // word (word 3 at the earliest) is loaded in that same cycle, so the sum is also placed into
-  // it on the way, and the image takes both sums for the later words.
-  wire        sum_cycle = run_active_reg && layout_valid_reg && word_index_reg == 3 && !run_arp_reg;
-  wire [15:0] ip_csum_field;
-  wire [15:0] ip_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [10:0] frame_end;
+  wire [63:0] image_word;
   wire [15:0] tcp_sum;
+  wire [7:0] run_flags;
+  wire [31:0] run_seq;
+  wire [31:0] run_ack;
+  wire [15:0] run_wnd;
+  wire [31:0] run_txe_tsval;
 
-  mst_csum_csa #(
-      .N    (3),
-      .WIDTH(MST_SUM_W)
-  ) u_ip_sum (
-      .operands({ip_const_sum_reg, ip_total_reg, run_ip_id_reg}),
-      .sum     (ip_sum)
+  mst_frame_header #(
+      .WORD_IDX_W(MST_WORD_IDX_W)
+  ) u_header (
+      .clk              (clk),
+      .layout_cycle     (layout_cycle),
+      .sum_cycle        (sum_cycle),
+      .word_index       (word_index_reg),
+      .run_order        (run_order_reg),
+      .run_class        (run_class_reg),
+      .run_ctrl         (run_ctrl_reg),
+      .run_arp          (run_arp_reg),
+      .run_arp_reply    (run_arp_reply_reg),
+      .run_rsp          (run_rsp_reg),
+      .run_lane4        (run_lane4_reg),
+      .run_vlan         (run_vlan_reg),
+      .run_vlan_tci     (run_vlan_tci_reg),
+      .run_dst_mac      (run_dst_mac_reg),
+      .run_src_mac      (run_src_mac_reg),
+      .run_arp_ip       (run_arp_ip_reg),
+      .run_ip_id        (run_ip_id_reg),
+      .run_len          (run_len_reg),
+      .run_psum         (run_psum_reg),
+      .run_tsval        (run_tsval_reg),
+      .run_ts           (run_ts_reg),
+      .run_desc_seq     (run_desc_seq_reg),
+      .run_desc_flags   (run_desc_flags_reg),
+      .run_snd_nxt      (run_snd_nxt_reg),
+      .stb_local_ip     (stb_local_ip),
+      .stb_peer_ip      (stb_peer_ip),
+      .stb_local_port   (stb_local_port),
+      .stb_peer_port    (stb_peer_port),
+      .stb_ip_sum       (stb_ip_sum),
+      .stb_tcp_sum      (stb_tcp_sum),
+      .stb_mss          (stb_mss),
+      .stb_wscale       (stb_wscale),
+      .stb_ts_offer     (stb_ts_offer),
+      .eng_rcv_nxt      (eng_rcv_nxt),
+      .eng_rcv_wnd      (eng_rcv_wnd),
+      .eng_ts_recent    (eng_ts_recent),
+      .eng_snd_una      (eng_snd_una),
+      .eng_iss          (eng_iss),
+      .eng_fin_sent     (eng_fin_sent),
+      .eng_snd_wscale_ok(eng_snd_wscale_ok),
+      .eng_rst_reply    (eng_rst_reply),
+      .eng_rst_ack_form (eng_rst_ack_form),
+      .eng_rst_seq      (eng_rst_seq),
+      .rsp_ip           (rsp_ip),
+      .rsp_peer_port    (rsp_peer_port),
+      .rsp_local_port   (rsp_local_port),
+      .rsp_seq          (rsp_seq),
+      .rsp_ack          (rsp_ack),
+      .rsp_flags        (rsp_flags),
+      .rsp_ip_sum       (rsp_ip_sum),
+      .rsp_tcp_sum      (rsp_tcp_sum),
+      .header_len       (image_header_len),
+      .frame_end        (frame_end),
+      .image_word       (image_word),
+      .tcp_sum          (tcp_sum),
+      .run_flags        (run_flags),
+      .run_seq          (run_seq),
+      .run_ack          (run_ack),
+      .run_wnd          (run_wnd),
+      .run_txe_tsval    (run_txe_tsval)
   );
-
-  assign ip_csum_field = {~ip_sum[7:0], ~ip_sum[15:8]};
-
-  mst_csum_csa #(
-      .N    (TCP_SUM_OPERANDS),
-      .WIDTH(MST_SUM_W)
-  ) u_tcp_sum (
-      .operands({tcp_const_sum_reg, tcp_seg_len_reg, run_psum_reg, tcp_words_reg}),
-      .sum     (tcp_sum)
-  );
-
-  // DRAINING FRAME
-  // The last word has left the builder and the frame waits for its end at the patch point.
-  reg drain_valid_reg;
-  reg drain_wait_reg;  // order frame past its last word, waiting for the decision cycle
-  reg drain_order_reg;
-  reg drain_rsp_reg;  // reset reply, reported to no session
-  reg [5:0] drain_session_reg;
-  reg [2:0] drain_kind_reg;
-  reg [2:0] drain_ctrl_reg;
-  reg [7:0] drain_flags_reg;
-  reg [31:0] drain_seq_reg;
-  reg [10:0] drain_len_reg;
-  reg [31:0] drain_ack_reg;
-  reg [15:0] drain_wnd_reg;
-  reg [31:0] drain_tsval_reg;
-  reg [15:0] drain_psum_reg;
 
   // WORD SELECTION
-  wire loading = run_active_reg && !(pt_abort && !drain_valid_reg);
+  wire drain_valid;
+  wire start_abort;
+  wire loading = run_active_reg && !(pt_abort && !drain_valid);
   wire is_last = layout_valid_reg && word_index_reg == last_index_reg;
   wire [MST_WORD_IDX_W-1:0] pay_rel = word_index_reg - pay_first_word_reg;
   wire [MST_WORD_IDX_W-1:0] pay_rel_next = pay_rel + 1'b1;
   wire in_payload = layout_valid_reg && has_payload_reg && word_index_reg >= pay_first_word_reg;
   wire at_first_payload = in_payload && word_index_reg == pay_first_word_reg;
-  reg [63:0] image_word;
   reg [255:0] row_reg;
   reg [47:0] prev_chunk_reg;
   reg [63:0] chunk;
@@ -615,19 +421,8 @@ module mst_frame_builder (
   reg [63:0] keep_mask;
 
   integer lane;
-  integer word;
 
   always @(*) begin
-    image_word = 64'd0;
-    for (word = 0; word < IMAGE_WORDS; word = word + 1) begin
-      if ({24'd0, word_index_reg} == word) begin
-        image_word = (word == 2) ? image[191:128] : image_reg[64*word+:64];
-      end
-    end
-    if (sum_cycle && ip_pos_reg[6:3] == word_index_reg[3:0]) begin
-      image_word[{ip_pos_reg[2:0], 3'b000}+:16] = ip_csum_field;
-    end
-
     if (!run_order_reg) begin
       chunk = rtb_pay_valid ? rtb_pay_data : 64'd0;
     end else if (pay_rel[1:0] == 2'd0) begin
@@ -666,50 +461,72 @@ module mst_frame_builder (
   assign bld_pay_handle = run_handle_reg;
   assign bld_pay_len = run_len_reg;
 
-  // An order is decided in the cycle after its last word, where the patcher can still abort it.
-  wire drain_last = drain_valid_reg && !drain_wait_reg && pt_valid && pt_last && !pt_abort;
-  wire drain_end = drain_valid_reg && (pt_abort || drain_wait_reg || drain_last && !drain_order_reg);
-  wire run_abort = !drain_valid_reg && run_active_reg && pt_abort;
-  wire start_abort = start_any && pt_abort;
-  wire [2:0] start_kind = ord_start ? MST_TXE_ORDER : (prep_class == MST_CLASS_HOST ? MST_TXE_HOST :
-      (prep_class == MST_CLASS_RETX ? MST_TXE_RETX : MST_TXE_CTRL));
-  wire [2:0] run_kind = run_order_reg ? MST_TXE_ORDER : (run_class_reg == MST_CLASS_HOST ?
-      MST_TXE_HOST : (run_class_reg == MST_CLASS_RETX ? MST_TXE_RETX : MST_TXE_CTRL));
-
   // RESET REPLY RELEASE
   // The reply queue keeps its head until the header fields have been taken in the layout cycle.
   assign bld_rsp_done = (layout_cycle && run_rsp_reg) || (start_abort && start_rsp);
 
-  // SEQUENCE HOLD
-  // SND.NXT moves one edge after the event of an order or host frame, so a frame that reads the
-  // SND.NXT of the same session waits out the frame and two more cycles. Host frames hold every
-  // start, because order control cannot see them.
-  reg [1:0] seq_hold_count_reg;
-  reg [5:0] seq_hold_session_reg;
-  reg seq_hold_host_reg;
-  wire run_advances = run_active_reg && (run_kind == MST_TXE_ORDER || run_kind == MST_TXE_HOST);
-  wire drain_advances = drain_valid_reg &&
-      (drain_kind_reg == MST_TXE_ORDER || drain_kind_reg == MST_TXE_HOST);
-  wire hold_active = seq_hold_count_reg != 2'd0;
-  wire host_in_flight = run_active_reg && run_kind == MST_TXE_HOST ||
-      drain_valid_reg && drain_kind_reg == MST_TXE_HOST || hold_active && seq_hold_host_reg;
-  wire prep_tcp = !(prep_class == MST_CLASS_CTRL && prep_ctrl == MST_CTRL_ARP[2:0]);
-  wire prep_conflict = prep_tcp && (run_advances && run_session_reg == prep_session ||
-      drain_advances && drain_session_reg == prep_session ||
-      hold_active && seq_hold_session_reg == prep_session);
+  // DRAINING FRAME AND EVENTS
+  mst_frame_events u_events (
+      .clk            (clk),
+      .rst            (rst),
+      .pt_valid       (pt_valid),
+      .pt_last        (pt_last),
+      .pt_abort       (pt_abort),
+      .pt_payload_sum (pt_payload_sum),
+      .ord_start      (ord_start),
+      .ord_start_len  (ord_start_len),
+      .ord_start_psum (ord_start_psum),
+      .sqa_snd_nxt    (sqa_snd_nxt),
+      .start_any      (start_any),
+      .start_session  (start_session),
+      .start_arp      (start_arp),
+      .start_rsp      (start_rsp),
+      .prep_ready     (prep_ready),
+      .prep_class     (prep_class),
+      .prep_session   (prep_session),
+      .prep_ctrl      (prep_ctrl),
+      .prep_seq       (prep_seq),
+      .prep_len       (prep_len),
+      .prep_psum      (prep_psum),
+      .bld_prep_ready (bld_prep_ready),
+      .bld_free       (bld_free),
+      .run_active     (run_active_reg),
+      .run_order      (run_order_reg),
+      .run_class      (run_class_reg),
+      .run_session    (run_session_reg),
+      .run_ctrl       (run_ctrl_reg),
+      .run_arp        (run_arp_reg),
+      .run_rsp        (run_rsp_reg),
+      .run_len        (run_len_reg),
+      .run_psum       (run_psum_reg),
+      .run_flags      (run_flags),
+      .run_seq        (run_seq),
+      .run_ack        (run_ack),
+      .run_wnd        (run_wnd),
+      .run_txe_tsval  (run_txe_tsval),
+      .loading        (loading),
+      .is_last        (is_last),
+      .drain_valid    (drain_valid),
+      .start_abort    (start_abort),
+      .sch_blk_valid  (sch_blk_valid),
+      .sch_blk_session(sch_blk_session),
+      .bld_blk_ready  (bld_blk_ready),
+      .bld_txe_valid  (bld_txe_valid),
+      .bld_txe_session(bld_txe_session),
+      .bld_txe_kind   (bld_txe_kind),
+      .bld_txe_ctrl   (bld_txe_ctrl),
+      .bld_txe_flags  (bld_txe_flags),
+      .bld_txe_seq    (bld_txe_seq),
+      .bld_txe_len    (bld_txe_len),
+      .bld_txe_ack    (bld_txe_ack),
+      .bld_txe_wnd    (bld_txe_wnd),
+      .bld_txe_tsval  (bld_txe_tsval),
+      .bld_txe_good   (bld_txe_good),
+      .bld_txe_psum   (bld_txe_psum)
+  );
 
-  assign bld_prep_ready = prep_ready && !prep_conflict;
-
-  // The first word of the next frame goes out in its start cycle, so the previous frame must
-  // have left and ended.
-  assign bld_free = !host_in_flight && !run_active_reg && !drain_valid_reg;
-
-  // BLOCKED EVENT HOLD
-  reg blocked_hold_reg;
-  reg [5:0] blocked_session_reg;
+  // IP IDENTIFICATION
   reg [15:0] ip_id_reg;
-
-  assign bld_blk_ready = !blocked_hold_reg;
 
   // WORD STREAM OUTPUT
   // Registered words, with the first word of a frame taken straight from the start cycle.
@@ -755,14 +572,7 @@ module mst_frame_builder (
       word_index_reg       <= {MST_WORD_IDX_W{1'b0}};
       layout_valid_reg     <= 1'b0;
       has_payload_reg      <= 1'b0;
-      drain_valid_reg      <= 1'b0;
-      seq_hold_count_reg   <= 2'd0;
-      seq_hold_session_reg <= 6'd0;
-      seq_hold_host_reg    <= 1'b0;
-      blocked_hold_reg     <= 1'b0;
-      blocked_session_reg  <= 6'd0;
       ip_id_reg            <= 16'd0;
-      drain_wait_reg       <= 1'b0;
       out_valid_reg        <= 1'b0;
       out_last_reg         <= 1'b0;
       out_lane4_reg        <= 1'b0;
@@ -773,18 +583,6 @@ module mst_frame_builder (
       out_tcp_sum_reg      <= 16'd0;
       out_data_reg         <= 64'd0;
       out_keep_reg         <= 8'd0;
-      bld_txe_valid        <= 1'b0;
-      bld_txe_session      <= 6'd0;
-      bld_txe_kind         <= MST_TXE_CTRL;
-      bld_txe_ctrl         <= 3'd0;
-      bld_txe_flags        <= 8'd0;
-      bld_txe_seq          <= 32'd0;
-      bld_txe_len          <= 11'd0;
-      bld_txe_ack          <= 32'd0;
-      bld_txe_wnd          <= 16'd0;
-      bld_txe_tsval        <= 32'd0;
-      bld_txe_good         <= 1'b0;
-      bld_txe_psum         <= 16'd0;
     end else begin
       // frame start, which loads the second word
       if (start_any) begin
@@ -840,93 +638,6 @@ module mst_frame_builder (
         out_keep_reg   <= 8'd0;
         run_active_reg <= 1'b0;
       end
-
-      // drain record
-      if (loading && is_last) begin
-        drain_valid_reg <= 1'b1;
-      end else if (drain_end) begin
-        drain_valid_reg <= 1'b0;
-      end
-      drain_wait_reg <= drain_last && drain_order_reg;
-
-      // sequence hold
-      if (drain_end && drain_advances) begin
-        seq_hold_count_reg   <= 2'd2;
-        seq_hold_session_reg <= drain_session_reg;
-        seq_hold_host_reg    <= drain_kind_reg == MST_TXE_HOST;
-      end else if (run_abort && run_advances) begin
-        seq_hold_count_reg   <= 2'd2;
-        seq_hold_session_reg <= run_session_reg;
-        seq_hold_host_reg    <= run_kind == MST_TXE_HOST;
-      end else if (start_abort) begin
-        seq_hold_count_reg   <= 2'd2;
-        seq_hold_session_reg <= start_session;
-        seq_hold_host_reg    <= start_kind == MST_TXE_HOST;
-      end else if (hold_active) begin
-        seq_hold_count_reg <= seq_hold_count_reg - 2'd1;
-      end
-
-      // transmit events
-      bld_txe_valid <= 1'b0;
-      if (sch_blk_valid) begin
-        blocked_hold_reg    <= 1'b1;
-        blocked_session_reg <= sch_blk_session;
-      end
-      if (drain_end) begin
-        bld_txe_valid   <= !drain_rsp_reg;
-        bld_txe_session <= drain_session_reg;
-        bld_txe_kind    <= drain_kind_reg;
-        bld_txe_ctrl    <= drain_ctrl_reg;
-        bld_txe_flags   <= drain_flags_reg;
-        bld_txe_seq     <= drain_seq_reg;
-        bld_txe_len     <= drain_len_reg;
-        bld_txe_ack     <= drain_ack_reg;
-        bld_txe_wnd     <= drain_wnd_reg;
-        bld_txe_tsval   <= drain_tsval_reg;
-        bld_txe_good    <= !pt_abort;
-        bld_txe_psum    <= drain_order_reg && !drain_wait_reg ? pt_payload_sum : drain_psum_reg;
-      end else if (run_abort) begin
-        bld_txe_valid   <= !run_rsp_reg;
-        bld_txe_session <= run_session_reg;
-        bld_txe_kind    <= run_kind;
-        bld_txe_ctrl    <= run_ctrl_reg;
-        bld_txe_flags   <= run_flags_reg;
-        bld_txe_seq     <= run_seq_reg;
-        bld_txe_len     <= run_len_reg;
-        bld_txe_ack     <= run_ack_reg;
-        bld_txe_wnd     <= run_wnd_reg;
-        bld_txe_tsval   <= run_txe_tsval_reg;
-        bld_txe_good    <= 1'b0;
-        bld_txe_psum    <= run_psum_reg;
-      end else if (start_abort) begin
-        // A frame aborted on its first word reports before any header field is known.
-        bld_txe_valid   <= !start_rsp;
-        bld_txe_session <= start_session;
-        bld_txe_kind    <= start_kind;
-        bld_txe_ctrl    <= start_arp ? MST_CTRL_ARP[2:0] : prep_ctrl;
-        bld_txe_flags   <= 8'd0;
-        bld_txe_seq     <= ord_start ? sqa_snd_nxt : prep_seq;
-        bld_txe_len     <= ord_start ? {2'd0, ord_start_len} : prep_len;
-        bld_txe_ack     <= 32'd0;
-        bld_txe_wnd     <= 16'd0;
-        bld_txe_tsval   <= 32'd0;
-        bld_txe_good    <= 1'b0;
-        bld_txe_psum    <= ord_start ? ord_start_psum : prep_psum;
-      end else if (blocked_hold_reg) begin
-        blocked_hold_reg <= 1'b0;
-        bld_txe_valid    <= 1'b1;
-        bld_txe_session  <= blocked_session_reg;
-        bld_txe_kind     <= MST_TXE_BLOCKED;
-        bld_txe_ctrl     <= 3'd0;
-        bld_txe_flags    <= 8'd0;
-        bld_txe_seq      <= 32'd0;
-        bld_txe_len      <= 11'd0;
-        bld_txe_ack      <= 32'd0;
-        bld_txe_wnd      <= 16'd0;
-        bld_txe_tsval    <= 32'd0;
-        bld_txe_good     <= 1'b1;
-        bld_txe_psum     <= 16'd0;
-      end
     end
   end
 
@@ -935,7 +646,7 @@ module mst_frame_builder (
     if (start_any) begin
       run_arp_ip_reg     <= prep_arp_ip;
       run_dst_mac_reg    <= start_frame_dst;
-      run_src_mac_reg    <= start_src_mac;
+      run_src_mac_reg    <= cfg_local_mac;
       run_vlan_tci_reg   <= start_frame_tci;
       run_psum_reg       <= ord_start ? ord_start_psum : prep_psum;
       run_handle_reg     <= prep_handle;
@@ -947,30 +658,10 @@ module mst_frame_builder (
     end
 
     if (layout_cycle) begin
-      image_reg          <= image;
       last_index_reg     <= frame_end[10:3];
       last_keep_reg      <= 8'hff >> (3'd7 - frame_end[2:0]);
       pay_first_word_reg <= {4'd0, image_header_len[6:3]};
       pay_offset6_reg    <= image_header_len[2];
-      ip_pos_reg         <= image_ip_pos;
-      tcp_pos_reg        <= image_tcp_pos;
-      ip_const_sum_reg   <= run_rsp_reg ? rsp_ip_sum_local : stb_ip_sum;
-      ip_total_reg       <= image_ip_total;
-      tcp_const_sum_reg  <= run_rsp_reg ? rsp_tcp_sum_local : stb_tcp_sum;
-      tcp_seg_len_reg    <= image_tcp_seg_len;
-      tcp_words_reg      <= image_tcp_words;
-      run_flags_reg      <= field_flags;
-      run_seq_reg        <= field_seq;
-      run_ack_reg        <= field_ack;
-      run_wnd_reg        <= (run_arp_reg || run_rsp_reg) ? 16'd0 : eng_rcv_wnd;
-      run_txe_tsval_reg  <= field_ts_on && !run_arp_reg ? run_tsval_reg : 32'd0;
-    end
-
-    if (sum_cycle) begin
-      image_reg[{ip_pos_reg, 3'b000}+:16] <= {~ip_sum[7:0], ~ip_sum[15:8]};
-      if (!run_order_reg) begin
-        image_reg[{tcp_pos_reg, 3'b000}+:16] <= {~tcp_sum[7:0], ~tcp_sum[15:8]};
-      end
     end
 
     if (in_payload) begin
@@ -978,25 +669,6 @@ module mst_frame_builder (
       if (pay_rel[1:0] == 2'd0) begin
         row_reg <= tpl_rd_data;
       end
-    end
-
-    if (drain_last && drain_order_reg) begin
-      drain_psum_reg <= pt_payload_sum;
-    end
-
-    if (loading && is_last) begin
-      drain_order_reg   <= run_order_reg;
-      drain_rsp_reg     <= run_rsp_reg;
-      drain_session_reg <= run_session_reg;
-      drain_kind_reg    <= run_kind;
-      drain_ctrl_reg    <= run_arp_reg ? MST_CTRL_ARP[2:0] : run_ctrl_reg;
-      drain_flags_reg   <= run_flags_reg;
-      drain_seq_reg     <= run_seq_reg;
-      drain_len_reg     <= run_len_reg;
-      drain_ack_reg     <= run_ack_reg;
-      drain_wnd_reg     <= run_wnd_reg;
-      drain_tsval_reg   <= run_txe_tsval_reg;
-      drain_psum_reg    <= run_psum_reg;
     end
   end
 

@@ -8,6 +8,9 @@
 ../../../rtl/rtx/mst_tx_sched.v
 ../../../rtl/rtx/mst_hdr_image.v
 ../../../rtl/rtx/mst_frame_prep.v
+../../../rtl/rtx/mst_frame_start.v
+../../../rtl/rtx/mst_frame_header.v
+../../../rtl/rtx/mst_frame_events.v
 ../../../rtl/rtx/mst_frame_builder.v
 ../../../rtl/mac/mst_crc32_d64.v
 ../../../rtl/mac/mst_mac_tx.v
