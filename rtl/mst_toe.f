@@ -49,7 +49,6 @@ rtx/mst_rtx_free.v
 rtx/mst_rtx_copy.v
 rtx/mst_rtx_dma_in.v
 rtx/mst_rtx_banks.v
-rtx/mst_rtx_tables.v
 rtx/mst_rtx_events.v
 rtx/mst_rtx_lists.v
 rtx/mst_rtx_lookup.v

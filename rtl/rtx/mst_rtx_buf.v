@@ -287,7 +287,7 @@ module mst_rtx_buf #(
   localparam integer TABLE_QUEUE = 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               next_wr_ready;
+  wire [5:0] table_wr_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire               next_wr_en = copy_link_en || dma_link_en;
@@ -304,13 +304,14 @@ module mst_rtx_buf #(
       .wr_en   (next_wr_en),
       .wr_addr (next_wr_addr),
       .wr_data (next_wr_data),
-      .wr_ready(next_wr_ready),
+      .wr_ready(table_wr_ready[0]),
       .rd_en   (walk_rd_en),
       .rd_addr (walk_rd_addr),
       .rd_data (walk_rd_data)
   );
 
-  // SEGMENT TABLES
+  // SEGMENT TABLES (indexed by first block)
+  // Sequence and info tables have a copy for the list sequencer and one for lookups.
   wire               seq_wr_en;
   wire [BLOCK_W-1:0] seq_wr_addr;
   wire [       31:0] seq_wr_data;
@@ -330,32 +331,84 @@ module mst_rtx_buf #(
   wire [       31:0] look_seq;
   wire [ INFO_W-1:0] look_info;
 
-  mst_rtx_tables #(
-      .BLOCKS     (BLOCKS),
-      .BLOCK_W    (BLOCK_W),
-      .INFO_W     (INFO_W),
-      .TABLE_QUEUE(TABLE_QUEUE)
-  ) u_tables (
-      .clk         (clk),
-      .rst         (rst),
-      .seq_wr_en   (seq_wr_en),
-      .seq_wr_addr (seq_wr_addr),
-      .seq_wr_data (seq_wr_data),
-      .info_wr_en  (info_wr_en),
-      .info_wr_addr(info_wr_addr),
-      .info_wr_data(info_wr_data),
-      .link_wr_en  (link_wr_en),
-      .link_wr_addr(link_wr_addr),
-      .link_wr_data(link_wr_data),
-      .list_rd_en  (list_rd_en),
-      .list_rd_addr(list_rd_addr),
-      .list_seq    (list_seq),
-      .list_info   (list_info),
-      .list_link   (list_link),
-      .look_rd_en  (look_rd_en),
-      .look_rd_addr(look_rd_addr),
-      .look_seq    (look_seq),
-      .look_info   (look_info)
+  mst_ram_queued #(
+      .WIDTH(32),
+      .DEPTH(BLOCKS),
+      .QUEUE(TABLE_QUEUE)
+  ) u_seq_list (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (seq_wr_en),
+      .wr_addr (seq_wr_addr),
+      .wr_data (seq_wr_data),
+      .wr_ready(table_wr_ready[1]),
+      .rd_en   (list_rd_en),
+      .rd_addr (list_rd_addr),
+      .rd_data (list_seq)
+  );
+
+  mst_ram_queued #(
+      .WIDTH(32),
+      .DEPTH(BLOCKS),
+      .QUEUE(TABLE_QUEUE)
+  ) u_seq_look (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (seq_wr_en),
+      .wr_addr (seq_wr_addr),
+      .wr_data (seq_wr_data),
+      .wr_ready(table_wr_ready[2]),
+      .rd_en   (look_rd_en),
+      .rd_addr (look_rd_addr),
+      .rd_data (look_seq)
+  );
+
+  mst_ram_queued #(
+      .WIDTH(INFO_W),
+      .DEPTH(BLOCKS),
+      .QUEUE(TABLE_QUEUE)
+  ) u_info_list (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (info_wr_en),
+      .wr_addr (info_wr_addr),
+      .wr_data (info_wr_data),
+      .wr_ready(table_wr_ready[3]),
+      .rd_en   (list_rd_en),
+      .rd_addr (list_rd_addr),
+      .rd_data (list_info)
+  );
+
+  mst_ram_queued #(
+      .WIDTH(INFO_W),
+      .DEPTH(BLOCKS),
+      .QUEUE(TABLE_QUEUE)
+  ) u_info_look (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (info_wr_en),
+      .wr_addr (info_wr_addr),
+      .wr_data (info_wr_data),
+      .wr_ready(table_wr_ready[4]),
+      .rd_en   (look_rd_en),
+      .rd_addr (look_rd_addr),
+      .rd_data (look_info)
+  );
+
+  mst_ram_queued #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(BLOCKS),
+      .QUEUE(TABLE_QUEUE)
+  ) u_link (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (link_wr_en),
+      .wr_addr (link_wr_addr),
+      .wr_data (link_wr_data),
+      .wr_ready(table_wr_ready[5]),
+      .rd_en   (list_rd_en),
+      .rd_addr (list_rd_addr),
+      .rd_data (list_link)
   );
 
   // TRANSMIT EVENTS

@@ -13,7 +13,6 @@
 ../../../rtl/rtx/mst_rtx_copy.v
 ../../../rtl/rtx/mst_rtx_dma_in.v
 ../../../rtl/rtx/mst_rtx_banks.v
-../../../rtl/rtx/mst_rtx_tables.v
 ../../../rtl/rtx/mst_rtx_events.v
 ../../../rtl/rtx/mst_rtx_lists.v
 ../../../rtl/rtx/mst_rtx_lookup.v
