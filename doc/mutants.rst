@@ -74,7 +74,7 @@ id    file                                test                result
 ====  ==================================  ==================  ========================
 M01   ``rtl/order/mst_order_ctrl.v``      test-order_path     killed
 M02   ``rtl/rtx/mst_frame_builder.v``     test-frame_builder  killed
-M03   ``rtl/rtx/mst_rtx_buf.v``           test-rtx_buf        killed
+M03   ``rtl/rtx/mst_rtx_lists.v``         test-rtx_buf        killed
 M04   ``rtl/template/mst_tmpl_rules.v``   test-tmpl_store     killed
 M06   ``rtl/rtx/mst_rtx_copy.v``          test-rtx_buf        killed
 M07   ``rtl/rx/mst_rx_tcp_opts.v``        test-rx_parser      killed
@@ -92,10 +92,10 @@ M18   ``rtl/tcp/mst_tcp_engine.v``        test-tcp_engine     survived, waived
 M19   ``rtl/mac/mst_mac_rx.v``            test-mac_rx         killed
 M20   ``rtl/checksum/mst_csum_add16.v``   test-checksum       killed
 M21   ``rtl/rtx/mst_tx_sched.v``          test-tx_sched       killed
-M22   ``rtl/rtx/mst_rtx_buf.v``           test-rtx_buf        killed
+M22   ``rtl/rtx/mst_rtx_events.v``        test-rtx_buf        killed
 M23   ``rtl/rtx/mst_rtx_free.v``          test-rtx_buf        survived, equivalent
 M24   ``rtl/rtx/mst_frame_builder.v``     test-frame_builder  survived, waived
-M25   ``rtl/rtx/mst_rtx_buf.v``           test-rtx_buf        killed
+M25   ``rtl/rtx/mst_rtx_lists.v``         test-rtx_buf        killed
 M26   ``rtl/common/mst_ram_1r1w.v``       test-common         killed
 M27   ``rtl/host/mst_axil_regs.v``        test-axil_regs      killed
 M28   ``rtl/mac/mst_mac_tx.v``            test-mac_tx         killed
@@ -115,3 +115,11 @@ AXI isolation stage, and M03, M06 and M17 again after the retransmit
 buffer's inputs were registered. The line of M05 went with the rework of the
 retransmit DMA input, so M05 left the table, and ``draw.sh 1 0`` drew one
 control row, M31, in its place.
+
+The retransmit buffer and the frame builder were later split into modules of
+their own files. The lines of M03 and M25 moved to ``mst_rtx_lists.v`` and
+that of M22 to ``mst_rtx_events.v``, and the lines of M02 and M24 moved within
+``mst_frame_builder.v``. Each row follows its line with its old and new text
+unchanged, and no line of these units was lost. The five rows were run again
+on the split RTL (``dv/mutants/run.sh M02 M03 M22 M24 M25``) with the results
+in the table above.
