@@ -60,6 +60,44 @@ rtl/host               mst_axil_regs, mst_dma,              registers, DMA rings
 rtl/instr              mst_instr                            counters, timestamps, trace buffer
 =====================  ===================================  ==========================================
 
+Modules of the builder and the retransmit buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The frame builder and the retransmit buffer are each built from several
+modules, one per stage or function, so that no file holds more than about 600
+lines of logic. The unit's own module keeps the unit's ports and connects the
+others by name, and every bus in this note is seen at those ports.
+
+======================  =================  ===================================================
+module                  inside             job
+======================  =================  ===================================================
+mst_frame_prep          mst_frame_builder  scheduled frame preparation, segment lookup, ARP
+                                           replies
+mst_frame_start         mst_frame_builder  session, lane, positions and the first two words
+                                           of a frame, all in its start cycle
+mst_frame_header        mst_frame_builder  header fields, image and layout registers from the
+                                           layout cycle on, IPv4 and TCP checksums, the
+                                           event record of the running frame
+mst_frame_events        mst_frame_builder  draining frame, transmit events, SND.NXT hold,
+                                           blocked events
+mst_hdr_image           mst_frame_start,   header of one TCP or ARP frame in wire lanes
+                        mst_frame_header
+mst_rtx_free            mst_rtx_buf        free list, order credits, DMA booking, chain walker
+mst_rtx_copy            mst_rtx_buf        order payload copy from the patch-point tap
+mst_rtx_dma_in          mst_rtx_buf        host segment payload from the DMA
+mst_rtx_events          mst_rtx_buf        order and host transmit events that wait for the
+                                           list sequencer
+mst_rtx_lists           mst_rtx_buf        list sequencer with the per-session sent and pending
+                                           lists, SND.UNA, releases and detached-list flushes
+mst_rtx_lookup          mst_rtx_buf        segment lookup, prepared, sent and stream pins
+mst_rtx_banks           mst_rtx_buf        payload data banks and the payload stream
+======================  =================  ===================================================
+
+The builder's own module keeps the running frame, the word selection and the
+payload fetch. The buffer's own module keeps the RAMs of the walker's next
+pointers and of the segment tables, so that their macros keep the instance
+names they had before the split, and gates the buffer's outputs with ``rst``.
+
 Transmit word stream
 --------------------
 
