@@ -301,7 +301,9 @@ Receive registers
 
 From 0x02000. The limits of challenge ACKs and reset replies, and the
 receive counters. Every counter is 32 bits, wraps, and is cleared only by
-``rst``. A write to a counter, or to an undefined offset, gets ``SLVERR``
+``rst``, never by ``rst_bus``. ``RX_ENTRIES`` is 16 bits and counts on the
+edge on which ``RX_PROD`` steps, so a read sampled on an edge returns the
+steps before that edge. The specification gives its use after ``rst_bus``. A write to a counter, or to an undefined offset, gets ``SLVERR``
 and an undefined offset reads as 0.
 
 ======  ===================  ======  =========  =================================================
@@ -316,6 +318,9 @@ offset  name                 access  reset      meaning
 0x018   ``RST_SENT``         RO      0          reset replies accepted and queued
 0x01C   ``RST_DROPPED``      RO      0          reset replies dropped by the limit or a full
                                                 queue
+0x020   ``RX_ENTRIES``       RO      0          bits 15:0, receive entries whose header write
+                                                was answered (steps of ``RX_PROD``) since
+                                                ``rst``, wraps
 0x100   ``RX_FRAMES``        RO      0          frames from the receive MAC, runts included
 0x104   ``RX_RUNT``          RO      0          frames of 56 bytes or less, which get no verdict
 ======  ===================  ======  =========  =================================================
@@ -373,7 +378,7 @@ offset  access  meaning
 0x40    RO      TCP state (0 CLOSED to 10 TIME-WAIT, RFC 9293 order)
 0x44    RO      SND.UNA
 0x48    RO      RCV.NXT
-0x4C    RO      SND.WND (unscaled bytes)
+0x4C    RO      SND.WND in bytes, with the window scale applied
 0x50    RO      cwnd
 0x54    RO      SRTT in eighths of a timer tick, 0 before the first sample
 0x58    RO      RTO in timer ticks
@@ -381,7 +386,20 @@ offset  access  meaning
 0x60    RO      resolved peer MAC bits 47:32
 0x64    RO      effective send MSS, the longest host segment that is sent, 0 while
                 the session is not ESTABLISHED or CLOSE-WAIT
+0x68    RO      ``HOST_SEGMENTS``: host segments taken for sending (completion
+                status ``OK``), 32 bits, wraps
+0x6C    RO      ``HOST_BYTES``: payload bytes of those segments, 32 bits, wraps
+0x70    RO      ``HOST_DESCRIPTORS``: transmit descriptors of the session that
+                the DMA finished with any status, 32 bits, wraps
 ======  ======  ===============================================================
+
+``HOST_SEGMENTS``, ``HOST_BYTES`` and ``HOST_DESCRIPTORS`` are cleared by
+``rst`` and on the edge after an active or passive open of the session is
+answered without error. ``rst_bus`` does not change them. A descriptor counts
+from the edge after the one on which it finishes, which for a segment is the
+edge on which the retransmit buffer takes its last payload beat. A segment
+whose session the engine resets between its header and its last beat counts
+in none of them. The specification gives the rules.
 
 Frame headers after a write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -569,7 +587,7 @@ offset  access  meaning
 0x004   RW1C    ``STATUS``: bit 0 event record dropped, bit 1 transmit descriptor
                 error, bit 2 (RO) AXI link quiet, bit 3 AXI write error
 0x008   RO      event records dropped
-0x010   RW      transmit ring base bits 31:0
+0x010   RW      transmit ring base bits 31:0, 16-byte aligned
 0x014   RW      transmit ring base bits 63:32
 0x018   RW      transmit ring size as log2 of entries (1 to 15)
 0x01C   RW      transmit producer index (host)
@@ -586,9 +604,22 @@ offset  access  meaning
 0x060   RW      event consumer index (host)
 ======  ======  =====================================================================
 
+Every access to the region is answered on the edge after the DMA samples it.
+An access whose address, or for a write whose data, the port takes on an
+edge on which ``rst_bus`` is high never reaches the DMA and gets ``SLVERR``.
+So does an access that the DMA samples or answers while ``rst_bus`` is high.
+Such an access reads 0 and changes nothing, so the register port never
+waits on a DMA in reset. An access taken on the first edge after ``rst_bus``
+falls is served as usual.
+
 Indices are free-running 16-bit counts, and entry i of a ring of 2^n entries
 is at index i modulo 2^n. A ring's base and size can be written only while
-that ring is disabled, and a write at any other time gets ``SLVERR``. The
+that ring is disabled, and a write at any other time gets ``SLVERR``. A base
+must be aligned to its entry, because the DMA reads a descriptor and writes a
+header or record as whole aligned beats. A write of base bits 31:0 whose
+value after its byte strobes has a bit set below the entry size gets
+``SLVERR`` and leaves the register unchanged. These are bits 3:0 of the
+transmit base, 10:0 of the receive base and 4:0 of the event base. The
 producer and consumer index of a ring have one writer each, so the host's
 doorbell write and the DMA's update never meet on one register.
 
@@ -601,9 +632,12 @@ doorbell write and the DMA's update never meet on one register.
 * A receive entry is 2 KiB. Its first 16 bytes hold the length (bytes 0 and
   1), the session (byte 2), flags (byte 3) and the sequence number of the
   first byte (bytes 4 to 7). Flag bit 0 is set when a write of the entry's
-  payload got an error response, and the other bits are 0. The payload follows at byte 16. The DMA writes the payload, then the
-  header, then advances ``RX_PROD``. A full ring holds the payload in the RX
-  FIFO, and nothing is dropped.
+  payload got an error response, and the other bits are 0. The payload
+  follows at byte 16. The DMA writes the payload, then the header, then
+  advances ``RX_PROD``. A full ring holds the payload in the RX FIFO, and
+  nothing is dropped. An entry that ``RX_PROD`` did not cover when
+  ``rst_bus`` rose is written again to the reprogrammed ring, as the
+  specification describes.
 * An event record is 32 bytes: type (byte 0), session (byte 1), state or status
   (byte 2), template (byte 3), order id or ring index (bytes 4 and 5), and for
   order records the arm, first-word and last-word timestamps (bytes 8, 16 and
@@ -644,7 +678,9 @@ An AXI read or write response of ``SLVERR`` or ``DECERR`` has these outcomes:
 * Receive entry or event record write: ``STATUS`` bit 3 and the error
   interrupt cause are set. The DMA carries on as after a good response, so
   the producer index advances, the payload leaves the RX FIFO and the entry
-  or record counts as written, although host memory may not hold it. An
+  or record counts as written, although host memory may not hold it. A
+  failed header write leaves no mark in the entry, so software checks each
+  entry's sequence number against its session's stream. An
   error on a payload write of a receive entry also sets flag bit 0 in that
   entry's header, which is written after the payload, so software knows
   which entry of which session lost payload and resets the session.

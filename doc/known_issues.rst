@@ -44,8 +44,30 @@ Known limits and weaknesses
   frame is prepared, and a lookup takes several cycles.
 * The campaign's RTT check cannot see the engine's own sample edges. It takes
   each sample as a window of five tick values and keeps every timing
-  hypothesis that the observed edges allow, up to 1,024 per session, so a
-  sample is checked exactly only in the estimator arithmetic.
+  hypothesis that the observed edges allow, so a sample is checked exactly
+  only in the estimator arithmetic. While the RX FIFO may be full, the
+  testbench cannot tell which ACKs the engine took, and a session whose
+  hypotheses pass 256 is no longer followed. It is seeded again from the SRTT
+  and RTO registers once all its data is acknowledged, so the samples between
+  are not checked and the seed itself comes from the engine. In
+  ``test-top-campaign-short`` this left 11, 43 and 24 predicted samples
+  unconfirmed with seeds 1, 2 and 3, and 22, 181 and 217 seeds were taken.
+* The campaign knows the RX FIFO's occupancy only as an upper bound, so its
+  window model is certain about an ACK only when the bound left room. It arms
+  a session with an order that has not started only when that order is
+  certainly waiting for its window, never when it certainly is not, and it
+  holds ARMs rather than let the order reserve run dry, so ``REJ_BLOCKS`` is
+  not reached in the campaign.
+* The specification does not say when the slot of a segment without payload
+  is freed. The campaign's FIFO bound assumes within 40 edges of its last
+  byte. If the engine held such slots behind committed payload, the
+  ``RX_FIFO_FULL`` check at the end of the campaign would fail.
+* The specification leaves cwnd growth in slow start open (it names RFC 5681
+  and gives only congestion avoidance). The campaign therefore bounds cwnd
+  below by the initial window, or one MSS once an ACK may have been lost, and
+  above by RFC 5681 growth, which is a weak check.
+* The interface calls SND.WND "unscaled bytes". The campaign reads it as the
+  window in bytes after the scale, and the engine agrees.
 * Order records are dropped and counted at one order per minimum frame time
   when the event ring's write round trip is longer than the DMA can cover
   with eight bursts of eight records. ``test-dma-order-rate`` keeps every
@@ -58,31 +80,29 @@ Known limits and weaknesses
   lost 129 of 400 at 1,000 edges, each counted.
 * With eight bursts of at most 256 bytes open, received payload reaches host
   memory at 39.7 Gb/s up to a write round trip of 100 cycles, 25.6 Gb/s at
-  200, 20.5 Gb/s at 250 and 5.2 Gb/s at 1,000 (``test-dma-rx-rate``, entries
-  of 1,460 bytes). A longer round trip than about 200 cycles under a line-rate
+  200, 20.5 Gb/s at 250, 17.2 Gb/s at 300, 10.3 Gb/s at 500 and 5.2 Gb/s at
+  1,000 (``test-dma-rx-rate``, entries of 1,460 bytes). The same test with a
+  source that takes an entry only while the RX FIFO's 512 rows and 32 slots
+  have room, each entry held until its header write is answered, gives the
+  same figures. A longer round trip than about 200 cycles under a line-rate
   receive stream fills the RX FIFO, which then drops segments that find it
   full, and the peer sends them again.
 * A record burst that is not full waits up to 96 cycles while other write
   bursts are open, so a lone record can reach ``EVT_PROD`` that much later
   than with an idle link.
-* ``rst_bus`` loses the receive entries whose payload has left the RX FIFO
-  and whose header has not been answered, up to nine with eight write
-  bursts open and one entry being read. ``test-top-host-rx-bus-reset`` lost
-  exactly one entry at each of its eight cuts, with 200-edge write responses
-  and segments of 999 bytes or more. Their payload is committed,
-  so the peer does not send it again, and no register names them.
-* The DMA takes bits 10:0 of the receive ring base and bits 4:0 of the event
-  ring base as 0, so a misaligned base is aligned down without an error
-  response.
-* After ``rst_bus`` software cannot tell which host segments were kept,
-  because their completion records are dropped with the DMA reset, and no
-  register counts the host bytes a session accepted.
+* ``HOST_SEGMENTS``, ``HOST_BYTES`` and ``HOST_DESCRIPTORS`` are counted
+  from the handshakes between the DMA and the retransmit buffer and the
+  engine's reset strobe, because the buffer has no port that marks a segment
+  queued for sending. The buffer also drops a segment whose session the
+  engine resets after its last beat but before the buffer appends it, a few
+  edges later, and the counts keep such a segment. The session is CLOSED
+  then, and the next open, which comes after the reset, clears the counts.
+* A receive header write that gets an error response leaves no mark in host
+  memory, and the entry is covered by ``RX_PROD`` all the same. Software
+  finds it only by checking each entry's sequence number against the stream.
 * A receive entry whose payload write got an AXI error response is still
   published, with flag bit 0 set in its header. The peer does not resend the
   payload, so software must reset the session.
-* A FIN carried on the SYN-ACK that completes an active open is not taken.
-  The handshake ACK does not cover it, so the peer sends the FIN again and
-  the session closes then.
 * The window tests keep every length and credit of a scaled session a
   multiple of 2^scale, so no test shows a window that the scale rounds down
   against R.adv at the top level. The engine's unit test covers rounding.
@@ -119,8 +139,18 @@ Known limits and weaknesses
 * The reset reply queue holds two replies. Segments without a connection
   that arrive faster than the link sends their resets lose their replies,
   which are counted in ``RST_DROPPED``.
-* A segment whose session becomes CLOSED while its summary waits for the
-  engine is dropped without a reset reply.
+* ``make equiv-split-mst_tcp_engine SPLIT_BASE=149a9a6`` gave no answer.
+  The old netlist was proved equal to the old RTL, but against the split RTL
+  the checker ended INCONCLUSIVE (exit 2), because it pairs the RAM macros by
+  instance name and the split moved the view, status and scan RAMs into
+  ``u_mirror``. With those instances renamed by hand in a copy of the
+  netlist, it ran out of its 1800 s budget, also INCONCLUSIVE. The split has
+  no proof, and its equality rests on the unit and top-level tests that were
+  run on it.
+* The FIN on a SYN-ACK and the reset reply for a segment whose session
+  closed while its summary waited are shown by ``test-tcp_engine`` and
+  ``test-rst_reply``. No top-level test covered either of them when they
+  were added.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.
@@ -197,13 +227,11 @@ Unrun checks
   level by ``test-top-host-mss``.
 * The no-speculation build of order control and the patcher is proved equal
   to its RTL (``make equiv-nospec``) but has not been laid out.
-* The 100,000-frame campaign (``make campaign``, about 7 minutes of
-  simulation and 2 of tshark) is not in CI. CI runs the 3,000-frame slice
-  ``test-top-campaign-short``. The peer sends no data in the campaign, so the
-  receive ring is exercised by the directed host tests only.
-* The campaign's model does not follow the send and congestion windows, so
-  the campaign never arms a session while an order of it waits to start, and
-  ``REJ_WAITING`` is checked by the directed window tests only.
+* The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
+  3,000-frame slice ``test-top-campaign-short``. The full campaign has not
+  been run since the peer sends data and the model follows the send and
+  congestion windows. Before that it took about 7 minutes of simulation and 2
+  of tshark.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.
@@ -225,5 +253,8 @@ Unrun checks
   and its netlist has not been proved equal to its RTL. Each layout row of
   the physical design note names the RTL it ran on: nine units on
   ``7e51d10``, five on ``ccea95d``, the retransmit buffer on ``f787115``, the
-  session table on ``875f864`` and the DMA on ``9b961c4``. The RTL of each
-  unit is unchanged since its run.
+  session table on ``875f864`` and the DMA on ``9b961c4``. The RX FIFO, the
+  DMA and the session table have changed since their runs (read and release
+  positions, the header answer report, base alignment and the host segment
+  counts), and their synthesis and layout have not been run again. The RTL
+  of every other unit is unchanged since its run.

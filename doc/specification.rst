@@ -77,20 +77,45 @@ isolation stage, ``rst_bus``. Both are active high and both act on the edge.
   its own whenever the host interconnect is reset. While it is high every AXI
   valid and ready output is low, and the DMA's ring registers return to their
   reset values, so software programs the rings again afterwards. Event
-  records produced while it is high are dropped. Received payload that has
-  not left the RX FIFO is not dropped: it waits there until the receive ring
-  is enabled again. The entries whose payload has left the RX FIFO but whose
-  header write has not been answered when ``rst_bus`` rises, at most nine
-  (eight with bursts open and one being read), are lost. The beats of a cut
-  entry that the RX FIFO still holds are dropped up to its last beat. The
-  payload of these entries was committed, so the peer does not send it
-  again. Software finds the gap from the sequence number in the next entry
-  of each session and resets those sessions.
-  A host segment whose payload was still being read when ``rst_bus`` rose is
+  records produced while it is high are dropped.
+* Received payload is never lost to ``rst_bus``. The RX FIFO keeps every
+  entry until the DMA reports that the entry's header write was answered,
+  which is the event that lets ``RX_PROD`` cover it. On ``rst_bus`` the
+  FIFO's read position returns to the oldest entry that it still keeps, and
+  those entries are written again, whole and in their order, once software
+  has programmed and enabled the receive ring again. The FIFO starts no read
+  between ``rst_bus`` and that return. An entry whose header write was
+  answered before ``rst_bus`` is never written again, and every other entry
+  is written again, whole, to the new ring and ahead of any newer entry. Its
+  header may also stand in the old ring's memory, because the write was
+  issued but not answered.
+* ``rst_bus`` clears ``RX_PROD``, so an entry answered just before it can be
+  complete in the old ring although software never read a producer index
+  that covers it. ``RX_ENTRIES`` in the receive registers counts every step
+  of ``RX_PROD`` since ``rst`` and is left by ``rst_bus``. Software keeps its
+  own count of the entries it has taken since ``rst``. After ``rst_bus``, and
+  before it programs the receive ring again, it reads ``RX_ENTRIES``. The
+  entries of the old ring from its own count up to ``RX_ENTRIES`` (modulo
+  2^16) are complete in host memory, and it takes them from there. Every
+  later entry is written again to the new ring, first. Software that follows
+  this rule sees every received byte exactly once.
+* A host segment whose payload was still being read when ``rst_bus`` rose is
   discarded by the retransmit buffer on the first edge of the reset. Its
   blocks return to the free list, it is not sent and it moves no sequence
-  number, so software submits it again. A host segment whose payload was
-  complete before that edge is kept and sent.
+  number. A host segment whose payload was complete before that edge is kept
+  and sent. The descriptors of a session are taken in ring order and never
+  split. ``HOST_DESCRIPTORS`` counts those of the session that the DMA
+  finished since the open, with any status, and ``HOST_SEGMENTS`` those of
+  them that were kept. After ``rst_bus`` software takes the first
+  ``HOST_DESCRIPTORS`` descriptors it submitted for the session since the
+  open as finished, and submits the rest again. If the failures among the
+  finished ones that software saw in completion records are fewer than
+  ``HOST_DESCRIPTORS`` minus ``HOST_SEGMENTS``, the record of a failed
+  descriptor was lost, and software finds it from ``HOST_BYTES`` or resets
+  the session.
+* A register access to the DMA region is answered on the edge after it is
+  sampled, also while ``rst_bus`` is high. The interface document gives the
+  answer.
 * The cycle counter is 0 while ``rst`` is high. It counts the edges since
   ``rst`` fell, so it reads n in the cycle after the n-th edge, and the
   timestamp of an edge is the count that the edge loads.
@@ -465,6 +490,14 @@ congestion control with fast retransmit on the third duplicate ACK.
   section 3.10.7.2 lets a receiver queue it instead. The engine keeps no data
   for a session whose peer has not answered the SYN-ACK, because the source
   of a lone SYN is not yet proven.
+* FIN on a SYN-ACK. A SYN-ACK that completes the active open and carries FIN
+  moves the session to ESTABLISHED, and the engine then takes its payload and
+  its FIN as in ESTABLISHED (RFC 9293 section 3.10.7.3). When the whole
+  payload fits the window, the session ends in CLOSE-WAIT with
+  RCV.NXT = SEG.SEQ + 1 + payload length + 1, and the ACK that completes the
+  handshake carries that RCV.NXT, so it acknowledges the FIN. The state
+  change event reports CLOSE-WAIT. When the window cuts the payload, the FIN
+  lies beyond it and is not taken, so the session stays in ESTABLISHED.
 * The initial congestion window follows RFC 5681 and ssthresh starts at
   0xFFFFFFFF. In congestion avoidance, cwnd grows by one MSS each time the
   acknowledged bytes reach cwnd. On the third duplicate ACK, ssthresh =
@@ -646,11 +679,13 @@ the interface document.
   payload is never dropped, and waits until the receive ring takes it.
 * In front of the receive ring the FIFO has an output queue of four rows.
   Committed segments are read into it in order as it has room, whether or
-  not the ring is enabled, and a segment's slot and rows are freed when its
-  last row has been read. So up to four rows of the oldest committed
-  segments can wait outside the 16 KiB (a 5-byte segment, for example, frees
-  its row while the ring is off). The rows and slot of a dropped segment are
-  freed at once.
+  not the ring is enabled. A segment keeps its slot and rows after it has
+  been read, until the DMA reports that the header write of its entry was
+  answered, so that ``rst_bus`` can have it read again. Slots and rows are
+  freed in segment order, so those of a segment that is not delivered are
+  freed once every older segment has been freed and the read has passed it.
+  A segment that finds too few rows or no slot is dropped before it takes
+  any.
 
 A good TCP segment gets the first of these verdicts that applies, in this
 order:
@@ -694,9 +729,20 @@ header is that of every other frame, with the identification taken from the
 block-wide count.
 
 The session state is sampled at the verdict. A session that leaves CLOSED
-just after the verdict of its segment never sees that segment. A session that
-enters CLOSED while summaries of it wait for the engine drops them in the
-engine without a reply.
+just after the verdict of its segment never sees that segment.
+
+A session can also enter CLOSED while summaries of it wait for the engine,
+for example when a data segment is queued behind the RST that closed it.
+The engine takes no such segment, and asks for the reset above for each one
+that does not carry RST. Because the segment matched the session's 4-tuple
+and VLAN, this reply is built from the session's registers instead of the
+segment. It is addressed to the session's peer MAC (from the lowest valid
+ARP entry that holds its next hop, or 0 with none), peer IP and peer port,
+from ``LOCAL_MAC``, ``LOCAL_IP`` and the session's local port, and carries
+the session's VLAN tag when its VLAN register enables one. These registers
+are read a few cycles after the engine takes the summary, so a write to them
+in that time may or may not show in the reply. The segment was already
+counted as ``RX_ACCEPTED``, and no verdict counter changes.
 
 Reset replies are sent as control segments, which rank below orders, so a
 flood of them cannot delay an order by more than one frame, and the
@@ -706,7 +752,9 @@ a flood cannot take the link from host segments and retransmissions. At most
 ticks (200 per second with the reset values), with windows as for challenge
 ACKs. A queue holds up to two accepted resets until the link takes them. A
 request is offered to the limiter and the queue on the edge after its verdict
-is counted. One beyond the limit, or one that finds two resets queued on that
+is counted, and a request of the engine a few edges after the engine takes
+the summary. When requests of both kinds meet, the parser's is offered
+first. One beyond the limit, or one that finds two resets queued on that
 edge, is dropped, even if the oldest leaves on the same edge. The accepted
 and the dropped requests are counted. A segment with RST is counted in
 neither. A reset frame is never aborted, because only order frames are, so
@@ -733,6 +781,36 @@ A host segment any of whose payload reads returns an AXI error is dropped by
 the retransmit buffer when its last beat arrives, so it is never sent and
 moves no sequence number. The interface document gives the outcome of every
 AXI error response.
+
+A receive entry whose header write gets an error response is still released
+from the RX FIFO and covered by ``RX_PROD``, as after a good response, but
+its header may not be in host memory. Software therefore checks each entry's
+sequence number against its session's stream. ``STATUS`` bit 3 of the DMA
+region tells that some write failed.
+
+Every host segment that the retransmit buffer takes for sending is counted
+in its session's ``HOST_SEGMENTS``, and its length in ``HOST_BYTES``. These
+are exactly the segments whose transmit completion has the status ``OK``.
+Every transmit descriptor that the DMA finishes, with any status, is counted
+in ``HOST_DESCRIPTORS`` of the session it names. A descriptor finishes on the
+edge on which its completion record is made, whether or not the record later
+reaches the event ring. For a descriptor with payload this is the edge of its
+last payload beat. A descriptor counts for the session that its completion
+record names, which for a failed descriptor read is the session field that
+the read returned. A descriptor whose session field is outside the block
+(``BAD_DESC``) is counted nowhere. A descriptor cut by ``rst_bus`` before it
+finished is not counted.
+
+The counts belong to the block's core, so ``rst_bus`` leaves them, and they
+are cleared by ``rst`` and when an active or passive open of the session is
+accepted. Both kinds are counted on the edge after the one on which the
+descriptor finishes, which comes before the completion record. The retransmit
+buffer drops a segment whose session the engine resets (session reset, abort
+or RST) on any edge from the one on which the buffer takes the segment's
+header up to the one of its last beat. Such a descriptor is counted in
+neither ``HOST_SEGMENTS`` nor ``HOST_DESCRIPTORS``, even when the session is
+opened again before the last beat, because it belongs to the connection
+before the open.
 
 Send MSS
 ~~~~~~~~

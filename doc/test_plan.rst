@@ -415,28 +415,147 @@ host-reset-bus                  rst_bus alone during a receive write       paylo
                                 reaches a new ring, unsent host segments
                                 are submitted again, a DMA register read
                                 on the first edge after it
-host-rx-bus-reset               peer segments of 1,460, 1,201 and 999      cut entry lost whole, gap seen   RST
-                                bytes to one session while host write      from SEQ, at most nine lost, no
-                                responses come 200 edges late, and         hang, AXI outputs low in reset,
-                                rst_bus raised on the edge after a chosen  no RX FIFO drop, order path
-                                write beat of a receive entry: its second
-                                payload beat, the beat before its last,
-                                its last payload beat, and its header
-                                beat. After each reset the rings are
+host-rx-bus-reset               peer segments of 1,460, 1,201 and 999      no received byte lost or         RST
+                                bytes to one session, 250 edges apart,     doubled at any cut, no hang,
+                                while host write responses come 200        AXI outputs low in reset, no
+                                edges late, so two or three entries are    RX FIFO drop, order path
+                                in flight. rst_bus is raised on the edge
+                                after a chosen point of a receive entry:
+                                its second payload beat, the beat before
+                                its last, its last payload beat, its
+                                header beat, and the response to its
+                                header. After each reset the rings are
                                 programmed again on a new base and the
-                                peer keeps sending. Entries answered
-                                before the reset are taken from the old
-                                ring, the first entry afterwards must
-                                start on a segment boundary, and four
-                                orders follow. The two rounds of the next
-                                row then run as well
-host-rx-bus-reset-ring-off      the receive ring is turned off and every   payload waits across rst_bus,    RST
-                                write answered, then rst_bus is raised     no gap, no hang
-                                while the peer keeps sending, and the
-                                ring stays off for a while after it. The
-                                payload waits in the RX FIFO, and nothing
-                                may be lost unless the old ring holds
-                                payload of an entry without its header
+                                peer keeps sending. Software takes
+                                entries up to ``RX_PROD``, and after the
+                                reset the entries that the old ring holds
+                                with their header in sequence. The first
+                                entry of the new ring must continue the
+                                stream or repeat, whole and with the same
+                                SEQ, a tail of those old-ring entries. An
+                                old-ring entry whose header was not
+                                answered must be repeated, and nothing
+                                may be missing. One round runs with host
+                                memory that stores a write beat at once,
+                                where the header of the cut entry stands
+                                in the old ring unanswered. The four
+                                rounds of the next row then run as well
+host-rx-bus-reset-ring-off      the receive ring is turned off, then       payload waits across rst_bus,    RST
+                                rst_bus is raised once every write is      no gap, no hang
+                                answered, and once 20 edges later with
+                                bursts open, while the peer keeps
+                                sending. The ring stays off for a while
+                                after the reset and is then enabled. The
+                                same rules as the row above, and nothing
+                                may be lost
+host-segments-bus-reset         host segments on two sessions with         ``HOST_SEGMENTS`` and            RST
+                                payload reads 40 edges late, rst_bus       ``HOST_BYTES`` across rst_bus,
+                                raised on the first, a middle and the      cleared at an open
+                                last payload beat of the sixth of twelve
+                                segments, and on its descriptor read.
+                                Once the wire is quiet,
+                                ``HOST_SEGMENTS`` and ``HOST_BYTES`` of
+                                each session must equal the segments and
+                                bytes that reached the peer since the
+                                open. Software then submits every later
+                                segment again, and the peer must hold
+                                each host byte exactly once. The
+                                registers read 0 after reset and after an
+                                open, keep their values across a quiet
+                                rst_bus and an abort, and clear at a
+                                passive and an active open
+ring-base-align                 writes of the receive ring base with each  base write rules, aligned bases   RST
+                                of bits 10:0 set and of the event ring     that the rings use
+                                base with each of bits 4:0 set, and
+                                single-lane and upper-half writes, must
+                                get ``SLVERR`` and leave the register
+                                exactly when the value after the strobes
+                                has a low bit set. Every write with the
+                                ring enabled is refused. The transmit
+                                base must refuse its lowest bits or take
+                                and hold them (``+TX_BASE_LOW_BITS=n``
+                                demands bits n-1:0). Rings placed at
+                                0x0000000200500800 and 0x0000000300010020
+                                must then receive their entry and state
+                                records there
+syn-ack-fin                     active opens whose scapy SYN-ACK carries   FIN on the SYN-ACK, with and     R3
+                                FIN and the timestamp option, with no      without data, ACK across the
+                                data and with 10 bytes, both with the      wrap
+                                peer ISN just below 2^32. The handshake
+                                ACK must acknowledge SEG.SEQ + 1 + len +
+                                1, the session must be in CLOSE-WAIT with
+                                that RCV.NXT without the FIN being sent
+                                again, the data must reach the receive
+                                ring, the host close must send FIN with
+                                the same ACK, and the state records must
+                                read SYN-SENT, CLOSE-WAIT (ESTABLISHED
+                                may come between), LAST-ACK and CLOSED
+segment-behind-rst              an exact RST from the peer and, back to    reply to a segment whose         R3
+                                back, a scapy segment with ACK, without    session closed while its
+                                ACK, a FIN without ACK and an RST, each    summary waited, limiter
+                                on its own session, then the first with
+                                ``RST_LIMIT`` 0. Each must draw the reset
+                                of RFC 9293 section 3.10.7.1 (none for
+                                the RST, none and ``RST_DROPPED`` with
+                                limit 0), counted in ``RST_SENT``, and
+                                the verdict counters must show whether
+                                the segment waited for the engine or
+                                found the session CLOSED. A host abort is
+                                then moved earlier one edge at a time
+                                across a 10-byte segment whose ACK field
+                                is ISS. A segment that was accepted but
+                                not committed waited while the abort
+                                closed the session, and must draw
+                                ``<SEQ=ISS><CTL=RST>`` and move
+                                ``RST_SENT``. At least one must be found
+rx-entries-bus-reset            peer segments of 1,460, 1,201 and 999      ``RX_ENTRIES`` after rst_bus,    RST
+                                bytes to one session with host write       entry answered but unseen at
+                                responses 200 edges late, and rst_bus      the reset
+                                raised on the edge of a header's
+                                response and on each of the four edges
+                                after it, at the four cuts inside an
+                                entry of host-rx-bus-reset, and once
+                                with memory that stores a beat at once.
+                                Software keeps its own count of entries
+                                taken, and after each reset takes the
+                                old ring's entries up to ``RX_ENTRIES``
+                                and then programs a new ring, whose
+                                first entry must continue the stream
+                                exactly. Every byte must reach software
+                                once and in order. ``RX_ENTRIES`` must
+                                equal the entries taken whenever nothing
+                                is in flight, keep its value across a
+                                quiet rst_bus and read 0 after rst
+host-descriptors-bus-reset      one descriptor of every completion         ``HOST_DESCRIPTORS`` across      RST
+                                status on session 0, whose records and     rst_bus, failure with a lost
+                                ``HOST_DESCRIPTORS``, ``HOST_SEGMENTS``    record, session reset during a
+                                and ``HOST_BYTES`` must match the model.   payload read
+                                Session 1 is aborted and opened again
+                                while its segment's payload is read
+                                slowly, and the segment must not be sent
+                                or counted. Then three rounds of five
+                                descriptors on session 0, the second
+                                ending with ``BUS_ERROR``, ``TOO_LONG``
+                                or ``BAD_DESC``, with rst_bus raised on
+                                a middle payload beat of the fourth
+                                while every completion record of the
+                                round is still unanswered. Software
+                                must find the failed descriptor from the
+                                three counts, submit the rest again, and
+                                the peer must hold each kept byte once
+                                and none of a failed one. The counts
+                                keep their values across rst_bus and an
+                                abort and clear at both opens
+dma-register-bus-reset          register reads and writes of the DMA       register port in rst_bus,        RST
+                                region accepted one edge before rst_bus    first edge after rst_bus
+                                rises and on its first, a middle and its
+                                last edge must get ``SLVERR`` with read
+                                data 0, and a refused write must not
+                                reach its register. Accesses to the
+                                global and ARP regions in the middle of
+                                rst_bus, and to the DMA region on the
+                                first edge after it, must be answered
+                                normally
 order-conservative-nospec       order-conservative in the build without    ``SPEC_EN`` = 0                  shipped builds
                                 speculation
 order-conservative-noinstr      the same without instrumentation           ``INSTR_EN`` = 0                 shipped builds
@@ -678,29 +797,34 @@ with its length, session, sequence, payload and flag bit 0 (set when a
 payload burst inside that entry got an error response), and each event
 record in the order of its source, with every record missing from the ring
 counted in ``EVT_DROPS``. The receive source queues entries as the RX FIFO
-does. ``rst`` empties it, and ``rst_bus`` does not, so a cut entry goes on
-offering its remaining beats. An entry of which a beat was taken before
-``rst_bus`` rose is expected to be lost, and the entries behind it whole.
+does and holds an entry taken whole until the DMA reports its header
+answered. ``rst`` empties it. ``rst_bus`` puts the held entries back ahead of
+the rest and offers the cut entry again from its first beat, so every entry
+not covered by ``RX_PROD`` is expected whole in the new ring.
 
 ==============================  =========================================  ==========================================
 target                          stimulus                                   checks
 ==============================  =========================================  ==========================================
 test-dma                        transmit descriptors, receive entries      segments, completions, entries, drops,
                                 and records, a read error, ``rst`` in      the cut bursts finished by the isolation
-                                read and write bursts                      stage
+                                read and write bursts, ring base writes    stage, one RX FIFO release per entry,
+                                with each of bits 15:0 set and with every  ``SLVERR`` and an unchanged base for
+                                strobe pattern                             every low bit below the entry size
 test-dma-writes                 receive entries of 1 to 2,032 bytes        ring images against the reference, flag
                                 interleaved with state and order records.  bit 0, ``STATUS`` bit 3 and the error
                                 Write responses after 0 to 1,000 cycles,   interrupt, drops, eight bursts open, the
                                 random ready on AW and W, 15 % error       link closed in ``rst_bus``, old bursts
                                 responses, rings that wrap and an event    answered before the link is quiet, rings
                                 ring across a 4 KiB page, ``rst_bus`` and  programmed again after each reset,
-                                ``rst`` with eight bursts open, and a      ``RX_PROD`` and the three entries after a
-                                state record every cycle with the event    cut entry, every beat of it taken, the
-                                ring off, so that the writer and the       record written or dropped as the
-                                source drop on the same edge. A 600-byte   consumer index at the writer allows, and
-                                entry cut by ``rst_bus`` after 0 (first    the checker's ``s_rx_last`` assertion
-                                beat on offer), 1, 16, 20, 37 and 38
-                                beats and with its last beat on offer. A
+                                ``rst`` with eight bursts open, and a      ``RX_PROD`` with the cut entry written
+                                state record every cycle with the event    again whole unless it was released, the
+                                ring off, so that the writer and the       three entries behind it, the record
+                                source drop on the same edge. A 600-byte   written or dropped as the consumer index
+                                entry cut by ``rst_bus`` after 0 (first    at the writer allows, and the checker's
+                                beat on offer), 1, 16, 20, 37 and 38       ``s_rx_last`` and release assertions
+                                beats, with its last beat on offer, with
+                                its header issued and not answered, and
+                                after its release. A
                                 state record at offsets of -3 to 3
                                 cycles from an ``EVT_CONS`` write that
                                 frees a full ring of four
@@ -712,8 +836,9 @@ test-dma-order-rate             one order record per 10.5 cycles through   no re
                                 to 1,000 cycles
 test-dma-rx-rate                receive entries of 1,460 bytes back to     ring images against the reference, at
                                 back, write round trips of 0 to 1,000      least 25 Gb/s of payload up to a round
-                                cycles                                     trip of 100 cycles, and a table of the
-                                                                           rate per round trip
+                                cycles, from an unlimited source and from  trip of 100 cycles, and a table of the
+                                one limited to the RX FIFO's rows and      rate per round trip for both sources
+                                slots
 ==============================  =========================================  ==========================================
 
 The bound checker of the writer asserts at most eight open bursts, no burst
@@ -725,10 +850,11 @@ Campaign
 
 ``make campaign`` runs 100,000 order frames with seed ``DV_SEED`` on all 64
 sessions. Each session draws VLAN, timestamps and mode at random, gets four
-random templates, and opens with an ISS that crosses 2^32 within its first
-150 KB. A template is FIX with ASCII quantity and price, or up to four binary
-and ASCII fields at random offsets with an optional balance slot. About 3 % of
-field values are out of range.
+random templates and a receive quota of 6,144, 16,384 or 65,536 bytes, and
+opens with an ISS that crosses 2^32 within its first 150 KB. A template is
+FIX with ASCII quantity and price, or up to four binary and ASCII fields at
+random offsets with an optional balance slot. About 3 % of field values are
+out of range.
 
 About 7 % of orders are aborted: 1.5 % by the ARM, 1.5 % by a field beat and
 4 % by a CTRL beat, before or after the commit. Before a CTRL abort the link
@@ -745,7 +871,78 @@ be unacknowledged.
 The peer delays every segment toward the engine by 20 to 60 edges and the
 engine's segments by 4 to 34, and drops 1 %, duplicates 2 % and reorders 3 %
 in each direction. The timer tick is 32 cycles, so round trips are several
-ticks long. These checks run:
+ticks long.
+
+Receive direction
+~~~~~~~~~~~~~~~~~
+
+The peer sends data on every session: a message of 1 to 6,000 bytes (mostly
+short) on a random session every 40 to 400 edges. It cuts messages to the
+MSS that the engine offered, less the timestamp option, and sends only below
+the right edge that the engine has shown, one byte short of it so that a
+pure ACK at its SND.NXT always lies inside the engine's window. It keeps
+everything unacknowledged and sends it all again from SND.UNA after a timeout
+(3,000 edges, doubling up to 12,000) or three duplicate ACKs, because the
+engine keeps no segment that arrives out of order. The receive ring has eight
+entries. The host drains it every 30 to 500 edges, takes only some of the
+entries in one poll out of four, returns the credit of each session once 1,460
+bytes have gathered or at random, and in about one poll out of 60 stalls for
+6,000 to 16,000 edges, long enough to fill the ring and the RX FIFO.
+
+* Every receive entry is checked against what the peer sent on its session:
+  flags 0, the SEQ of its first byte equal to the next byte expected, and
+  every byte equal, so each byte reaches host memory exactly once and in
+  order. At the end every byte the peer sent must be there.
+* The right edge of every ACK (its ACK plus its window) must never move left
+  and never pass IRS + 1 plus the quota plus the credit returned so far.
+* The RX FIFO is bounded from above in the testbench: a segment with payload
+  holds its slot and rows until the host has seen its last byte, and one
+  without payload holds its slot for 40 edges. A segment that arrives while
+  the bound leaves fewer than 2 slots or 8 rows may have been dropped. The
+  ``RX_FIFO_FULL`` counter at the end may not exceed the number of such
+  segments, and at least one stall must raise it.
+
+Send and congestion windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every 100 edges the peer may close its window on a session (to 0, 128 or
+256 bytes with its scale of 7) for 2,000 to 6,000 edges, at most two sessions
+at once. The model follows SND.UNA, SND.WND and cwnd as the engine may hold
+them. A pure ACK whose SEQ is at or above every payload delivered before it,
+that arrived while the FIFO bound left room, is taken for certain 40 edges
+after its last byte. Any other frame may or may not be taken, so SND.WND is
+kept as the smallest and largest window it may hold, and SND.UNA as the last
+ACK certainly taken and the highest possibly taken. SND.NXT is the model's.
+cwnd starts at the initial window of RFC 5681 (three MSS) and is bounded below
+by one MSS once a retransmission, a closed window or a frame that may have
+been lost has been seen, and above by RFC 5681 growth on every ACK that may
+have advanced SND.UNA and by ssthresh plus the duplicates after a loss. These
+checks run:
+
+* Every order frame that ends good must have met a usable window,
+  min(SND.WND, cwnd) - (SND.NXT - SND.UNA), of at least its template length
+  at its start with the largest window and ACK that the engine may have held.
+* The campaign arms a session whose oldest order waits for its window once it
+  is certain: the commit is in, no abort or range failure, every older order
+  of any session has left the wire 250 edges before (orders of different
+  sessions start oldest first), and the largest window the engine may have
+  held since the ARM, or may still take from frames on their way, is below the
+  template length. Such an ARM must end ``REJ_WAITING``. The count is
+  reported and must not be 0.
+* A speculative order is armed without its commit on a closed session. When
+  its turn has passed with the window certainly short, the window opens, and
+  the commit follows 400 edges later. The order must start after its commit
+  and end ``SENT``. At least one must be checked.
+* After the run, with every window open, SND.UNA must equal SND.NXT, SND.WND
+  the peer's window and cwnd must lie within the model's bounds, for every
+  session.
+* The model also keeps the order reserve. Blocks of an open order, and of a
+  sent one until 1,000 edges after an ACK certainly covered it, count as
+  held, and the campaign holds an ARM while it could find fewer than 48
+  blocks left, because the model cannot tell when the engine frees them.
+
+Transmit checks
+~~~~~~~~~~~~~~~
 
 * every frame against the model, as in every test,
 * the peer's byte stream against the committed bytes of each session, every
@@ -755,8 +952,12 @@ ticks long. These checks run:
   those inside the engine, so a sample may be R0 - 2 to R0 + 2 ticks, new
   data that ends while the last sample may still be on its way in may or may
   not be timed, and a timeout may have cancelled a timing where no ACK moved
-  for the minimum RTO. The model keeps every such hypothesis and a read must
-  match one,
+  for the minimum RTO. A peer frame that the engine may not have taken both
+  samples and does not. The model keeps every such hypothesis and a read must
+  match one. A session whose hypotheses pass 256 is no longer followed and
+  its samples since the last read are not counted. It is seeded again from
+  SRTT and RTO once a certain ACK has covered all its data and nothing has
+  been timed since, with S as read and every V that gives the RTO read,
 * the engine's retransmit counters, read over AXI4-Lite, against the data
   segments that tshark flags as retransmitted in the pcap.
 
@@ -765,7 +966,37 @@ the model and zero stream mismatches. The first differing byte of a frame
 decides which of the three counts it goes to. At the end the five counters of
 every session must equal the model's.
 ``test-top-campaign-short`` is the same with 3,000 frames and runs in CI
-(about 30 seconds).
+(45 to 70 seconds in the simulator, tshark included).
+
+We ran ``test-top-campaign-short`` with seeds 1, 2 and 3 and all three pass.
+The 100,000-frame campaign was not run with the receive direction and the
+window model.
+
+==================================================  ==========  ==========  ==========
+count (test-top-campaign-short)                     seed 1      seed 2      seed 3
+==================================================  ==========  ==========  ==========
+order frames checked                                3,004       3,003       3,004
+ARMs issued                                         3,719       3,602       3,561
+``SENT``                                            3,000       2,994       3,001
+``ABORTED``                                         231         203         218
+``LATE_MISS``                                       30          15          4
+``RANGE``                                           204         228         218
+``REJ_WAITING``                                     254         162         120
+``PROTOCOL``                                        231         212         224
+other status codes                                  0           0           0
+bytes, engine to peer (compared)                    554,238     505,456     511,905
+bytes, peer to host memory                          215,227     277,735     261,519
+receive entries                                     576         631         630
+ring wraps                                          72          78          78
+host stalls (with ``RX_FIFO_FULL`` rising)          1 (1)       5 (4)       6 (6)
+segments dropped for a full RX FIFO                 21          153         143
+peer segments sent again (after timeouts)           81 (54)     196 (145)   214 (152)
+engine retransmissions (counters, tshark)           43, 43      94, 94      41, 41
+speculative orders seen to fall back                8           6           4
+RTT samples predicted, confirmed                    2,819,      1,565,      833, 809
+                                                    2,808       1,522
+sessions seeded again from SRTT and RTO             22          181         217
+==================================================  ==========  ==========  ==========
 
 Cover points
 ------------
@@ -837,7 +1068,16 @@ test-session_table      the same staging for the ARP entries, a reply that keeps
                         an edge-by-edge reference of the ARP cache with replies beside random
                         writes, the tuple port against the shadow registers, and a monitor that
                         lets an entry's MAC change only with a high-word write of that entry or
-                        a reply
+                        a reply. ``HOST_SEGMENTS`` and ``HOST_BYTES`` against a model of the
+                        counting rule: kept segments, a read error on a middle and on the last
+                        beat, a segment cut before its last beat, refused and accepted active
+                        and passive opens, other commands, the 32-bit wrap and ``rst``
+test-rx_fifo            a bus reset of the empty FIFO and, three times each, in four phases of
+                        an entry: four or more entries awaiting their header answers between
+                        entries, beats of an entry taken with two or more awaiting, on the edge
+                        of an answer, and an answer counted behind a discarded segment. Every
+                        entry not answered must come again whole and in order, and none that
+                        was answered, against the testbench's model of the DMA
 test-tcp_engine         The session engine against a TCP state model in the testbench. The window
                         cases are an unscaled session (window kept at R.adv until a credit brings R
                         - R.adv to the MSS, one byte short and exactly on it, order frames moving
@@ -846,6 +1086,13 @@ test-tcp_engine         The session engine against a TCP state model in the test
                         are a SYN-ACK with 300 bytes committed from IRS + 1 and covered by the
                         handshake ACK, a SYN-ACK cut to a quota of 120, one with a bad ACK, and
                         SYNs without ACK in LISTEN and at a simultaneous open, neither committed.
+                        A SYN-ACK with FIN must end in CLOSE-WAIT with RCV.NXT = IRS + 2, or IRS +
+                        102 with 100 bytes across the receive wrap, and a handshake ACK over the
+                        FIN. Cut to the quota, or with a bad ACK, it must leave the FIN untaken.
+                        Segments queued behind the RST that closes their session must each bring
+                        one reply request with the segment's fields and the session's tuple,
+                        except the one with RST, also beside 24 hashed opens of another session
+                        that share the tuple port.
                         Four sessions with random quota, MSS and scale take summaries, transmit
                         events and credits back to back, and the builder's view port is compared on
                         every cycle with the pairs of RCV.NXT and window that the model held. The
@@ -971,12 +1218,13 @@ changes.
 (100,004 order frames) on the final RTL: no checksum, length, decimal or
 stream error, every RTT sample confirmed against the model (103,773 and
 103,826), and tshark flags exactly as many retransmissions with data as the
-engine's counters give (1,486 and 1,520). The campaign arms a session only
-while no order of it waits to start, because its model does not follow the
-send and congestion windows that decide ``REJ_WAITING``. Before that rule,
-both seeds stopped on an ARM that the engine rejected with ``REJ_WAITING``
-(seed 1 after 73,424 order frames, seed 2 on edge 1,803,034). ``REJ_WAITING`` itself is checked by the
-directed window tests.
+engine's counters give (1,486 and 1,520). At that time the campaign armed a
+session only while no order of it waited to start, because its model did not
+yet follow the send and congestion windows that decide ``REJ_WAITING``.
+Before that rule, both seeds stopped on an ARM that the engine rejected with
+``REJ_WAITING`` (seed 1 after 73,424 order frames, seed 2 on edge 1,803,034).
+The campaign now follows the windows and checks ``REJ_WAITING`` itself (see
+Campaign above).
 
 After the RFC 6528 ISS and the whole-MAC commit, ``make test`` has 117
 targets. On that RTL we ran the unit tests in the table above (also under
@@ -1034,3 +1282,37 @@ its good decision was due. In the second, all 170 host segments were placed
 before any ACK, and 3 ARMs were refused with ``REJ_BLOCKS``.
 ``test-top-status-fifo`` and ``test-top-host-blocks`` were run again on the
 scoreboard that follows the order reserve.
+
+``test-top-host-rx-bus-reset`` and ``test-top-host-rx-bus-reset-ring-off``
+were rewritten to expect no lost receive entry, and
+``test-top-host-segments-bus-reset``, ``test-top-ring-base-align``,
+``test-top-syn-ack-fin`` and ``test-top-segment-behind-rst`` were added. We
+ran all six with seed 1 on the RTL before these rules were built, and each
+fails on the rule that it checks. The receive tests lost one to three
+entries at every cut inside an entry (the ring-off variant only in its
+rounds with bursts open), the host segment registers answered ``SLVERR``,
+misaligned base writes were answered ``OKAY`` and kept their low bits, the
+handshake ACK did not cover the FIN, and a segment whose summary waited
+while a host abort closed its session got no reset. Back to back behind an
+RST, a minimum frame always found its session already CLOSED at its
+verdict, so only the host abort sweep reaches a waiting summary on that RTL.
+
+``test-top-rx-entries-bus-reset``, ``test-top-host-descriptors-bus-reset``
+and ``test-top-dma-register-bus-reset`` were added for ``RX_ENTRIES``,
+``HOST_DESCRIPTORS``, the count of a segment whose session is reset while it
+is read, and register accesses in rst_bus. We ran the three with seed 1 on
+the RTL before these rules were built, and each fails on the rule that it
+checks:
+
+* ``RX_ENTRIES`` and ``HOST_DESCRIPTORS`` answer ``SLVERR``. With the count
+  read as 0, the receive test lost the entry that was answered just before
+  each reset one to four edges after a header's response (4 entries). The
+  reset on the response's own edge and the cuts inside an entry lost none.
+* The segment of session 1 that was read while the session was aborted and
+  opened again was counted in the new open's ``HOST_SEGMENTS`` and
+  ``HOST_BYTES`` (1 and 1,400, where 0 is expected). The peer's streams and
+  the completion statuses matched the model.
+* The first DMA register read that was waiting for the DMA when rst_bus rose
+  was never answered, and the register port took no access after it.
+  Accesses to the global and ARP regions in rst_bus and to the DMA region on
+  the first edge after it were answered normally.

@@ -27,6 +27,10 @@ tcp/mst_iss_hash.v
 tcp/mst_timers.v
 tcp/mst_tcp_compare.v
 tcp/mst_tcp_update.v
+tcp/mst_tcp_intake.v
+tcp/mst_tcp_mirror.v
+tcp/mst_tcp_rtt.v
+tcp/mst_tcp_results.v
 tcp/mst_tcp_engine.v
 session/mst_session_table.v
 template/mst_tmpl_rules.v
@@ -56,6 +60,7 @@ rtx/mst_rtx_buf.v
 host/mst_axil_regs.v
 host/mst_axi_iso.v
 host/mst_send_mss.v
+host/mst_host_count.v
 host/mst_dma_h2c.v
 host/mst_dma_c2h.v
 host/mst_dma.v

@@ -217,6 +217,7 @@ module mst_toe #(
   wire [           5:0] rxf_c2h_session;
   wire [          10:0] rxf_c2h_len;
   wire [          31:0] rxf_c2h_seq;
+  wire                  dma_rxf_release;
 
   // SESSION ENGINE
   wire                  eng_rxc_valid;
@@ -266,6 +267,15 @@ module mst_toe #(
   wire [          31:0] cfg_cack_interval;
   wire [          31:0] eng_cnt_cack_sent;
   wire [          31:0] eng_cnt_cack_dropped;
+  wire                  eng_rsp_valid;
+  wire [           5:0] eng_rsp_session;
+  wire [          31:0] eng_rsp_peer_ip;
+  wire [          15:0] eng_rsp_peer_port;
+  wire [          15:0] eng_rsp_local_port;
+  wire [          31:0] eng_rsp_seq;
+  wire [          31:0] eng_rsp_ack;
+  wire [           7:0] eng_rsp_flags;
+  wire [          10:0] eng_rsp_len;
 
   // SESSION TABLE
   wire [           5:0] stb_status_session;
@@ -503,6 +513,11 @@ module mst_toe #(
   wire [           5:0] dma_mss_session;
   wire [          15:0] dma_mss_value;
   wire [          15:0] sms_st_mss;
+  wire [          31:0] hsc_st_segments;
+  wire [          31:0] hsc_st_bytes;
+  wire [          31:0] hsc_st_descriptors;
+  wire                  dma_desc_finish;
+  wire [           5:0] dma_desc_session;
   wire                  eng_mss_wr_valid;
   wire [           5:0] eng_mss_wr_session;
   wire [          15:0] eng_mss_wr_mss;
@@ -557,6 +572,7 @@ module mst_toe #(
   ) u_regs (
       .clk               (clk),
       .rst               (rst),
+      .rst_bus           (rst_bus),
       .s_axil_awaddr     (s_axil_awaddr),
       .s_axil_awprot     (s_axil_awprot),
       .s_axil_awvalid    (s_axil_awvalid),
@@ -810,7 +826,9 @@ module mst_toe #(
   );
 
   // RESET REPLIES
-  mst_rst_reply u_rst_reply (
+  mst_rst_reply #(
+      .SESSIONS(SESSIONS)
+  ) u_rst_reply (
       .clk               (clk),
       .rst               (rst),
       .tick              (tmr_tick),
@@ -827,6 +845,20 @@ module mst_toe #(
       .prs_rsp_ack       (prs_rsp_ack),
       .prs_rsp_flags     (prs_rsp_flags),
       .prs_rsp_len       (prs_rsp_len),
+      .eng_rsp_valid     (eng_rsp_valid),
+      .eng_rsp_session   (eng_rsp_session),
+      .eng_rsp_peer_ip   (eng_rsp_peer_ip),
+      .eng_rsp_peer_port (eng_rsp_peer_port),
+      .eng_rsp_local_port(eng_rsp_local_port),
+      .eng_rsp_seq       (eng_rsp_seq),
+      .eng_rsp_ack       (eng_rsp_ack),
+      .eng_rsp_flags     (eng_rsp_flags),
+      .eng_rsp_len       (eng_rsp_len),
+      .stb_vlan_on_vec   (stb_vlan_on_vec),
+      .stb_vlan_tci_vec  (stb_vlan_tci_vec),
+      .stb_hop_match     (stb_hop_match),
+      .stb_arp_valid     (stb_arp_valid),
+      .stb_arp_mac       (stb_arp_mac),
       .rsp_pending       (rsp_pending),
       .sch_rsp_take      (sch_rsp_take),
       .bld_rsp_done      (bld_rsp_done),
@@ -886,13 +918,15 @@ module mst_toe #(
       .prs_cnt_closed      (prs_cnt_closed),
       .prs_cnt_fifo_full   (prs_cnt_fifo_full),
       .prs_cnt_sum_full    (prs_cnt_sum_full),
-      .prs_cnt_accepted    (prs_cnt_accepted)
+      .prs_cnt_accepted    (prs_cnt_accepted),
+      .dma_rxf_release     (dma_rxf_release)
   );
 
   // RX FIFO
   mst_rx_fifo u_rx_fifo (
       .clk                (clk),
       .rst                (rst),
+      .rst_bus            (rst_bus),
       .prs_rxf_wr_valid   (prs_rxf_wr_valid),
       .prs_rxf_wr_offset  (prs_rxf_wr_offset),
       .prs_rxf_wr_data    (prs_rxf_wr_data),
@@ -918,7 +952,8 @@ module mst_toe #(
       .rxf_c2h_last       (rxf_c2h_last),
       .rxf_c2h_session    (rxf_c2h_session),
       .rxf_c2h_len        (rxf_c2h_len),
-      .rxf_c2h_seq        (rxf_c2h_seq)
+      .rxf_c2h_seq        (rxf_c2h_seq),
+      .dma_rxf_release    (dma_rxf_release)
   );
 
   // SESSION ENGINE
@@ -1042,6 +1077,15 @@ module mst_toe #(
       .eng_st_cwnd         (eng_st_cwnd),
       .eng_st_srtt         (eng_st_srtt),
       .eng_st_rto          (eng_st_rto),
+      .eng_rsp_valid       (eng_rsp_valid),
+      .eng_rsp_session     (eng_rsp_session),
+      .eng_rsp_peer_ip     (eng_rsp_peer_ip),
+      .eng_rsp_peer_port   (eng_rsp_peer_port),
+      .eng_rsp_local_port  (eng_rsp_local_port),
+      .eng_rsp_seq         (eng_rsp_seq),
+      .eng_rsp_ack         (eng_rsp_ack),
+      .eng_rsp_flags       (eng_rsp_flags),
+      .eng_rsp_len         (eng_rsp_len),
       .eng_cnt_cack_sent   (eng_cnt_cack_sent),
       .eng_cnt_cack_dropped(eng_cnt_cack_dropped),
       .ts_clock            (ts_clock),
@@ -1078,6 +1122,9 @@ module mst_toe #(
       .eng_st_srtt          (eng_st_srtt),
       .eng_st_rto           (eng_st_rto),
       .sms_st_mss           (sms_st_mss),
+      .hsc_st_segments      (hsc_st_segments),
+      .hsc_st_bytes         (hsc_st_bytes),
+      .hsc_st_descriptors   (hsc_st_descriptors),
       .eng_stb_session      (eng_stb_session),
       .stb_eng_quota        (stb_eng_quota),
       .stb_eng_mss          (stb_eng_mss),
@@ -1600,6 +1647,37 @@ module mst_toe #(
       .sms_st_mss        (sms_st_mss)
   );
 
+  // HOST SEGMENT COUNTS
+  mst_host_count #(
+      .SESSIONS(SESSIONS)
+  ) u_host_count (
+      .clk               (clk),
+      .rst               (rst),
+      .dma_seg_valid     (dma_seg_valid),
+      .dma_seg_ready     (dma_seg_ready),
+      .dma_seg_session   (dma_seg_session),
+      .dma_seg_len       (dma_seg_len),
+      .dma_dat_valid     (dma_dat_valid),
+      .dma_dat_ready     (dma_dat_ready),
+      .dma_dat_last      (dma_dat_last),
+      .dma_dat_error     (dma_dat_error),
+      .dma_desc_finish   (dma_desc_finish),
+      .dma_desc_session  (dma_desc_session),
+      .eng_reset_stb     (eng_reset_stb),
+      .eng_reset_session (eng_reset_session),
+      .reg_req           (reg_req),
+      .reg_we            (reg_we),
+      .reg_addr          (reg_addr),
+      .reg_wdata         (reg_wdata),
+      .reg_sel_command   (reg_sel_command),
+      .command_reg_ack   (command_reg_ack),
+      .command_reg_err   (command_reg_err),
+      .stb_status_session(stb_status_session),
+      .hsc_st_segments   (hsc_st_segments),
+      .hsc_st_bytes      (hsc_st_bytes),
+      .hsc_st_descriptors(hsc_st_descriptors)
+  );
+
   // DMA
   mst_dma #(
       .SESSIONS(SESSIONS)
@@ -1660,6 +1738,9 @@ module mst_toe #(
       .rxf_c2h_session (rxf_c2h_session),
       .rxf_c2h_len     (rxf_c2h_len),
       .rxf_c2h_seq     (rxf_c2h_seq),
+      .dma_rxf_release (dma_rxf_release),
+      .dma_desc_finish (dma_desc_finish),
+      .dma_desc_session(dma_desc_session),
       .eng_evt_valid   (eng_evt_valid),
       .eng_evt_session (eng_evt_session),
       .eng_evt_state   (eng_evt_state),

@@ -67,6 +67,7 @@
 #define MST_RX_CACK_DROPPED    0x014u
 #define MST_RX_RST_SENT        0x018u
 #define MST_RX_RST_DROPPED     0x01Cu
+#define MST_RX_ENTRIES         0x020u /* bits 15:0, steps of RX_PROD since rst, kept by rst_bus */
 #define MST_RX_FRAMES          0x100u
 #define MST_RX_RUNT            0x104u
 #define MST_RX_BAD             0x108u
@@ -109,6 +110,9 @@
 #define MST_SES_PEER_MAC_LO    0x5Cu
 #define MST_SES_PEER_MAC_HI    0x60u
 #define MST_SES_SEND_MSS       0x64u
+#define MST_SES_HOST_SEGMENTS  0x68u /* host segments taken for sending since the open */
+#define MST_SES_HOST_BYTES     0x6Cu /* their payload bytes */
+#define MST_SES_HOST_DESCRIPTORS 0x70u /* transmit descriptors finished since the open */
 
 /* TCP STATES */
 #define MST_STATE_CLOSED       0u
@@ -220,6 +224,11 @@
 
 #define MST_DMA_RX_ENTRY_BYTES 2048u
 #define MST_DMA_EVT_ENTRY_BYTES 32u
+#define MST_DMA_H2C_DESC_BYTES 16u
+/* base bits 31:0 that must be 0, else the write gets SLVERR */
+#define MST_DMA_H2C_BASE_ALIGN_MASK 0x0000000Fu
+#define MST_DMA_RX_BASE_ALIGN_MASK  0x000007FFu
+#define MST_DMA_EVT_BASE_ALIGN_MASK 0x0000001Fu
 #define MST_RX_FLAG_WRITE_ERROR (1u << 0) /* a payload write of the entry got an error response */
 
 struct mst_h2c_descriptor {

@@ -66,6 +66,11 @@ module mst_dma #(
     input  wire [  5:0] rxf_c2h_session,
     input  wire [ 10:0] rxf_c2h_len,
     input  wire [ 31:0] rxf_c2h_seq,
+    output wire         dma_rxf_release,
+
+    // FINISHED TRANSMIT DESCRIPTORS
+    output wire       dma_desc_finish,
+    output wire [5:0] dma_desc_session,
 
     // EVENT SOURCES
     input  wire        eng_evt_valid,
@@ -113,6 +118,10 @@ module mst_dma #(
   localparam [7:0] EVT_STATE = 8'd1;
   localparam [7:0] EVT_H2C_DONE = 8'd2;
   localparam [7:0] EVT_ORDER = 8'd3;
+
+  localparam integer H2C_ENTRY_LOG2 = 4;  // 16-byte descriptors
+  localparam integer RX_ENTRY_LOG2 = 11;  // 2 KiB entries
+  localparam integer EVT_ENTRY_LOG2 = 5;  // 32-byte records
 
   localparam integer RECORD_W = 256;
   localparam integer SOURCE_DEPTH = 4;
@@ -228,8 +237,24 @@ module mst_dma #(
   // SLVERR and DECERR both have bit 1 set.
   wire bus_error_response = m_axi_bresp[1];
 
-  wire write_ok = write & offset_known & ~offset_locked;
   wire [31:0] merged = (read_value & ~wmask) | (reg_wdata & wmask);
+
+  // BASE ALIGNMENT
+  // Entries and records are moved as whole aligned beats, and the receive and event writers add
+  // the slot above the entry bits, so a write that leaves a base bit below the entry size set
+  // is refused.
+  reg base_misaligned;
+  always @(*) begin
+    case (offset)
+      R_H2C_BASE_LO: base_misaligned = merged[H2C_ENTRY_LOG2-1:0] != {H2C_ENTRY_LOG2{1'b0}};
+      R_RX_BASE_LO: base_misaligned = merged[RX_ENTRY_LOG2-1:0] != {RX_ENTRY_LOG2{1'b0}};
+      R_EVT_BASE_LO: base_misaligned = merged[EVT_ENTRY_LOG2-1:0] != {EVT_ENTRY_LOG2{1'b0}};
+      default: base_misaligned = 1'b0;
+    endcase
+  end
+
+  wire write_refused = offset_locked | base_misaligned;
+  wire write_ok = write & offset_known & ~write_refused;
 
   function [4:0] clamp_size;
     input [31:0] value;
@@ -256,14 +281,7 @@ module mst_dma #(
       write_error_flag_reg <= 1'b0;
       evt_drops_reg        <= 32'd0;
       drops_now_reg        <= 2'd0;
-      ack_reg              <= 1'b0;
-      err_reg              <= 1'b0;
-      rdata_reg            <= 32'd0;
     end else begin
-      ack_reg <= access;
-      err_reg <= access & (~offset_known | (reg_we & offset_locked));
-      rdata_reg <= (access & ~reg_we) ? read_value : 32'd0;
-
       // The writer and the state source can drop a record on the same edge, so both are
       // counted. They are counted one edge later, which keeps the writer's choice logic off
       // the counter's carry chain. Hardware sets win over a clearing write on the same edge.
@@ -308,9 +326,26 @@ module mst_dma #(
     end
   end
 
+  // ANSWER
+  // The register port is answered on the edge after every access, also while rst_bus holds the
+  // rings in reset, because the register file waits for the answer and only rst ends that wait.
+  // An access sampled while rst_bus is high, or answered while it is high, gets SLVERR and reads
+  // 0. A write answered so was undone by the reset.
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_reg   <= 1'b0;
+      err_reg   <= 1'b0;
+      rdata_reg <= 32'd0;
+    end else begin
+      ack_reg   <= access;
+      err_reg   <= access & (rst_bus | ~offset_known | (reg_we & write_refused));
+      rdata_reg <= (access & ~reg_we & ~rst_bus) ? read_value : 32'd0;
+    end
+  end
+
   assign dma_reg_ack   = ack_reg;
-  assign dma_reg_err   = err_reg;
-  assign dma_reg_rdata = rdata_reg;
+  assign dma_reg_err   = err_reg | (ack_reg & rst_bus);
+  assign dma_reg_rdata = rst_bus ? 32'd0 : rdata_reg;
 
   // TRANSMIT RING
   mst_dma_h2c #(
@@ -348,7 +383,9 @@ module mst_dma #(
       .done_ready    (h2c_done_ready),
       .done_session  (h2c_done_session),
       .done_status   (h2c_done_status),
-      .done_index    (h2c_done_index)
+      .done_index    (h2c_done_index),
+      .finish_valid  (dma_desc_finish),
+      .finish_session(dma_desc_session)
   );
 
   // EVENT SOURCES
@@ -495,6 +532,7 @@ module mst_dma #(
       .s_rx_session (rxf_c2h_session),
       .s_rx_len     (rxf_c2h_len),
       .s_rx_seq     (rxf_c2h_seq),
+      .rx_release   (dma_rxf_release),
       .s_evt_valid  (evt_valid),
       .s_evt_ready  (evt_ready),
       .s_evt_data   (evt_data),
