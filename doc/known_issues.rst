@@ -200,16 +200,6 @@ Known limits and weaknesses
 * An AXI4-Lite access accepted before ``rst`` rises is never answered. The
   interface asks software to assert ``rst`` only with no register access
   outstanding.
-* ``equiv-split-mst_frame_builder`` and ``equiv-split-mst_rtx_buf`` with
-  ``SPLIT_BASE=149a9a6`` fail. Their first step, the old netlist against the
-  old RTL, passes. Their second step, the old netlist against the new RTL
-  without the synthesis stages as a guide, ends without an answer (exit 2).
-  For the builder the checker paired no registers of the two designs, and for
-  the buffer it used up its 1,800 s budget on a loaded machine. We proved
-  both splits through the new netlist instead, with the make functions of
-  ``make equiv``: the new RTL against its own netlist, guided by its stages,
-  and the old netlist against the new netlist. All four of these runs passed.
-  The two targets still fail as they stand.
 
 Unmet targets
 -------------
