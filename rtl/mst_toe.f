@@ -53,12 +53,18 @@ rtx/mst_sched_rr_pick.v
 rtx/mst_tx_sched.v
 rtx/mst_hdr_image.v
 rtx/mst_frame_prep.v
+rtx/mst_frame_start.v
+rtx/mst_frame_header.v
+rtx/mst_frame_events.v
 rtx/mst_frame_builder.v
 rtx/mst_seq_acct.v
 rtx/mst_rtx_free.v
 rtx/mst_rtx_copy.v
 rtx/mst_rtx_dma_in.v
 rtx/mst_rtx_banks.v
+rtx/mst_rtx_events.v
+rtx/mst_rtx_lists.v
+rtx/mst_rtx_lookup.v
 rtx/mst_rtx_buf.v
 host/mst_axil_regs.v
 host/mst_axi_iso.v
