@@ -73,7 +73,7 @@ bind to the parent, where the internal nets that they read keep their names.
 The receive parser is a chain of stages, each of which registers the word
 stream that it hands on, followed by the frame record:
 
-=====================  =============================================================
+=====================  ====================================================================
 module                 job
 =====================  ====================================================================
 mst_rx_eth             input register, Ethernet header and VLAN tag, frame-end copies,
