@@ -925,12 +925,19 @@ module tb_mst_tcp_engine;
     prs_sum_handle    <= handle_count;
   endtask
 
+  // Waits for the edge that takes the summary on offer. A valid found low there means that a
+  // drop and a new offer in one time step lost the offer, which Verilator does in a loop.
+  task automatic take_seg();
+    @(posedge clk);
+    while (!prs_sum_ready) @(posedge clk);
+    expect_eq("summary valid at the edge that takes it", prs_sum_valid, 1);
+  endtask
+
   task automatic drive_seg(int s, bit [31:0] seq, bit [31:0] ack, bit [7:0] flags, int wnd, int len,
                            bit mss_v = 0, int mss = 0, bit ws_v = 0, int ws = 0, bit ts_v = 0,
                            bit [31:0] tsval = 0);
     offer_seg(s, seq, ack, flags, wnd, len, mss_v, mss, ws_v, ws, ts_v, tsval);
-    @(posedge clk);
-    while (!prs_sum_ready) @(posedge clk);
+    take_seg();
     prs_sum_valid <= 1'b0;
   endtask
 
@@ -961,6 +968,7 @@ module tb_mst_tcp_engine;
                            bit [31:0] ack = CURRENT, int wnd = -1, bit [7:0] flags = 8'h10);
     offer_txe(s, kind, ctrl, seq, len, good, ack, wnd, flags);
     @(posedge clk);
+    expect_eq("transmit event valid at the edge that takes it", bld_txe_valid, 1);
     bld_txe_valid <= 1'b0;
   endtask
 
@@ -1864,9 +1872,11 @@ module tb_mst_tcp_engine;
     establish_active(s, iss, 32'h4000_0000);
     expect_eq("SYN-ACK window shown", m[s].radv, 32'h4000_0001 + 20000);
     for (int i = 0; i < 3; i++) begin
-      drive_seg(s, peer_seq[s], iss + 1, F_ACK, 8000, 1000);
+      offer_seg(s, peer_seq[s], iss + 1, F_ACK, 8000, 1000);
       peer_seq[s] += 1000;
+      take_seg();
     end
+    prs_sum_valid <= 1'b0;
     check_session(s, "3000 bytes held by the host");
     expect_eq("window shrinks with the data", wnd_field(s), 17000);
     drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, iss + 1, 0);
@@ -1963,9 +1973,11 @@ module tb_mst_tcp_engine;
     check_session(s, "ACK with a rounded field");
     expect_eq("R.adv not pulled back", m[s].radv, radv_before);
     for (int i = 0; i < 4; i++) begin
-      drive_seg(s, peer_seq[s], iss + 1, F_ACK, 8000, 1000);
+      offer_seg(s, peer_seq[s], iss + 1, F_ACK, 8000, 1000);
       peer_seq[s] += 1000;
+      take_seg();
     end
+    prs_sum_valid <= 1'b0;
     drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, iss + 1, 0);
     host_cmd(s, MST_CMD_CREDIT, 1300);
     check_session(s, "scaled credit below the threshold");
