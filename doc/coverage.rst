@@ -53,7 +53,8 @@ measured this way, for example ``make COVERAGE=1 test-rx_parser``.
   time step when both come from a loop that waits on the clock, as when a
   driver drops a valid at the end of one request and the next request raises
   it again. A testbench loop that sends requests back to back must therefore
-  write each valid at most once a cycle and drop it after the loop.
+  write each valid at most once a cycle and drop it after the loop. The known
+  issues keep a small case of this fault under "Simulator faults".
 * Verilator makes one element of each operand of a nested concatenation
   inside a queue concatenation, so ``{q, {4'd0, x}}`` appends two bytes where
   the simulator appends one. Each item of a queue concatenation is therefore
@@ -209,11 +210,19 @@ The first complete ``make coverage``, in a run of ``.ci/run`` on a clean
 clone (commit ``154b4cb``), ran every unit and top-level test. It gave 97.8%
 of lines (5,491 of 5,613) and 96.5% of branches (2,708 of 2,807) of
 ``rtl/``, with 37 points excluded, and hit 80 of the 80 cover points. One
-test failed there, ``test-tcp_engine``, which passes in the simulator and is
-listed in the known issues. Its stopped run wrote no coverage, so the
-``tcp`` folder shows 91.6% of lines and 87.1% of branches in that run. The
-step took 2,960 s on eight jobs. The figures below are from the two halves
-run before, which included the engine's unit test.
+test failed there, ``test-tcp_engine``, which passed in the simulator. Its
+stopped run wrote no coverage, so the ``tcp`` folder shows 91.6% of lines and
+87.1% of branches in that run. The step took 2,960 s on eight jobs. The
+figures below are from the two halves run before, which included the
+engine's unit test.
+
+The engine's test had lost two receive summaries to the Verilator fault
+described above, in two loops of its receive window tests. With those loops
+changed, ``make coverage COV_TESTS=test-tcp_engine`` passes the test and
+gives the ``tcp`` folder 98.0% of lines (783 of 799) and 93.2% of branches
+(399 of 428) from this test alone. That run holds none of the test plan's
+cover points, so the target ends with an error although no test failed. The
+complete run has not been repeated since.
 
 Cover points
 ------------

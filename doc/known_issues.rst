@@ -15,16 +15,46 @@ Failing under Verilator only
 ----------------------------
 
 ``make coverage`` expects a test listed here to fail under Verilator, and
-``make test`` does not.
+``make test`` does not. No test is listed at present.
 
-* ``test-tcp_engine``: under Verilator the test stops after session 11's
-  handshake in its random section, at its check that no engine decision is
-  outstanding ("decisions outstanding: got 2, expected 0"). It passes in the
-  simulator. It passed under Verilator with the RFC 6528 ISS alone, and the
-  silly-window changes were not run under Verilator before they were merged
-  with it. The cause has not been found. The stopped run writes no coverage,
-  so the ``tcp`` figures of ``make coverage`` leave out the engine's unit
-  test.
+Simulator faults
+----------------
+
+* Verilator 5.052 applies the non-blocking writes of a process in the order
+  of their statements in the source, not in the order in which they ran. When
+  a loop that waits on the clock writes a variable at the end of one pass and
+  again at the start of the next, in one time step, Verilator therefore keeps
+  the first write, where the language keeps the last. In the module below the
+  simulator counts three edges with ``valid`` high and Verilator one, with
+  or without its optimizations and X options.
+
+  .. code-block:: systemverilog
+
+     module t;
+       logic clk = 0, valid = 0;
+       int taken = 0;
+       always #1 clk = ~clk;
+       always @(posedge clk) if (valid) taken++;
+       initial begin
+         @(posedge clk);
+         for (int i = 0; i < 3; i++) begin
+           valid <= 1'b1;
+           @(posedge clk);
+           valid <= 1'b0;
+         end
+         repeat (3) @(posedge clk);
+         $display("taken %0d", taken);
+         $finish;
+       end
+     endmodule
+
+  The receive window tests of ``test-tcp_engine`` sent back-to-back
+  summaries through ``drive_seg`` in such a loop, so under Verilator the
+  engine never saw the second and later summaries of each loop and the test
+  stopped with decisions outstanding. Those loops now offer each summary and
+  drop the valid once after the loop, and every driver of the test checks
+  that its valid is high at the edge that takes the request, so such a loss
+  fails at the driver.
 
 Missing features
 ----------------

@@ -104,7 +104,7 @@ Every figure names the make target that measured it.
 | RTT estimator against the model | `test-top-rtt-estimator`, `campaign` | 4 of 4 samples bit-exact; 103,773 (seed 1) and 103,826 (seed 2) campaign samples confirmed, each within a window of five ticks that the testbench cannot narrow | bit-exact |
 | tests | `test` | 131 passed, 0 failed, with every unit checker bound at the top level | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
-| line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches over every unit and top-level test in one run, 80 of 80 cover points hit; `test-tcp_engine` fails under Verilator only and is listed | 90 % over every test, every cover point hit |
+| line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches over every unit and top-level test in one run, 80 of 80 cover points hit; `test-tcp_engine` failed there under Verilator only, and passes since its drivers avoid a Verilator fault | 90 % over every test, every cover point hit |
 | synthesis of the whole block, slow corner | `synth-mst_toe` | 453,945 cells (90,773 registers), 278,424.5 um2, met with 10 ps to spare by the layout estimate, on the current RTL | meet 2.56 ns |
 | layout of the four units with many macros, WC and BC | `pnr-<unit>` | 4 of 4 routed on the current RTL with no DRC and no negative slack, and proved equal to their RTL; the retransmit buffer meets setup at WC by 31.0 ps and hold at BC by 2.8 ps | every unit |
 | layout of the other units | `pnr-<unit>` | 13 of 13 routed with no DRC and no negative slack, and proved equal to their RTL; each on RTL that has not changed since its run; the TCP engine has the least margin (53.0 ps setup at WC, 1.5 ps hold at BC) | every unit |
