@@ -437,17 +437,16 @@ task automatic test_parser_verdicts();
     check_verdicts("in-order segment", a, b, expected);
   end
 
-  // The receive ring is off, so committed payload keeps its rows, except that the FIFO's output
-  // queue of four rows takes the oldest segments whose rows all fit in it. The 5-byte segment above
-  // goes there and frees its row, so the 512 rows of 32 bytes hold 16 segments of 1,024 bytes
-  // (32 rows each) and the 17th finds too few rows.
+  // The receive ring is off, so committed payload keeps its rows until a header write is answered,
+  // which never happens here. The 5-byte segment above keeps one row, so the 512 rows of 32 bytes
+  // hold 15 segments of 1,024 bytes (32 rows each), and the 16th and 17th find too few rows.
   begin
     rx_counts_t a, b;
     bytes_t big;
     for (int i = 0; i < 1024; i++) big.push_back(8'(i));
     foreach (expected[v]) expected[v] = 0;
-    expected[verdict_index("accepted")] = 16;
-    expected[verdict_index("fifo_full")] = 1;
+    expected[verdict_index("accepted")] = 15;
+    expected[verdict_index("fifo_full")] = 2;
     read_rx_counts(a);
     for (int k = 0; k < 17; k++) begin
       peer.send_data(0, big, edge_count);
