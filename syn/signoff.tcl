@@ -54,6 +54,16 @@ foreach pin [get_pins -hierarchical -filter "is_clock" *] {
 }
 puts $signoff "latency_early $latency_early"
 puts $signoff "latency_late $latency_late"
+
+# Port clock latency
+# The check requires the tree above to lie within the latency that the ports were timed against.
+set constraints [open $::env(RESULTS_DIR)/6_1_fill.sdc]
+foreach line [split [read $constraints] "\n"] {
+  if {[regexp {set_clock_latency -source -(early|late) (\S+) \[get_clocks \{?clk_port\}?\]} $line -> edge value]} {
+    puts $signoff "port_latency_$edge $value"
+  }
+}
+close $constraints
 close $signoff
 
 # Port paths

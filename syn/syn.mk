@@ -69,9 +69,13 @@ pnr-nospec: $(addprefix pnr-nospec-,$(NOSPEC_BLOCKS))
 pnr-nospec-%:
 	$(call pnr_block,$*,$(PNR_DIR)/nospec/$*,SPEC_EN=0)
 
-# $(call pnr_check,SIGNOFF): no negative slack at any corner, every net routed, no router violation
+# $(call pnr_check,SIGNOFF): no negative slack at any corner, every net routed, no router violation, and the
+# unit's own clock tree within the port clock latency
 pnr_check = cat $(1) && awk '/_slack/ {count++; if ($$3 < 0) bad = 1} \
-	/^unrouted|^drc/ {count++; if ($$2 > 0) bad = 1} END {exit bad || count != 6}' $(1)
+	/^unrouted|^drc/ {count++; if ($$2 > 0) bad = 1} \
+	/^latency_/ {count++; tree[$$1] = $$2} /^port_latency_/ {count++; port[$$1] = $$2} \
+	END {exit bad || count != 10 || tree["latency_early"] < port["port_latency_early"] || \
+	tree["latency_late"] > port["port_latency_late"]}' $(1)
 
 # EQUIVALENCE
 equiv: $(addprefix equiv-,$(EQUIV_BLOCKS))
