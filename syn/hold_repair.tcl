@@ -1,7 +1,7 @@
 # Second hold pass
 # The port clock launches inputs at the tree's BC latency, which is early against the registers at WC,
 # and captures outputs at its WC latency, which is late at BC. Padding for that can run past the flow's
-# default budget of buffers on blocks with wide ports.
+# default budget of buffers on blocks with wide ports, and on the template store past 60 % of its cells.
 # Outputs are padded with 15 % of the tree's latency more than mst_toe.sdc asks. Their capture clock is
 # ideal, and the extracted layout found them faster at BC than this estimate, in the clock tree and in
 # the wire to the port (37 ps on the session table, whose tree reaches the registers at 266 ps). The
@@ -14,7 +14,7 @@ foreach pin [get_pins -hierarchical -filter "is_clock" *] {
 }
 set hold_uncertainty 20
 set_clock_uncertainty -hold [expr {$hold_uncertainty + 0.15 * $tree_latency}] [get_clocks clk_port]
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_port]
 detailed_placement
 check_placement -verbose

@@ -3,25 +3,26 @@ set port_delay_max [expr {0.30 * $clock_period}]
 set port_delay_min 20
 
 # Clock latency at the registers per unit, in ps: the earliest at BC and the latest at WC
-# Measured on the layout of each unit, as the physical design note gives. A design without an entry
-# (the whole block) keeps its ports at the ideal edge of the port clock.
+# Each pair spans the trees measured on two layouts of the unit, as the physical design note gives,
+# with 5 % more on either side, because clock tree synthesis moves the tree with this latency. A design
+# without an entry (the whole block) keeps its ports at the ideal edge of the port clock.
 set register_latency {
-  mst_mac_tx         {34 72}
-  mst_mac_rx         {37 82}
-  mst_axil_regs      {45 94}
-  mst_dma            {69 140}
-  mst_tx_sched       {47 97}
-  mst_frame_builder  {72 143}
-  mst_tcp_engine     {186 370}
-  mst_session_table  {132 266}
-  mst_timers         {32 73}
-  mst_order_ctrl     {61 121}
-  mst_rx_fifo        {138 271}
-  mst_patcher        {80 161}
-  mst_seq_acct       {108 219}
-  mst_rx_parser      {101 206}
-  mst_tmpl_store     {343 661}
-  mst_instr          {182 369}
+  mst_mac_tx         {32 97}
+  mst_mac_rx         {35 87}
+  mst_axil_regs      {42 100}
+  mst_dma            {65 160}
+  mst_tx_sched       {44 149}
+  mst_frame_builder  {68 151}
+  mst_tcp_engine     {167 389}
+  mst_session_table  {117 280}
+  mst_timers         {30 77}
+  mst_order_ctrl     {57 149}
+  mst_rx_fifo        {116 285}
+  mst_patcher        {76 196}
+  mst_seq_acct       {102 237}
+  mst_rx_parser      {95 245}
+  mst_tmpl_store     {225 695}
+  mst_instr          {112 388}
 }
 
 # Design name
