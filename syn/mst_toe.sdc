@@ -23,6 +23,7 @@ set register_latency {
   mst_rx_parser      {95 245}
   mst_tmpl_store     {225 695}
   mst_instr          {112 388}
+  mst_rtx_buf        {289 642}
 }
 
 # Design name
