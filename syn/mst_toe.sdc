@@ -13,7 +13,7 @@ set register_latency {
   mst_dma            {65 160}
   mst_tx_sched       {44 149}
   mst_frame_builder  {68 151}
-  mst_tcp_engine     {167 389}
+  mst_tcp_engine     {121 389}
   mst_session_table  {117 280}
   mst_timers         {30 77}
   mst_order_ctrl     {57 149}
