@@ -49,12 +49,16 @@ synth-nospec-%:
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 
 # $(call pnr_block,TOP,OUT_DIR,PARAMETERS): synthesis, layout, sign-off figures and both proofs
-# The routed netlist is proved against the synthesized one, and that against the RTL read with the
-# same parameters.
 define pnr_block
 	$(call synth_run,$(1),$(2)/syn,$(SYN_SDC),$(3))
 	$(call synth_check,$(2)/syn)
 	$(call pnr_run,$(1),$(2)/syn/$(1).v,$(2)/flow,$(PNR_CONFIG))
+	$(call pnr_signoff,$(1),$(2))
+endef
+
+# $(call pnr_signoff,TOP,OUT_DIR): the check of the sign-off figures, then the proofs. The routed netlist
+# is proved against the synthesized one, and that against the RTL read with the same parameters.
+define pnr_signoff
 	$(call pnr_check,$(2)/flow/reports/asap7/$(1)/base/signoff.txt)
 	$(call equiv_run,$(1),$(2)/equiv_syn,$(2)/syn/$(1).v,$(2)/syn)
 	$(call equiv_netlists,$(1),$(2)/equiv_pnr,$(2)/syn/$(1).v,$(2)/flow/results/asap7/$(1)/base/6_final.v,$(2)/syn)
@@ -69,13 +73,24 @@ pnr-nospec: $(addprefix pnr-nospec-,$(NOSPEC_BLOCKS))
 pnr-nospec-%:
 	$(call pnr_block,$*,$(PNR_DIR)/nospec/$*,SPEC_EN=0)
 
-# $(call pnr_check,SIGNOFF): no negative slack at any corner, every net routed, no router violation, and the
-# unit's own clock tree within the port clock latency
-pnr_check = cat $(1) && awk '/_slack/ {count++; if ($$3 < 0) bad = 1} \
-	/^unrouted|^drc/ {count++; if ($$2 > 0) bad = 1} \
-	/^latency_/ {count++; tree[$$1] = $$2} /^port_latency_/ {count++; port[$$1] = $$2} \
-	END {exit bad || count != 10 || tree["latency_early"] < port["port_latency_early"] || \
-	tree["latency_late"] > port["port_latency_late"]}' $(1)
+# The check and both proofs alone, on the layout that the target above left
+pnr-signoff-nospec-%:
+	$(call pnr_signoff,$*,$(PNR_DIR)/nospec/$*)
+
+pnr-signoff-%:
+	$(call pnr_signoff,$*,$(PNR_DIR)/$*)
+
+# $(call pnr_check,SIGNOFF): no negative slack at any corner, every net routed, no router violation, and a
+# port clock latency that leaves every check met as if it equalled the unit's own tree. A late value below
+# the tree's latest arrival at WC makes input setup and output hold at WC optimistic by the difference,
+# and an early value above the earliest arrival at BC makes input hold and output setup at BC optimistic.
+pnr_check = cat $(1) && awk '/_slack/ {count++; slack[$$1 "_" $$2] = $$3; if ($$3 < 0) bad = 1} \
+	/^unrouted|^drc/ {count++; if ($$2 > 0) bad = 1} /^latency_|^port_latency_/ {count++; value[$$1] = $$2} \
+	END {late = value["latency_late"] - value["port_latency_late"]; \
+	early = value["port_latency_early"] - value["latency_early"]; \
+	if (late > slack["setup_slack_WC"] || late > slack["hold_slack_WC"]) bad = 1; \
+	if (early > slack["setup_slack_BC"] || early > slack["hold_slack_BC"]) bad = 1; \
+	exit bad || count != 10}' $(1)
 
 # EQUIVALENCE
 equiv: $(addprefix equiv-,$(EQUIV_BLOCKS))
