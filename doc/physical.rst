@@ -32,6 +32,8 @@ target                  what it does
 ``make pnr``            Synthesizes, places and routes each block, checks the
                         sign-off figures below, and proves the routed netlist
                         equal to the synthesized one and that to the RTL.
+``make pnr-nospec``     Does the same for order control and the patcher with
+                        ``SPEC_EN=0``, with the RTL read with that parameter.
 ``equiv-split-<unit>``  Proves a unit that was split into modules equal to the
                         same unit at the commit ``SPLIT_BASE``. Each netlist is
                         proved against its own RTL, then the old netlist
@@ -44,30 +46,135 @@ target                  what it does
                         the whole-block netlist.
 ======================  ==========================================================
 
-Output goes to ``build/syn/<block>`` and ``build/pnr/<block>``. A layout
-run of a small unit takes 1 to 4 minutes on 8 cores.
+Output goes to ``build/syn/<block>`` and ``build/pnr/<block>``, and the
+no-speculation layouts to ``build/pnr/nospec/<block>``. ``PNR_THREADS``
+sets the threads of a layout run (all cores by default). A layout run of a
+small unit takes 1 to 4 minutes on 8 cores.
 
 Constraints
 -----------
 
-One constraint file, ``syn/mst_toe.sdc``, serves synthesis and layout.
+One constraint file, ``syn/mst_toe.sdc``, serves synthesis and layout. In
+the block, a unit's inputs are driven and its outputs are read by registers
+on the same clock tree as its own. The unit ports are therefore timed
+against a virtual clock (``clk_port``) of the same period, whose source
+latency is the latency of the unit's clock tree at its registers. The
+values come from a table in the constraint file, keyed by the design name.
+A design without an entry (the whole block) keeps its ports at the ideal
+edge of ``clk_port``.
 
-=======================  =============  ====================================
-item                     value          applies to
-=======================  =============  ====================================
-clock period             2560 ps        ``clk``
-clock uncertainty        50 ps          setup and hold
-input delay, maximum     768 ps         every input but the clock
-input delay, minimum     20 ps          every input but the clock
-output delay, maximum    768 ps         every output
-output delay, minimum    20 ps          every output
-output load              2 fF           every output
-=======================  =============  ====================================
+=========================  ==============================  ==============================
+item                       value                           applies to
+=========================  ==============================  ==============================
+clock period               2560 ps                         ``clk`` and ``clk_port``
+clock uncertainty, setup   50 ps                           both clocks
+clock uncertainty, hold    20 ps                           both clocks
+port clock latency, early  the unit's earliest register    inputs at hold, outputs at
+                           latency at BC                   setup
+port clock latency, late   the unit's latest register      inputs at setup, outputs at
+                           latency at WC                   hold
+input delay, maximum       768 ps after ``clk_port``       every input but the clock
+input delay, minimum       20 ps after ``clk_port``        every input but the clock
+output delay, maximum      768 ps before ``clk_port``      every output
+output delay, minimum      20 ps                           every output
+output load                2 fF                            every output
+=========================  ==============================  ==============================
+
+The port delays are the same as before, but they now count from an edge
+that reaches the ports as late as the tree reaches the registers. Before,
+the ports were timed against ``clk`` itself, whose edge is ideal at a port
+while the propagated clock reached the registers 70 to 660 ps later at WC.
+Every input with a short path then needed hold buffers for the whole
+insertion delay, and the retransmit buffer held 85,541 hold buffers in
+156,908 cells. Hold also carried the full 50 ps of setup uncertainty. A
+hold check compares two arrivals of the same edge, so the period jitter
+that most of the setup margin stands for does not enter it, and hold now
+has 20 ps of its own.
+
+A constraint file has no values per corner. The ``-early`` and ``-late``
+values of a source latency choose between the launch and the capture of a
+check, and the tree is about twice as fast at BC as at WC. Each check
+therefore takes the value that is safe at both corners:
+
+======  ===================================  ===================================
+check   inputs (``clk_port`` launches)       outputs (``clk_port`` captures)
+======  ===================================  ===================================
+setup   late, exact at WC, late at BC        early, exact at BC, early at WC
+hold    early, exact at BC, early at WC      late, exact at WC, late at BC
+======  ===================================  ===================================
+
+Where a value is not exact, the check is pessimistic by the difference
+between the two latencies. This costs setup slack only at BC, where there
+is plenty, but it costs hold buffers on inputs at WC and on outputs at BC.
+Before the tree is built, ``clk`` has an ideal network latency equal to the
+late value, so that synthesis and placement see the input budget that setup
+at WC will have. That latency is dropped once the flow propagates the
+clock. The latency of ``clk_port`` is a source latency, because a network
+latency on a virtual clock would be dropped there too. The reports
+``4_port_paths.rpt`` (after clock tree synthesis and hold repair) and
+``6_port_paths.rpt`` (final, extracted) in the layout's report folder show
+it on the input and output paths with the least hold slack at each corner.
 
 The reset inputs (``rst``, ``rst_bus``) get the same delays, but only from
 clock tree synthesis on (``syn/reset_delays.tcl``). Before placement a
 reset net is unbuffered and drives every register, so timing it there would
 show a miss that buffering removes, and synthesis would spend area on it.
+
+Port clock latency
+~~~~~~~~~~~~~~~~~~
+
+The latency of a unit's tree is measured as ``syn/signoff.tcl`` measures it
+on every layout: the earliest clock arrival at a register at BC
+(``latency_early`` in ``signoff.txt``) and the latest at WC
+(``latency_late``). Macro clock pins are left out, because the registers of
+the neighbouring units are flip-flops.
+
+Clock tree synthesis lets the tree wait for a port clock that has a latency,
+so a unit's tree moves with its table entry. Earlier runs with the port
+clock, which used the trees of the layouts that ``make pnr-<unit>`` made on
+``149a9a6``, built trees up to 45 ps later at WC (the transmit scheduler)
+and up to 125 ps earlier (the instrumentation). Each entry therefore spans
+the tree on ``149a9a6`` and the tree of an earlier run with the port clock,
+widened by 5 % on either side and rounded outwards. The TCP engine's entry
+also spans the tree of its second run. The frame builder and the retransmit
+buffer had no run with the port clock before their final one, so theirs span
+the tree on ``149a9a6`` alone. The figures are in picoseconds, earliest at
+BC to latest at WC, all from ``pnr-<unit>``. The earlier runs were made on
+``38abfe1`` (the MAC units, the AXI4-Lite registers, the transmit scheduler,
+the timers, order control and the receive parser), ``9572c69`` (the DMA, the
+TCP engine, the session table and the RX FIFO), ``16e2e49`` (the patcher and
+the sequence accounting) and ``62a79c8`` (the template store and the
+instrumentation), and the TCP engine's second on ``c34c07f``.
+
+=================  ===========  ======================  ==========  ============
+block              ``149a9a6``  earlier runs            table       final layout
+=================  ===========  ======================  ==========  ============
+mst_mac_tx         34 to 72     43 to 92                32 to 97    36 to 74
+mst_mac_rx         38 to 81     39 to 81                35 to 87    37 to 81
+mst_axil_regs      46 to 93     47 to 95                42 to 100   46 to 95
+mst_dma            69 to 140    75 to 152               65 to 160   78 to 166
+mst_tx_sched       48 to 97     67 to 141               44 to 149   69 to 145
+mst_frame_builder  72 to 143    -                       68 to 151   77 to 156
+mst_tcp_engine     187 to 370   176 to 350, 128 to 260  121 to 389  149 to 296
+mst_session_table  133 to 266   123 to 249              117 to 280  130 to 248
+mst_timers         33 to 73     33 to 73                30 to 77    41 to 87
+mst_order_ctrl     61 to 121    70 to 141               57 to 149   75 to 158
+mst_rx_fifo        139 to 270   123 to 240              116 to 285  127 to 247
+mst_patcher        81 to 161    94 to 186               76 to 196   98 to 201
+mst_seq_acct       108 to 218   114 to 226              102 to 237  108 to 223
+mst_rx_parser      101 to 205   118 to 232              95 to 245   103 to 212
+mst_tmpl_store     344 to 661   238 to 494              225 to 695  226 to 453
+mst_instr          182 to 369   118 to 244              112 to 388  167 to 324
+mst_rtx_buf        304 to 611   -                       289 to 642  244 to 491
+=================  ===========  ======================  ==========  ============
+
+The check of a layout compares its own tree with the latency it was timed
+against. Where the tree ends later at WC than the late value, input setup
+and output hold at WC are optimistic by the difference, and where it starts
+earlier at BC than the early value, input hold and output setup at BC are
+optimistic. A layout passes only if the slack of those checks covers the
+difference. The tree moved again in the final runs, mostly later at WC,
+because the wider entries raised the latency that it waits for.
 
 Layout settings
 ---------------
@@ -85,22 +192,38 @@ the platform's 10 um halo instead, keyed by block in ``syn/config.mk``, so
 that each pin edge faces a channel and not the next macro. The macros are
 placed by the flow's macro placer in every unit.
 
-Hold is the hard part at unit level. Every input bit arrives 20 ps after
-the ideal edge, while the propagated clock reaches the registers some 55 ps
-later and the hold check adds 50 ps of uncertainty. Nearly every input bit
-therefore needs about 100 ps of hold buffers. The flow's own repair stops at
-a buffer budget of 20 % of the cells, so a second hold pass after clock tree
-synthesis (``syn/hold_repair.tcl``) may use up to 60 %. Repair aims at
-10 ps of hold slack, because the extracted layout lost up to 1 ps against
-the estimate that repair works with.
+Hold repair aims at 10 ps of hold slack (``HOLD_SLACK_MARGIN``). The flow's
+own repair stops at a buffer budget of 20 % of the cells, so a second hold
+pass after clock tree synthesis (``syn/hold_repair.tcl``) may use up to
+100 %. During that pass, and during the flow's repair after global routing,
+``syn/output_margin.tcl`` asks the outputs for a further 15 % of the tree's
+latency, and ``syn/output_margin_end.tcl`` sets the margin back before the
+step writes its constraints. The capture clock of an output is ideal, and
+the extracted layout found output paths faster at BC than the estimates
+that repair works with, in the clock tree, in the wire to the port and in
+hold buffers that setup repair sized up.
+
+The first runs with the port clock, on ``782afd0``, had only the 10 ps
+margin. The session table then missed hold at BC by 16.6 ps at
+``stb_wscale[2]``, where the estimate after the clock tree had given
+20.7 ps, and the RX FIFO missed it by 5.7 ps. A fixed 40 ps more on outputs
+closed both (``9572c69``), but the timers then held 191 hold buffers
+(``16e2e49``) where 2 had served. The TCP engine missed hold at BC by 13.4 ps at
+``eng_rst_seq[0]`` with the margin after the clock tree alone (``c34c07f``),
+because setup repair after global routing had sized up its hold buffers.
 
 ``syn/signoff.tcl`` runs on the final, extracted layout and writes the
 figures that the check reads. ``syn/figures.py`` prints them, with the cell
-and macro counts of the flow's final report, for every block laid out. A layout passes if:
+and macro counts of the flow's final report and the hold buffers, for every
+block laid out. Hold repair names the buffers it inserts ``hold<N>``, and
+they keep that name when they are resized, so ``syn/figures.py`` counts
+them in the final netlist. A layout passes if:
 
 * the worst setup and hold slack is 0 or more at WC and at BC,
 * every signal net with two or more pins has wires,
 * the router's DRC report lists no violation,
+* where the unit's own clock tree lies outside the port clock latency, the
+  slack of the checks that this makes optimistic covers the difference,
 * the routed netlist is proved equal to the synthesized netlist, and that
   one to the RTL.
 
@@ -119,37 +242,40 @@ Synthesis results
 -----------------
 
 Slack is synthesis's estimate of the layout (wires, clock tree and port
-buffers), which is the figure that the check reads. Area is in square
-microns and includes macros.
+buffers), which is the figure that the check reads. With the port clock,
+synthesis takes the clock latencies of the constraints as given, so the
+output paths lose the difference between the late and the early latency.
+Area is in square microns and includes macros.
 
-======================  ==========  =========  ==========  ==========  ==========================
-block                   cells       registers  area        slack (ps)  target
-======================  ==========  =========  ==========  ==========  ==========================
-mst_mac_tx              1,930       239        258.7       7           ``pnr-mst_mac_tx``
-mst_mac_rx              2,196       378        311.4       21          ``pnr-mst_mac_rx``
-mst_axil_regs           3,285       770        451.1       812         ``pnr-mst_axil_regs``
-mst_dma                 14,144      3,628      2,031.1     12          ``pnr-mst_dma``
-mst_tx_sched            7,917       864        921.5       9           ``pnr-mst_tx_sched``
-mst_frame_builder       12,283      2,286      1,705.1     1           ``pnr-mst_frame_builder``
-mst_tcp_engine          74,251      15,827     14,959.3    73          ``pnr-mst_tcp_engine``
-mst_session_table       71,299      14,231     10,139.8    19          ``pnr-mst_session_table``
-mst_timers              851         153        105.9       70          ``pnr-mst_timers``
-mst_order_ctrl          10,431      1,933      1,479.1     23          ``pnr-mst_order_ctrl``
-mst_rx_fifo             15,391      3,984      7,728.8     10          ``pnr-mst_rx_fifo``
-mst_patcher             29,406      5,384      4,054.1     30          ``pnr-mst_patcher``
-mst_seq_acct            44,544      6,144      6,234.4     9           ``pnr-mst_seq_acct``
-mst_rx_parser           49,235      12,073     7,058.8     19          ``pnr-mst_rx_parser``
-mst_tmpl_store          16,024      1,345      68,096.3    45          ``pnr-mst_tmpl_store``
-mst_instr               31,865      8,168      28,119.4    42          ``pnr-mst_instr``
-mst_rtx_buf             59,664      12,053     123,305.9   36          ``pnr-mst_rtx_buf``
-======================  ==========  =========  ==========  ==========  ==========================
+=================  ======  =========  =========  ==========  =========================
+block              cells   registers  area       slack (ps)  target
+=================  ======  =========  =========  ==========  =========================
+mst_mac_tx         1,929   239        258.4      3           ``pnr-mst_mac_tx``
+mst_mac_rx         2,196   378        311.4      21          ``pnr-mst_mac_rx``
+mst_axil_regs      3,298   774        453.4      953         ``pnr-mst_axil_regs``
+mst_dma            14,086  3,613      2,025.8    32          ``pnr-mst_dma``
+mst_tx_sched       7,509   864        902.2      23          ``pnr-mst_tx_sched``
+mst_frame_builder  12,383  2,286      1,710.6    16          ``pnr-mst_frame_builder``
+mst_tcp_engine     73,528  15,994     14,916.1   50          ``pnr-mst_tcp_engine``
+mst_session_table  71,034  14,231     10,139.6   3           ``pnr-mst_session_table``
+mst_timers         842     153        105.8      16          ``pnr-mst_timers``
+mst_order_ctrl     10,478  1,933      1,484.2    25          ``pnr-mst_order_ctrl``
+mst_rx_fifo        15,746  4,007      7,775.3    10          ``pnr-mst_rx_fifo``
+mst_patcher        29,698  5,384      4,083.7    17          ``pnr-mst_patcher``
+mst_seq_acct       44,286  6,144      6,250.5    12          ``pnr-mst_seq_acct``
+mst_rx_parser      49,340  12,073     7,058.4    21          ``pnr-mst_rx_parser``
+mst_tmpl_store     15,981  1,345      68,094.6   1           ``pnr-mst_tmpl_store``
+mst_instr          32,203  8,168      28,113.2   65          ``pnr-mst_instr``
+mst_rtx_buf        59,794  12,053     123,309.5  27          ``pnr-mst_rtx_buf``
+=================  ======  =========  =========  ==========  =========================
 
 The timers unit sits inside the TCP engine and is also counted there. The
-rows with a ``pnr-`` target were measured by the first step of that layout
-target, which runs the same synthesis, on the RTL that the layout table
-gives. Every synthesized netlist above was proved equal to its RTL by the
-proof steps of its layout target. The macros that the RAM wrappers chose are
-listed below.
+rows were measured by the first step of the layout target, which runs the
+same synthesis, on the commit that the layout table gives. Every
+synthesized netlist above but those of the template store and the
+retransmit buffer, whose layouts missed, was proved equal to its RTL by the
+proof steps of its layout target. The macros that the RAM wrappers chose
+are listed below.
 
 =================  =========================================  ==========
 block              macros                                     macro area
@@ -169,18 +295,19 @@ No-speculation build
 With ``SPEC_EN`` = 0 order control leaves out ``mst_order_spec`` and the
 patcher leaves out its on-wire deadline and late-commit checks. Elsewhere
 ``SPEC_EN`` only sets a bit of the ``BUILD`` register. ``make synth-nospec``
-synthesizes the two units with ``SPEC_EN=0`` into ``build/syn/nospec``.
+synthesizes the two units with ``SPEC_EN=0`` into ``build/syn/nospec``, and
+``make pnr-nospec`` lays them out.
 
-==============  =======  ======  =========  ========  ==========  ================================
-block           build    cells   registers  area      slack (ps)  target
-==============  =======  ======  =========  ========  ==========  ================================
-mst_order_ctrl  default  10,431  1,933      1,479.1   23          ``pnr-mst_order_ctrl``
-mst_order_ctrl  nospec   10,043  1,897      1,438.3   8           ``synth-nospec-mst_order_ctrl``
-mst_patcher     default  29,406  5,384      4,054.1   30          ``pnr-mst_patcher``
-mst_patcher     nospec   29,132  5,332      3,993.4   12          ``synth-nospec-mst_patcher``
-==============  =======  ======  =========  ========  ==========  ================================
+==============  =======  ======  =========  =======  ==========  =============================
+block           build    cells   registers  area     slack (ps)  target
+==============  =======  ======  =========  =======  ==========  =============================
+mst_order_ctrl  default  10,478  1,933      1,484.2  25          ``pnr-mst_order_ctrl``
+mst_order_ctrl  nospec   10,091  1,897      1,438.8  7           ``pnr-nospec-mst_order_ctrl``
+mst_patcher     default  29,698  5,384      4,083.7  17          ``pnr-mst_patcher``
+mst_patcher     nospec   28,758  5,332      3,981.8  4           ``pnr-nospec-mst_patcher``
+==============  =======  ======  =========  =======  ==========  =============================
 
-Order control leaves out 36 registers and 388 cells in the no-speculation
+Order control leaves out 36 registers and 387 cells in the no-speculation
 build. When only the mode bit was tied to 0, synthesis kept every register of
 order control in that build, and the patcher had no such build at all. The
 saving is small, because the conservative path needs the same slots, field
@@ -188,57 +315,117 @@ images, checksum terms and patch multiplexer.
 
 ``make equiv-nospec`` proves each no-speculation netlist equal to its RTL,
 read with ``SPEC_EN=0`` in the same synthesis run. Both proofs passed on
-``892ef15``.
+``892ef15``. The layouts of the no-speculation build are in the layout
+table below, and both of their proofs passed as well.
 
 Layout results
 --------------
 
 Every unit in the table was laid out whole, at full size, by
-``pnr-<block>``. Slacks are in picoseconds, from the extracted final
-layout. The RTL column gives the commit that each run was made on. Cells
-after layout count standard cells without fill and taps, as
-``syn/figures.py`` prints them.
+``pnr-<block>`` (``pnr-nospec-<block>`` for the no-speculation build) with
+the constraints above. Slacks are in picoseconds, from the extracted final
+layout. The commit column gives the commit whose RTL, constraints and layout
+settings each run used. Cells after layout count standard cells without
+fill and taps, as ``syn/figures.py`` prints them. The tree column gives how
+far the unit's own clock tree lies outside the port clock latency of its
+run, later at WC or earlier at BC, which the check holds against the slack.
 
-=================  ===========  ===========  ========  ========  ========  ========  ========  ===  =====  ==========
-block              synthesized  after        setup WC  setup BC  hold WC   hold BC   unrouted  DRC  equal  RTL
-                   cells        layout
-=================  ===========  ===========  ========  ========  ========  ========  ========  ===  =====  ==========
-mst_mac_tx         1,930        2,677        170.9     1,329.4   66.0      9.7       0         0    yes    7e51d10
-mst_mac_rx         2,196        3,289        144.0     1,336.5   77.7      8.7       0         0    yes    7e51d10
-mst_axil_regs      3,285        5,896        693.6     835.5     73.3      9.9       0         0    yes    ccea95d
-mst_dma            14,144       24,364       71.5      592.2     38.6      9.0       0         0    yes    9b961c4
-mst_tx_sched       7,917        13,363       161.2     648.7     77.7      10.5      0         0    yes    7e51d10
-mst_frame_builder  12,283       29,031       73.6      539.4     71.1      8.9       0         0    yes    ccea95d
-mst_tcp_engine     74,251       119,988      53.0      615.0     14.7      1.5       0         0    yes    ccea95d
-mst_session_table  71,299       95,205       212.7     1,034.1   73.1      8.6       0         0    yes    875f864
-mst_timers         851          1,309        98.7      972.9     79.1      9.6       0         0    yes    ccea95d
-mst_order_ctrl     10,431       14,746       62.2      543.5     37.9      9.1       0         0    yes    7e51d10
-mst_patcher        29,406       46,856       67.8      528.5     37.8      8.2       0         0    yes    7e51d10
-mst_seq_acct       44,544       58,873       96.6      553.8     79.0      10.0      0         0    yes    7e51d10
-mst_rx_parser      49,235       78,758       403.9     1,159.6   66.9      6.9       0         0    yes    ccea95d
-mst_rx_fifo        15,391       31,129       360.3     1,084.1   56.8      8.1       0         0    yes    7e51d10
-mst_tmpl_store     16,024       34,050       4.4       917.9     45.6      11.1      0         0    yes    7e51d10
-mst_instr          31,865       57,260       104.1     993.7     57.7      7.7       0         0    yes    7e51d10
-mst_rtx_buf        59,664       156,908      31.0      529.6     66.3      2.8       0         0    yes    f787115
-=================  ===========  ===========  ========  ========  ========  ========  ========  ===  =====  ==========
+=======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
+block                    synthesized  after    setup WC  setup BC  hold WC  hold BC  unrouted  DRC  tree        equal    commit
+=======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
+mst_mac_tx               1,929        2,349    224.3     1,261.3   24.6     16.2     0         0    within      yes      ``8f05655``
+mst_mac_rx               2,196        2,583    220.6     1,303.1   21.1     11.9     0         0    within      yes      ``8f05655``
+mst_axil_regs            3,298        5,166    715.6     806.5     36.2     18.9     0         0    within      yes      ``8f05655``
+mst_dma                  14,086       19,842   85.9      550.3     41.3     10.5     0         0    6.5 late    yes      ``8f05655``
+mst_tx_sched             7,509        10,121   96.1      507.0     32.3     21.0     0         0    within      yes      ``be9a860``
+mst_frame_builder        12,383       19,814   37.0      473.1     20.1     13.7     0         0    4.8 late    yes      ``be9a860``
+mst_tcp_engine           73,528       113,510  3.6       393.9     34.9     3.2      0         0    within      yes      ``8f05655``
+mst_session_table        71,034       103,909  121.9     840.1     49.9     11.4     0         0    within      yes      ``c34c07f``
+mst_timers               842          1,114    161.1     965.8     32.8     14.2     0         0    9.9 late    yes      ``8f05655``
+mst_order_ctrl           10,478       13,550   38.0      475.9     35.5     14.6     0         0    9.3 late    yes      ``be9a860``
+mst_rx_fifo              15,746       22,001   642.9     1,087.7   22.5     15.0     0         0    within      yes      ``be9a860``
+mst_patcher              29,698       35,400   39.0      452.5     40.8     10.4     0         0    5.5 late    yes      ``8f05655``
+mst_seq_acct             44,286       52,882   59.2      443.1     64.9     17.4     0         0    within      yes      ``be9a860``
+mst_rx_parser            49,340       69,396   355.0     1,147.5   39.2     8.8      0         0    within      yes      ``8f05655``
+mst_tmpl_store           15,981       41,812   203.8     706.8     74.0     -26.6    0         0    within      not run  ``be9a860``
+mst_instr                32,203       45,860   47.8      757.2     49.3     10.0     0         0    within      yes      ``be9a860``
+mst_rtx_buf              59,794       89,668   -97.3     309.0     1.3      -156.5   0         0    45.0 early  not run  ``8f05655``
+mst_order_ctrl (nospec)  10,091       12,952   109.9     510.0     38.7     14.6     0         0    1.2 late    yes      ``8f05655``
+mst_patcher (nospec)     28,758       35,220   52.6      460.7     27.1     11.5     0         0    12.2 late   yes      ``8f05655``
+=======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 
-Most of the growth in layout is hold buffers. They pad the unit inputs and
-also short paths between registers, because the hold check carries the full
-50 ps of clock uncertainty at BC. The template store meets setup at WC by
-only 4.4 ps, on the path from the ``reg_req`` input, which arrives 768 ps
-into the cycle, to the enables of the request registers. The TCP engine
-meets hold at BC by only 1.5 ps, from the scan index of the timers
-(``u_timers.tmr_scan_session``) to the address of the scan RAM macro. Its 20
-macros were placed by the flow with the halo above. The DMA meets hold at
-BC by 9.0 ps, 1 ps short of the margin that hold repair aims at.
+Every layout in the table routed all nets with no DRC violation. The check
+stops the target before the proofs where a layout misses, so the two misses
+have none. 15 of the 17 units meet every check. The retransmit
+buffer misses setup at WC and hold at BC (see below), and the template store
+misses hold at BC. The TCP engine meets
+setup at WC by only 3.6 ps, from the session table's MSS input to the initial
+congestion window (``u_compare.syn_cwnd``), and hold at BC by 3.2 ps at its
+``eng_st_srtt`` outputs.
 
-The runs on ``7e51d10``, ``892ef15``, ``ccea95d``, ``f787115``,
-``875f864`` and ``9b961c4`` used 4 threads, one layout at a time, on a
-shared machine. On ``ccea95d`` the TCP engine took 15 minutes, proofs
-included, the receive parser 4 and each of the other three units 1 to 2. On
-``7e51d10`` each of ten units took 1 to 9 minutes. The retransmit buffer
-took 13 minutes on ``f787115``, the session table 7 on ``875f864`` and the
-DMA 2 on ``9b961c4``, proofs included.
+The template store misses hold at BC by 26.6 ps at its read data outputs
+(``tpl_rd_data``) on its second run (``be9a860``). The first (``62a79c8``),
+with the entry measured on ``149a9a6`` alone, missed by 35.3 ps. The read
+data comes from the RAM macros through the read multiplexer, and the tree
+reaches the macro clock pins at 170 ps at BC, before any register, so
+those outputs need some 200 ps of buffers at BC against the late value of
+695 ps. Repair reported that it could not keep its margin, and that setup
+could not spare what hold would take on some of those paths. Registered
+read data outputs would remove the conflict.
+
+The DMA, the timers, the patcher and both no-speculation units were laid out
+on ``8f05655`` under a check that required the tree to lie wholly within
+the port clock latency. Their trees ended 1 to 12 ps later at WC than the
+late value, which stopped the target before the proofs. The check was then
+changed to the one described above, and ``make pnr-signoff-<block>`` ran it
+and both proofs on ``be9a860`` on the same layouts, and all passed.
+
+The runs of the table used 4 threads, two layouts at a time, on a shared
+machine. After synthesis, a small unit took 1 to 2 minutes, the session
+table 16, the TCP engine 6 and the retransmit buffer 34, proofs included.
+
+Hold buffers
+~~~~~~~~~~~~
+
+The instances that hold repair inserted are counted by ``syn/figures.py`` in
+the final netlist. The columns before are the layouts that ``make
+pnr-<unit>`` made on ``149a9a6`` with the earlier constraints (ports at the
+ideal edge of ``clk`` and 50 ps of hold uncertainty), and the columns after
+are the layouts of the table above. Each share is of the cells of its own
+layout.
+
+=================  ============  ============  ======  ===========  ============  ======
+block              cells before  hold buffers  share   cells after  hold buffers  share
+=================  ============  ============  ======  ===========  ============  ======
+mst_mac_tx         2,677         556           20.8 %  2,349        228           9.7 %
+mst_mac_rx         3,289         886           26.9 %  2,583        197           7.6 %
+mst_axil_regs      5,896         1,477         25.1 %  5,166        744           14.4 %
+mst_dma            24,364        8,793         36.1 %  19,842       4,229         21.3 %
+mst_tx_sched       13,363        4,313         32.3 %  10,121       1,564         15.5 %
+mst_frame_builder  29,031        12,304        42.4 %  19,814       3,116         15.7 %
+mst_tcp_engine     119,988       36,073        30.1 %  113,510      30,397        26.8 %
+mst_session_table  95,205        14,461        15.2 %  103,909      23,796        22.9 %
+mst_timers         1,309         192           14.7 %  1,114        7             0.6 %
+mst_order_ctrl     14,746        3,128         21.2 %  13,550       1,886         13.9 %
+mst_rx_fifo        31,129        14,079        45.2 %  22,001       5,027         22.8 %
+mst_patcher        46,856        15,464        33.0 %  35,400       3,647         10.3 %
+mst_seq_acct       58,873        8,220         14.0 %  52,882       879           1.7 %
+mst_rx_parser      78,758        25,335        32.2 %  69,396       15,915        22.9 %
+mst_tmpl_store     34,050        12,902        37.9 %  41,812       19,098        45.7 %
+mst_instr          57,260        21,440        37.4 %  45,860       9,780         21.3 %
+mst_rtx_buf        156,908       85,541        54.5 %  89,668       19,540        21.8 %
+=================  ============  ============  ======  ===========  ============  ======
+
+Inputs now need padding only for the difference between the late and the
+early latency, and only at WC, where a buffer is slow, and paths between
+registers need 30 ps less. Outputs, which needed none before, now need the
+same difference at BC, where a buffer is fast, plus the output margin of hold
+repair. Units with wide outputs and deep trees gain least, and two lose.
+The session table has 2,472 output bits, and its hold buffers rose from
+14,461 to 23,796, of which 18,411 sit on paths to an output. The template
+store's rose from 12,902 to 19,098, mostly on its read data outputs, and its
+layout misses hold. In the retransmit buffer they fell from 85,541 to
+19,540, but that layout misses timing.
 
 The frame builder takes the first header words of every session as vector
 inputs, which gives it 3,664 pins. At 24 % utilization the die edge had
@@ -247,7 +434,9 @@ inputs, which gives it 3,664 pins. At 24 % utilization the die edge had
 Synthesis path reports
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The path report of synthesis (``timing.txt``) is taken with ideal clocks and
+The figures of this section were taken with the earlier constraints, whose
+ports were at the ideal edge of ``clk``. The path report of synthesis
+(``timing.txt``) is taken with ideal clocks and
 wires estimated from fan-out, before any repair. For five of the units it
 shows a negative worst path while the layout estimate, which the check reads,
 is positive. The layout closes every one of them. In the DMA the raw worst
@@ -284,7 +473,8 @@ with 53.0 ps. Both sides of the table were measured by ``pnr-<block>``, on
 Retransmit buffer
 ~~~~~~~~~~~~~~~~~
 
-The retransmit buffer closed on its fourth attempt (``f787115``). Every run
+The retransmit buffer closed on its fourth attempt (``f787115``), with the
+earlier constraints, and misses with the port clock (``8f05655``). Every run
 routed all nets with no DRC violation.
 
 ===========  ========  ========  =======  =======  ==================  =====================
@@ -295,6 +485,7 @@ second       -70.4     n/a       n/a      n/a      n/a                 ``cfg_ord
 ``892ef15``  -79.0     522.6     11.1     -3.1     130,126             ``cfg_order_reserve``
 ``01c3dd9``  -48.2     520.3     15.4     4.5      118,546             ``ord_rsv_req``
 ``f787115``  31.0      529.6     66.3     2.8      156,908             met
+``8f05655``  -97.3     309.0     1.3      -156.5   89,668              ``rst_bus``
 ===========  ========  ========  =======  =======  ==================  =====================
 
 Figures the earlier notes did not keep are marked n/a. Slacks are in
@@ -324,16 +515,33 @@ as in the table above.
   event and beat data registers on every edge without reset. It meets every
   check, and both equivalence proofs pass.
 
-The unit inputs cost most of the timing. Every input arrives 20 ps after the
-ideal edge at minimum, while the clock tree reaches the registers some
-550 ps late at WC. Repair therefore puts some 25 hold buffers on an input
-that has a short path, and a long path from the same input passes through
-them. When a register's synchronous reset is merged with such an input,
-``rst`` passes through them too. Of the 156,908 cells in the layout of
-``f787115``, 85,541 are hold buffers, and the layout holds about 27,000
-more cells than that of ``892ef15``. Its hold slack at BC is 2.8 ps, below
-the 10 ps that repair aims at, because repair reported after clock tree
-synthesis that it could not keep that margin on every path.
+With the earlier constraints the unit inputs cost most of the timing. Every
+input arrived 20 ps after the ideal edge at minimum, while the clock tree
+reached the registers some 550 ps late at WC. Repair therefore put some 25
+hold buffers on an input that had a short path, and a long path from the
+same input passed through them. When a register's synchronous reset was
+merged with such an input, ``rst`` passed through them too. Of the 156,908
+cells in the layout of ``f787115``, 85,541 are hold buffers, and the layout
+holds about 27,000 more cells than that of ``892ef15``. Its hold slack at
+BC is 2.8 ps, below the 10 ps that repair aims at, because repair reported
+after clock tree synthesis that it could not keep that margin on every
+path.
+
+With the port clock (``8f05655``, the split RTL) the layout holds 89,668
+cells, 19,540 of them hold buffers, and misses on two kinds of path:
+
+* Setup at WC, by 97.3 ps, from ``rst_bus`` through the booking
+  arithmetic of the free list (a chain of full adders) to
+  ``u_free.booked_reg``. The input now arrives 768 ps after a port clock
+  that comes 642 ps after the edge at WC, and a path through a reset
+  merged into that logic no longer fits the cycle.
+* Hold at BC, by up to 156.5 ps, at the outputs ``rtb_rsv_ok``,
+  ``rtb_host_pending`` and ``rtb_host_head_len``. Their short paths need some
+  150 ps of buffers at BC, while their long paths miss setup at WC by up to
+  27.5 ps, so repair took the buffers back. Registered outputs would remove
+  the conflict.
+
+Both are in the RTL, so the layout was not run a second time.
 
 Gate-level checks
 -----------------
@@ -366,8 +574,14 @@ What was not run
 
 * Layout of the whole block.
 * The equivalence proof of the whole-block netlist against its RTL.
-* Layout of the no-speculation build. Its two netlists are proved equal to
-  their RTL but were not placed and routed.
+* ``make synth-mst_toe`` and ``make gate`` with the port clock. The figures
+  of the whole block below predate it and the unit splits.
+* The synthesis path reports above with the port clock.
+* A second layout of the retransmit buffer and a third of the template
+  store, whose misses are in the RTL, and the proofs of those two layouts.
+* Table entries equal to each unit's final tree. Each entry spans earlier
+  trees, and the check covers the difference where the final tree lies
+  outside it.
 
 Whole block
 -----------
@@ -382,7 +596,8 @@ netlist. On ``0cf5e6a``, with the registered inputs of the retransmit buffer,
 the ARP staging rule and the DMA's handling of a cut receive entry, it gave
 453,945 cells, 90,773 of them registers, and an area of 278,424.5 um2, and
 met the clock with 10 ps to spare by the same estimate. ``make gate`` passed
-on that netlist too. The RTL has not changed since. The block holds 100
+on that netlist too. Both runs predate the unit splits and the port clock,
+and ``make synth-mst_toe`` was not run again since. The block holds 100
 macros:
 
 ======================  =====  ==========
