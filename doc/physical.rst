@@ -356,12 +356,11 @@ mst_patcher (nospec)     28,758       35,220   52.6      460.7     27.1     11.5
 
 Every layout in the table routed all nets with no DRC violation. The check
 stops the target before the proofs where a layout misses, so the two misses
-have none. 15 of the 17 units meet every check. The retransmit
-buffer misses setup at WC and hold at BC (see below), and the template store
-misses hold at BC. The TCP engine meets
-setup at WC by only 3.6 ps, from the session table's MSS input to the initial
-congestion window (``u_compare.syn_cwnd``), and hold at BC by 3.2 ps at its
-``eng_st_srtt`` outputs.
+have none. 15 of the 17 units meet every check. The retransmit buffer misses
+setup at WC and hold at BC (see below), and the template store misses hold
+at BC. The TCP engine meets setup at WC by only 3.6 ps, from the session
+table's MSS input to the initial congestion window (``u_compare.syn_cwnd``),
+and hold at BC by 3.2 ps at its ``eng_st_srtt`` outputs.
 
 The template store misses hold at BC by 26.6 ps at its read data outputs
 (``tpl_rd_data``) on its second run (``be9a860``). The first (``62a79c8``),
