@@ -169,18 +169,18 @@ Known limits and weaknesses
 * The reset reply queue holds two replies. Segments without a connection
   that arrive faster than the link sends their resets lose their replies,
   which are counted in ``RST_DROPPED``.
-* ``make equiv-split-mst_tcp_engine SPLIT_BASE=149a9a6`` gave no answer.
-  The old netlist was proved equal to the old RTL, but against the split RTL
-  the checker ended INCONCLUSIVE (exit 2), because it pairs the RAM macros by
-  instance name and the split moved the view, status and scan RAMs into
-  ``u_mirror``. With those instances renamed by hand in a copy of the
-  netlist, it ran out of its 1800 s budget, also INCONCLUSIVE. The split has
-  no proof, and its equality rests on the unit and top-level tests that were
-  run on it.
-* The FIN on a SYN-ACK and the reset reply for a segment whose session
-  closed while its summary waited are shown by ``test-tcp_engine`` and
-  ``test-rst_reply``. No top-level test covered either of them when they
-  were added.
+* The split of the TCP engine into modules has no equivalence proof. Its
+  split commit (``f9f98e7``) also removed two redundant registers and moved
+  the view, status and scan RAMs into ``u_mirror``. The old netlist is proved
+  equal to the old RTL, but every comparison across the split ended with no
+  answer (exit 2). Against the split RTL the checker pairs macros by instance
+  name and found none. With the macros renamed by hand it used up its
+  1,800 s. Against the split netlist it found no relation between the
+  registers without a reset, and used up its search share (1,139 s and
+  2,040 s) from two edges of ``rst``, also with unreset registers left free
+  after the reset. Every other split is proved, as the physical design note
+  lists. The engine's split was tested instead, by its unit tests and the
+  top-level tests, before any behaviour was added to it.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.
