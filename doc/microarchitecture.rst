@@ -376,7 +376,9 @@ A host segment's transmit event waits while the list sequencer finishes an
 update, at most two cycles, so ``rtb_host_pending`` can still show the old
 head for three cycles after the event. The scheduler keeps a served host
 session masked until its pending flag falls or 16 cycles pass, which covers
-this.
+this. The count belongs to the frame whose event loaded it. When a new frame
+of the same class and session is prepared before the count ends, the count
+stops, so the mask keeps the new frame masked until its own event.
 
 Retransmit buffer inputs
 ------------------------

@@ -261,6 +261,17 @@ module mst_tx_sched (
   wire holdoff_expire = (holdoff_count_reg == {{(HOLDOFF_W - 1) {1'b0}}, 1'b1}) || (holdoff_load &&
       holdoff_count_reg != {HOLDOFF_W{1'b0}});
 
+  // A new frame of the held class and session owns the mask bit from its issue on, so the
+  // count of the older frame stops there, or its expiry would unmask the new frame in flight.
+  wire holdoff_ctrl_match = holdoff_class_reg == MST_CLASS_CTRL &&
+      holdoff_session_reg == ctrl_cand_session_reg && holdoff_ctrl_reg == ctrl_kind;
+  wire holdoff_retx_match = holdoff_class_reg == MST_CLASS_RETX &&
+      holdoff_session_reg == retx_cand_session_reg;
+  wire holdoff_host_match = holdoff_class_reg == MST_CLASS_HOST &&
+      holdoff_session_reg == host_fit_session_reg;
+  wire holdoff_reissue = (issue_ctrl && holdoff_ctrl_match) || (issue_retx && holdoff_retx_match) ||
+      (issue_host && holdoff_host_match);
+
   // WAIT MASKS
   always @(*) begin
     ctrl_wait_next = ctrl_wait_reg & eng_ctrl_req;
@@ -477,6 +488,8 @@ module mst_tx_sched (
         holdoff_class_reg   <= holdoff_load_class;
         holdoff_session_reg <= holdoff_load_session;
         holdoff_ctrl_reg    <= holdoff_load_ctrl;
+      end else if (holdoff_reissue) begin
+        holdoff_count_reg <= {HOLDOFF_W{1'b0}};
       end else if (holdoff_count_reg != {HOLDOFF_W{1'b0}}) begin
         holdoff_count_reg <= holdoff_count_reg - {{(HOLDOFF_W - 1) {1'b0}}, 1'b1};
       end

@@ -614,6 +614,26 @@ module tb_mst_tx_sched;
     check_eq("ARP reply first among control frames", starts[first].arp_reply, 1);
   endtask
 
+  // A session's next host segment is queued just after the served one's pending flag falls,
+  // inside the served frame's holdoff, and its frame outlasts that holdoff.
+  task automatic test_host_requeue();
+    int first;
+    wait_quiet();
+    first = starts.size();
+    run_words_min = 24;
+    run_words_max = 24;
+    host_count[17] = 1;
+    while (starts.size() == first) @(negedge clk);
+    while (host_count[17] != 0) @(negedge clk);
+    wait_cycles(2);
+    host_count[17] = 1;
+    @(negedge clk);
+    wait_quiet();
+    check_eq("host frames with a segment queued in the holdoff", starts.size() - first, 2);
+    run_words_min = 7;
+    run_words_max = 12;
+  endtask
+
   task automatic random_traffic(input int cycles);
     drop_enable = 1;
     repeat (cycles) begin
@@ -709,6 +729,8 @@ module tb_mst_tx_sched;
     $display("%0d: arp reply done, %0d frames so far", cycle, starts.size());
     test_slot();
     $display("%0d: slot test done, %0d frames so far", cycle, starts.size());
+    test_host_requeue();
+    $display("%0d: host requeue done, %0d frames so far", cycle, starts.size());
     random_traffic(20_000);
     $display("%0d: random traffic 20_000 done, %0d frames so far", cycle, starts.size());
     test_reset();
