@@ -181,6 +181,14 @@ Known limits and weaknesses
   after the reset. Every other split is proved, as the physical design note
   lists. The engine's split was tested instead, by its unit tests and the
   top-level tests, before any behaviour was added to it.
+* The scheduler's holdoff after a served frame now stops when a frame of the
+  same class and session is issued, which ends the duplicate host segment
+  that ``test-tx_sched-seed2`` found. One case is not tested: a request that
+  falls before its own frame's event and is raised again before that event,
+  so the old event loads a holdoff over the new frame's mask. Host segments
+  cannot do this, because the retransmit buffer keeps a segment pinned until
+  its event, and the unit testbench's engine never withdraws a control or
+  retransmit request that way.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.
