@@ -203,7 +203,7 @@ Known limits and weaknesses
   of the retransmitted frame to 16 edges after its terminate word. The status
   field of first-word, last-word and retransmission entries is not specified
   and not checked.
-* ``test-rtx_buf`` runs with seed 1 only in CI. Seeds 1 to 300 were run by
+* ``test-rtx_buf`` runs with seeds 1 to 3 in CI. Seeds 1 to 300 were run by
   hand in the simulator and all pass. Seed 82 (and seed 4 on older RTL) used
   to stop in the last ``drain`` after the reset in mid-traffic, with the DMA
   input idle and the testbench's DMA driver offering a payload beat. The

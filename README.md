@@ -40,18 +40,24 @@ runs TCP in hardware and time-stamps every order at the wire.
   parallel-prefix end-around-carry adders.
 - TCP per RFC 9293 for 64 sessions: open, close, RST, persist, keepalive,
   delayed ACK, MSS, window scale, timestamps with PAWS, RFC 6298 RTO, fast
-  retransmit, receiver silly-window avoidance, data on a SYN-ACK, host
+  retransmit, receiver silly-window avoidance, data and FIN on a SYN-ACK, host
   segments beside orders, checked against each session's effective send MSS.
 - RFC 6528 initial sequence numbers from a SipHash-2-4 of the 4-tuple under a
   key that software writes.
-- Resets for segments without a connection and the RFC 5961 challenge-ACK
-  limit, both rate-limited from registers, and a VLAN check on receive.
+- Resets for segments without a connection, also for one whose session closed
+  while it waited for the engine, and the RFC 5961 challenge-ACK limit, both
+  rate-limited from registers, and a VLAN check on receive.
 - Retransmit buffer of 256 KiB with an order reserve, so retransmitted orders
   are copies of the wire.
 - Counters, wire timestamps and a 4,096-entry trace buffer with mask, session,
   latency and two-event triggers (build option `INSTR_EN`).
 - AXI4-Lite registers (`sw/mst_toe_regs.h`) with whole-MAC commits, receive
   counters, and AXI4 DMA rings with up to eight write bursts open.
+- A host interconnect reset (`rst_bus`) loses no received byte: the RX FIFO
+  keeps each entry until its header write is answered and writes the rest
+  again to the reprogrammed ring. Per-session counts of finished descriptors,
+  kept host segments and their bytes, and a count of written receive entries,
+  survive it, so software knows what to resubmit and what to take.
 - Memories on about 100 ASAP7 macros, mostly one-port.
 
 ## Using it
