@@ -9,7 +9,23 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass. No test is listed at present.
+and reports it if one starts to pass.
+
+* ``make campaign`` (100,000 frames, outside CI) fails its RTT check with
+  seed 1 on two sessions and with seed 2 on three, for example "session 51:
+  SRTT 60 and RTO 50 match none of 249 model states after 2 samples". Every
+  other check of both runs passes, as the README gives. We traced three of
+  the mismatches to the campaign's timing model, not to the engine. A
+  register read that reseeds a session's model raced an ACK already on its
+  way. Data sent while a late ACK was still due after a possible timeout was
+  taken as timed. A timeout in a gap before the latest ACK was not counted.
+  Fixes for these were tried but are not in the testbench, because with them
+  the 3,000-frame slice with seed 1 stops on a scoreboard error not yet
+  explained ("483 bytes of new data that no order or host segment owns").
+  One mismatch remains unexplained with those fixes, about once in 40,000
+  frames, where the engine's SRTT stands well above the model's. The
+  estimator itself is bit-exact in ``test-rtt_est`` and
+  ``test-top-rtt-estimator``. No test is listed at present.
 
 Failing under Verilator only
 ----------------------------
