@@ -290,9 +290,9 @@ endfunction
 // may have held around edge 'at' and SND.NXT = seq
 function automatic longint usable_hi(int s, longint from, longint upto, bit [31:0] seq);
   bit [31:0] wnd, una;
+  bit [31:0] ahead;
   longint flight;
   logged_max(s, from, upto, wnd, una);
-  bit [31:0] ahead;
   ahead = seq - una;
   flight = seq_gt(seq, una) ? longint'(ahead) : 0;
   return (flight >= wnd) ? 0 : wnd - flight;
@@ -366,6 +366,9 @@ function automatic bit certainly_waiting(int s);
   logged_max(s, o.arm_edge - 16, edge_count, wnd, una);
   return wnd < length && window_ceiling(s) < length;
 endfunction
+
+bit fallback_expected[int];   // by order id: speculative order that met a short window at its turn
+int fallbacks_tried;
 
 // Judged orders: blocks kept until SND.UNA passes them, the usable window at the start, and the
 // fall back of a speculative order that met a short window at its turn
@@ -964,8 +967,6 @@ task automatic wait_free_tag(output int tag);
   if (tag < 0) tb_error("campaign: no tag freed within 400,000 edges");
 endtask
 
-bit fallback_expected[int];   // by order id: speculative order that met a short window at its turn
-int fallbacks_tried;
 
 // A speculative order without its commit on a session whose window is closed. Once its turn has
 // passed with the window short, the window opens, and the order must still wait for the commit,
