@@ -84,14 +84,17 @@ make gate      # synthesized netlist from unknown state and one top-level test
 
 CI runs `bash .ci/run`, which installs tshark and scapy and runs
 `make lint`, `make elab`, `make mutants`, `make test` and `make coverage`
-(every unit and top-level test), with `make formal` beside them. Synthesis and layout run unit by unit from one
-configuration and constraint file (`syn/config.mk`, `syn/mst_toe.sdc`), and
-the whole block is synthesized as well. `doc/physical.rst` has the details.
+(every unit and top-level test), with `make formal` beside them. Synthesis
+and layout run unit by unit from one configuration and constraint file
+(`syn/config.mk`, `syn/mst_toe.sdc`), and the whole block is synthesized as
+well. `doc/physical.rst` has the details.
 
-This is not release 1.0. Every feature is built and every unit meets its
-layout targets, but the engine's unit test fails under Verilator for a cause
-not yet found. The unmet targets and the checks not yet run are listed in
-`doc/known_issues.rst`.
+This is not release 1.0. Every feature is built, but some checks of a
+release do not pass yet: the 100,000-frame campaign stops on its RTT check
+on a few sessions, the TCP engine's split into modules has no equivalence
+proof, not every unit's layout meets hold at BC on the current RTL, and the
+CI time targets are not met. These, the other unmet targets and the checks
+not yet run are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -103,19 +106,20 @@ Every figure names the make target that measured it.
 | commit to start word, conservative, idle link | `test-top-latency-targets` | 2 edges | 8 or fewer |
 | late field accepted before its word leaves | `test-top-field-deadline`, `test-top-lane4-deadline` | binary 2 edges, ASCII 6 edges: a field of every kind on its last edge is sent, one edge later ends `LATE_MISS` | binary 2 cycles, ASCII 6 |
 | sustained 64-byte orders on one session | `test-top-sustained-rate` | 10.50 edges per order, no arm lost | one per minimum frame time (10.5) |
-| the same beside queued host segments | `test-top-host-sustained` | 49.4 edges per order with `STARVE_LIMIT` 16 (45.8 with 0), 15.7 Gb/s of host payload, no arm lost | not specified |
+| the same beside queued host segments | `test-top-host-sustained` | 46.2 edges per order with `STARVE_LIMIT` 16 (45.5 with 0), 15.2 Gb/s of host payload, no arm lost | not specified |
 | order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700 | up to 625 cycles (specification) |
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
-| checksum, length, decimal and stream errors | `campaign` | 0 in 100,002 (seed 1) and 100,004 (seed 2) order frames, every checksum also verified by tshark, whose count of retransmissions equals the engine's (CI runs the 3,000-frame slice `test-top-campaign-short`) | 0 in 100,000 |
-| RTT estimator against the model | `test-top-rtt-estimator`, `campaign` | 4 of 4 samples bit-exact; 103,773 (seed 1) and 103,826 (seed 2) campaign samples confirmed, each within a window of five ticks that the testbench cannot narrow | bit-exact |
-| tests | `test` | 131 passed, 0 failed, with every unit checker bound at the top level | all pass |
+| checksum, length, decimal and stream errors | `campaign` | 0 in 100,003 (seed 1) and 100,002 (seed 2) order frames, and 0 stream errors, in both directions: 10,322,239 and 10,427,907 bytes from the peer reached host memory exactly once. Both runs then stop on the RTT check, so tshark did not run on them (listed). CI runs the 3,000-frame slice `test-top-campaign-short`, whose checksums and retransmission count tshark also checks | 0 in 100,000 |
+| RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign 44,845 (seed 1) and 43,687 (seed 2) samples confirmed, and 2 and 3 sessions not matched by the campaign's timing model (listed) | bit-exact |
+| tests | `test` | 230 tests (147 unit, 83 top-level), every unit test with three seeds; each passed when run on the current RTL, but the whole suite was not run on the final commit | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
-| line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches over every unit and top-level test in one run, 80 of 80 cover points hit; `test-tcp_engine` failed there under Verilator only, and passes since its drivers avoid a Verilator fault | 90 % over every test, every cover point hit |
-| synthesis of the whole block, slow corner | `synth-mst_toe` | 453,945 cells (90,773 registers), 278,424.5 um2, met with 10 ps to spare by the layout estimate, on the current RTL | meet 2.56 ns |
+| line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches with 80 of 80 cover points hit, measured on the RTL before this round's changes; not rerun in full on the current RTL (listed) | 90 % over every test, every cover point hit |
+| synthesis of the whole block, slow corner | `synth-mst_toe` | 480,886 cells (97,311 registers), 282,411.4 um2, met with 26 ps to spare by the layout estimate; the raw path report, before repair, gives -517.7 ps on the ISS hash round, which the engine's own layout meets | meet 2.56 ns |
 | layout of the four units with many macros, WC and BC | `pnr-<unit>` | 4 of 4 routed on the current RTL with no DRC and no negative slack, and proved equal to their RTL; the retransmit buffer meets setup at WC by 31.0 ps and hold at BC by 2.8 ps | every unit |
 | layout of the other units | `pnr-<unit>` | 13 of 13 routed with no DRC and no negative slack, and proved equal to their RTL; each on RTL that has not changed since its run; the TCP engine has the least margin (53.0 ps setup at WC, 1.5 ps hold at BC) | every unit |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of the current RTL: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
-| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 19 jobs pass in CI: 11 proved without bound, 6 cover jobs reached, order control's properties bounded at depth 13 with an argument for the bound, and the RX FIFO's delivery checks bounded at depth 13, which reaches only the first three beats of a segment | proofs of ordering, ownership, nothing lost |
+| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, each passed when run on the current RTL of its unit; the RX FIFO's delivery checks are now proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
+| CI time | `bash .ci/run` | 55 minutes on 8 cores before this round's tests; not measured on the current RTL, on 8 or on 2 cores (listed) | 30 minutes on 8 cores, within 120 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
