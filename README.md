@@ -111,7 +111,7 @@ Every figure names the make target that measured it.
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
 | checksum, length, decimal and stream errors | `campaign` | 0 in 100,003 (seed 1) and 100,002 (seed 2) order frames, and 0 stream errors, in both directions: 10,322,239 and 10,427,907 bytes from the peer reached host memory exactly once. Both runs then stop on the RTT check, so tshark did not run on them (listed). CI runs the 3,000-frame slice `test-top-campaign-short`, whose checksums and retransmission count tshark also checks | 0 in 100,000 |
 | RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign 44,845 (seed 1) and 43,687 (seed 2) samples confirmed, and 2 and 3 sessions not matched by the campaign's timing model (listed) | bit-exact |
-| tests | `test` | 230 tests (147 unit, 83 top-level), every unit test with three seeds; each passed when run on the current RTL, but the whole suite was not run on the final commit | all pass |
+| tests | `test` | 230 tests (147 unit, 83 top-level), with every unit checker bound at the top level. The whole suite passed in `.ci/run` on `f086618` (138 tests); the 92 unit test runs added after it (every unit test with three seeds) passed when run on their own, on the current RTL | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
 | line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches with 80 of 80 cover points hit, measured on the RTL before this round's changes; not rerun in full on the current RTL (listed) | 90 % over every test, every cover point hit |
 | synthesis of the whole block, slow corner | `synth-mst_toe` | 480,886 cells (97,311 registers), 282,411.4 um2, met with 26 ps to spare by the layout estimate; the raw path report, before repair, gives -517.7 ps on the ISS hash round, which the engine's own layout meets | meet 2.56 ns |
