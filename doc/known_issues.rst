@@ -266,9 +266,9 @@ Unmet targets
 -------------
 
 * CI time: the last complete ``.ci/run`` took 3,324 s (55 minutes) on 8
-  cores, 2,960 s of it in ``make coverage``, before this round's tests were
-  added, above the 30-minute aim. The round adds about 90 unit test runs
-  (three seeds each) and 17 top-level tests. Neither the 8-core time nor the
+  cores, 2,960 s of it in ``make coverage``, on ``149a9a6``, above the
+  30-minute aim. Since then about 90 unit test runs (three seeds each) and
+  17 top-level tests were added. Neither the 8-core time nor the
   2-core time (``taskset -c 0,1 bash .ci/run``, limit 120 minutes) was
   measured on the current RTL, because the machine was shared by several
   jobs and every timed run was cut short by their load. A flow that builds
@@ -287,7 +287,7 @@ Unrun checks
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
 * ``make coverage`` and ``make formal`` were not run in full on the current
-  RTL. The coverage figures of the README were measured before this round.
+  RTL. The coverage figures of the README were measured on ``149a9a6``.
   The new top-level test groups were built under Verilator, and each formal
   job passed when run alone on its unit's current RTL.
 * The cover points that ``make coverage`` collects are the three cover groups

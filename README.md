@@ -113,13 +113,13 @@ Every figure names the make target that measured it.
 | RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign 44,845 (seed 1) and 43,687 (seed 2) samples confirmed, and 2 and 3 sessions not matched by the campaign's timing model (listed) | bit-exact |
 | tests | `test` | 230 tests (147 unit, 83 top-level), with every unit checker bound at the top level. The whole suite passed in `.ci/run` on `f086618` (138 tests); the 92 unit test runs added after it (every unit test with three seeds) passed when run on their own, on the current RTL | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
-| line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches with 80 of 80 cover points hit, measured on the RTL before this round's changes; not rerun in full on the current RTL (listed) | 90 % over every test, every cover point hit |
+| line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches with 80 of 80 cover points hit, measured on `149a9a6`, before the bus reset, split and scheduler changes; not rerun in full on the current RTL (listed) | 90 % over every test, every cover point hit |
 | synthesis of the whole block, slow corner | `synth-mst_toe` | 480,886 cells (97,311 registers), 282,411.4 um2, met with 26 ps to spare by the layout estimate; the raw path report, before repair, gives -517.7 ps on the ISS hash round, which the engine's own layout meets | meet 2.56 ns |
 | layout of the four units with many macros, WC and BC | `pnr-<unit>` | 4 of 4 routed on the current RTL with no DRC and no negative slack, and proved equal to their RTL; the retransmit buffer meets setup at WC by 31.0 ps and hold at BC by 2.8 ps | every unit |
 | layout of the other units | `pnr-<unit>` | 13 of 13 routed with no DRC and no negative slack, and proved equal to their RTL; each on RTL that has not changed since its run; the TCP engine has the least margin (53.0 ps setup at WC, 1.5 ps hold at BC) | every unit |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of the current RTL: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, each passed when run on the current RTL of its unit; the RX FIFO's delivery checks are now proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
-| CI time | `bash .ci/run` | 55 minutes on 8 cores before this round's tests; not measured on the current RTL, on 8 or on 2 cores (listed) | 30 minutes on 8 cores, within 120 on 2 |
+| CI time | `bash .ci/run` | 55 minutes on 8 cores on `149a9a6`; not measured on the current RTL, on 8 or on 2 cores (listed) | 30 minutes on 8 cores, within 120 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
