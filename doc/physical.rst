@@ -56,13 +56,26 @@ One constraint file, ``syn/mst_toe.sdc``, serves synthesis and layout.
 item                     value          applies to
 =======================  =============  ====================================
 clock period             2560 ps        ``clk``
-clock uncertainty        50 ps          setup and hold
+clock uncertainty        50 ps, 20 ps   setup, hold
 input delay, maximum     768 ps         every input but the clock
 input delay, minimum     20 ps          every input but the clock
 output delay, maximum    768 ps         every output
 output delay, minimum    20 ps          every output
 output load              2 fF           every output
 =======================  =============  ====================================
+
+The port delays of a unit are given against a virtual clock, ``clk_port``,
+with the period of ``clk``. In the block a unit's inputs come from registers
+on the same clock tree, so the virtual clock carries the source latency of
+the unit's own tree, as measured on its layout and listed per unit in the
+SDC: inputs launch at the late (WC) value for setup and the early (BC) value
+for hold, and outputs are captured at the early value for setup and the late
+value for hold, which is safe at both corners with one file. The whole block
+has no entry and keeps its ports at the ideal edge. Hold has its own
+uncertainty of 20 ps, because a hold check compares two arrivals of one edge
+and the period jitter that the setup margin stands for does not enter it.
+The port delays themselves are unchanged. Layout pads unit outputs with a
+hold margin that follows the measured tree (``syn/output_margin.tcl``).
 
 The reset inputs (``rst``, ``rst_bus``) get the same delays, but only from
 clock tree synthesis on (``syn/reset_delays.tcl``). Before placement a
@@ -431,3 +444,94 @@ with event input stage      423,956   84,498     274,299.2  52
 ==========================  ========  =========  =========  ==========
 
 Every row was measured by ``make synth-mst_toe``.
+
+Split proofs
+~~~~~~~~~~~~
+
+Six units were split into modules with no change of behaviour, and each
+split was proved equal to the unit at ``149a9a6`` by
+``make equiv-split-<unit> SPLIT_BASE=149a9a6`` before its tests were run. The
+target's first form compared the old netlist with the new RTL directly. That
+form passed for the template store and order control. For the other units
+the checker found no names to pair registers or macros by across the moved
+hierarchy and gave no answer, so the target now proves each netlist against
+its own RTL and then the old netlist against the new one from two edges of
+``rst``.
+
+=================  ===================================  =========================
+unit               result                               form of the proof
+=================  ===================================  =========================
+mst_tmpl_store     equivalent                           old netlist to new RTL
+mst_order_ctrl     equivalent                           old netlist to new RTL
+mst_rx_parser      equivalent in all three steps        three steps
+mst_frame_builder  equivalent in all three steps        three steps
+mst_rtx_buf        equivalent in all three steps        three steps
+mst_tcp_engine     no answer in either form             (known issues)
+=================  ===================================  =========================
+
+The TCP engine's split also removed two redundant registers and moved three
+RAMs into a submodule, and no comparison across it ended with an answer.
+The known issues give each attempt.
+
+Layout with the virtual port clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pnr-<unit>`` (and ``pnr-nospec-<unit>`` for the no-speculation build) ran
+on every unit with the constraints above. The "before" columns are the
+layouts of ``149a9a6`` with the former constraints (ports at the ideal edge,
+50 ps hold uncertainty). Hold buffers are the cells that hold repair
+inserted, as ``syn/figures.py`` counts them, and their share is of the
+cells after layout. Slacks are in picoseconds. The units changed by the bus
+reset work, the splits and the scheduler fix ran on their current RTL or on
+the split RTL before the later merges, except where the table gives n/a.
+The layout runs were still going when this note was written.
+
+=====================  =========  ========  =========  ========  =========  =========  ========  ========
+run                    before               after
+block                  cells      hold %    cells      hold %    setup WC   setup BC   hold WC   hold BC
+=====================  =========  ========  =========  ========  =========  =========  ========  ========
+mst_mac_tx             2,677      20.8      2,349      9.7       224.3      1261.3     24.6      16.2
+mst_mac_rx             3,289      26.9      2,583      7.6       220.6      1303.1     21.1      11.9
+mst_axil_regs          5,896      25.1      5,166      14.4      715.6      806.5      36.2      18.9
+mst_dma                24,364     36.1      19,842     21.3      85.9       550.3      41.3      10.5
+mst_tx_sched           13,363     32.3      n/a        n/a       n/a        n/a        n/a       n/a
+mst_frame_builder      29,031     42.4      19,814     15.7      37.0       473.1      20.1      13.7
+mst_tcp_engine         119,988    30.1      113,510    26.8      3.6        393.9      34.9      3.2
+mst_session_table      95,205     15.2      103,909    22.9      121.9      840.1      49.9      11.4
+mst_timers             1,309      14.7      1,114      0.6       161.1      965.8      32.8      14.2
+mst_order_ctrl         14,746     21.2      13,550     13.9      38.0       475.9      35.5      14.6
+mst_rx_fifo            31,129     45.2      n/a        n/a       n/a        n/a        n/a       n/a
+mst_patcher            46,856     33.0      35,400     10.3      39.0       452.5      40.8      10.4
+mst_seq_acct           58,873     14.0      52,882     1.7       59.2       443.1      64.9      17.4
+mst_rx_parser          78,758     32.2      69,396     22.9      355.0      1147.5     39.2      8.8
+mst_tmpl_store         34,050     37.9      41,812     45.7      203.8      706.8      74.0      -26.6
+mst_instr              57,260     37.4      45,860     21.3      47.8       757.2      49.3      10.0
+mst_rtx_buf            156,908    54.5      89,668     21.8      -97.3      309.0      1.3       -156.5
+nospec/mst_order_ctrl  n/a        n/a       12,952     14.1      109.9      510.0      38.7      14.6
+nospec/mst_patcher     n/a        n/a       35,220     11.9      52.6       460.7      27.1      11.5
+=====================  =========  ========  =========  ========  =========  =========  ========  ========
+
+Every unit routed every net with no DRC violation. The hold buffer share fell
+in 13 of the 15 units laid out both ways, from 54.5 % to 21.8 % in the
+retransmit buffer, and rose in the session table (15.2 % to 22.9 %) and the
+template store (37.9 % to 45.7 %). Three units miss: the
+retransmit buffer misses setup at WC (-97.3 ps) and hold at BC (-156.5 ps),
+and the template store misses hold at BC (-26.6 ps), on their first runs
+with the new constraints. The RX FIFO and the scheduler had no finished
+layout on their current RTL. These are listed in the known issues.
+
+Whole block on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-mst_toe`` on ``8052f9b``, whose RTL is the current one, gave
+480,886 cells, 97,311 of them registers, and an area of 282,411.4 um2, and
+met the clock with 26 ps to spare by synthesis's estimate of the layout. The
+6,500 more registers than before are mostly the three 32-bit host counts of
+each session. Its raw path report, taken before any repair, gives -517.7 ps
+on the ISS hash round of the TCP engine
+(``u_tcp_engine.u_intake.u_iss_hash.step_reg`` to ``m_hash``): a select net
+with a fan-out of 88 takes 312 ps unbuffered, and a chain of about 40 cells
+follows. The engine's own layout repairs that net and meets setup at WC with
+3.6 ps. ``make gate`` passed on the same netlist: every control output was
+known after reset, and ``order_conservative`` sent 64 good frames with no
+checksum, length or decimal error.
