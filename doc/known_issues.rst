@@ -276,6 +276,12 @@ Unmet targets
   stages and caches the simulator's compiled testbenches was tried and is
   not in the project, because it was never seen to finish a run.
 
+* Layout with the virtual port clock (``pnr-<unit>``, physical design
+  note): the retransmit buffer misses setup at WC by 97.3 ps and hold at BC
+  by 156.5 ps, and the template store misses hold at BC by 26.6 ps, on their
+  first runs with these constraints. The RX FIFO and the scheduler have no
+  finished layout on their current RTL.
+
 Unrun checks
 ------------
 
