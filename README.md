@@ -93,7 +93,7 @@ This is not release 1.0. Every feature is built, but some checks of a
 release do not pass yet: the 100,000-frame campaign stops on its RTT check
 on a few sessions, the TCP engine's split into modules has no equivalence
 proof, not every unit's layout meets hold at BC on the current RTL, and the
-CI time targets are not met. These, the other unmet targets and the checks
+CI time has not been measured on it. These, the other unmet targets and the checks
 not yet run are listed in `doc/known_issues.rst`.
 
 ## Measured results
