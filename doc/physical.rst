@@ -574,7 +574,7 @@ What was not run
 * Layout of the whole block.
 * The equivalence proof of the whole-block netlist against its RTL.
 * ``make synth-mst_toe`` and ``make gate`` with the port clock. The figures
-  of the whole block below predate it and the unit splits.
+  of the whole block below were taken with the earlier constraints.
 * The synthesis path reports above with the port clock.
 * A second layout of the retransmit buffer and a third of the template
   store, whose misses are in the RTL, and the proofs of those two layouts.
@@ -595,8 +595,8 @@ netlist. On ``0cf5e6a``, with the registered inputs of the retransmit buffer,
 the ARP staging rule and the DMA's handling of a cut receive entry, it gave
 453,945 cells, 90,773 of them registers, and an area of 278,424.5 um2, and
 met the clock with 10 ps to spare by the same estimate. ``make gate`` passed
-on that netlist too. Both runs predate the unit splits and the port clock,
-and ``make synth-mst_toe`` was not run again since. The block holds 100
+on that netlist too. Both runs predate the unit splits and the port clock.
+The run on the split RTL is given at the end of this note. The block holds 100
 macros:
 
 ======================  =====  ==========
@@ -645,3 +645,48 @@ with event input stage      423,956   84,498     274,299.2  52
 ==========================  ========  =========  =========  ==========
 
 Every row was measured by ``make synth-mst_toe``.
+
+Split proofs
+~~~~~~~~~~~~
+
+Six units were split into modules with no change of behaviour, and each
+split was proved equal to the unit at ``149a9a6`` by
+``make equiv-split-<unit> SPLIT_BASE=149a9a6`` before its tests were run. The
+target's first form compared the old netlist with the new RTL directly. That
+form passed for the template store and order control. For the other units
+the checker found no names to pair registers or macros by across the moved
+hierarchy and gave no answer, so the target now proves each netlist against
+its own RTL and then the old netlist against the new one from two edges of
+``rst``.
+
+=================  ===================================  =========================
+unit               result                               form of the proof
+=================  ===================================  =========================
+mst_tmpl_store     equivalent                           old netlist to new RTL
+mst_order_ctrl     equivalent                           old netlist to new RTL
+mst_rx_parser      equivalent in all three steps        three steps
+mst_frame_builder  equivalent in all three steps        three steps
+mst_rtx_buf        equivalent in all three steps        three steps
+mst_tcp_engine     no answer in either form             (known issues)
+=================  ===================================  =========================
+
+The TCP engine's split also removed two redundant registers and moved three
+RAMs into a submodule, and no comparison across it ended with an answer.
+The known issues give each attempt.
+
+Whole block on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-mst_toe`` on ``8052f9b``, with the split RTL and the earlier
+constraints, gave
+480,886 cells, 97,311 of them registers, and an area of 282,411.4 um2, and
+met the clock with 26 ps to spare by synthesis's estimate of the layout. The
+6,500 more registers than before are mostly the three 32-bit host counts of
+each session. Its raw path report, taken before any repair, gives -517.7 ps
+on the ISS hash round of the TCP engine
+(``u_tcp_engine.u_intake.u_iss_hash.step_reg`` to ``m_hash``): a select net
+with a fan-out of 88 takes 312 ps unbuffered, and a chain of about 40 cells
+follows. The engine's own layout repairs that net and meets setup at WC with
+3.6 ps. ``make gate`` passed on the same netlist: every control output was
+known after reset, and ``order_conservative`` sent 64 good frames with no
+checksum, length or decimal error.
