@@ -277,10 +277,13 @@ Unmet targets
   not in the project, because it was never seen to finish a run.
 
 * Layout with the virtual port clock (``pnr-<unit>``, physical design
-  note): the retransmit buffer misses setup at WC by 97.3 ps and hold at BC
-  by 156.5 ps, and the template store misses hold at BC by 26.6 ps, on their
-  first runs with these constraints. The RX FIFO and the scheduler have no
-  finished layout on their current RTL.
+  note): the retransmit buffer misses setup at WC by 97.3 ps (``rst_bus``
+  through the free list's booking adders) and hold at BC by 156.5 ps (its
+  unregistered outputs ``rtb_rsv_ok``, ``rtb_host_pending`` and
+  ``rtb_host_head_len``), after one run. The template store misses hold at
+  BC by 26.6 ps on its second run (35.3 ps on the first), on the read data
+  that reaches ``tpl_rd_data`` from the macros through the read multiplexer.
+  Both need their outputs registered in the RTL.
 
 Unrun checks
 ------------
