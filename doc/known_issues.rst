@@ -33,12 +33,7 @@ Failing under Verilator only
 ``make coverage`` expects a test listed here to fail under Verilator, and
 ``make test`` does not.
 
-* ``test-instr_trace-seed3``: the trace buffer's unit test draws its register
-  reads at random and checks at the end that they met a waiting pair, the
-  held entry and a capture edge. Under Verilator, whose random numbers differ
-  from the simulator's, seed 3 never reads the held entry, so that reach
-  check fails. No check of a read value fails. The test needs a directed read
-  of the held entry.
+No test is listed at present.
 
 Simulator faults
 ----------------
