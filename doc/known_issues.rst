@@ -25,7 +25,25 @@ and reports it if one starts to pass.
   One mismatch remains unexplained with those fixes, about once in 40,000
   frames, where the engine's SRTT stands well above the model's. The
   estimator itself is bit-exact in ``test-rtt_est`` and
-  ``test-top-rtt-estimator``. No test is listed at present.
+  ``test-top-rtt-estimator``. No test target is listed for it.
+* ``test-tx_sched-requeue``: the scheduler sends a retransmission or a
+  control segment twice when its request is withdrawn while the frame is
+  sent and raised again before that frame's transmit event. The scheduler
+  prepares a second frame for the new request, as it should, but the first
+  frame's event then loads the 16-cycle holdoff for the same class and
+  session. Its expiry clears the second frame's wait mask while that frame
+  is still being sent (40 words in the test), and with the request still up
+  a third frame is prepared and started on the edge of the second frame's
+  event. The testbench's engine model clears a request only on the event of
+  a frame started for its latest raise, so it expects two frames. The
+  holdoff stops for a frame of its class and session issued after the load,
+  which ended the duplicate host segment that ``test-tx_sched-seed2`` found,
+  but not for one issued before it. Host segments cannot meet this case,
+  because the retransmit buffer keeps a segment pinned until its event.
+  Whether the session engine can withdraw and raise a request within one
+  frame was not checked at the top level.
+* ``test-tx_sched-requeue-seed2``: the same case with seed 2.
+* ``test-tx_sched-requeue-seed3``: the same case with seed 3.
 
 Failing under Verilator only
 ----------------------------
@@ -199,14 +217,6 @@ Known limits and weaknesses
   after the reset. Every other split is proved, as the physical design note
   lists. The engine's split was tested instead, by its unit tests and the
   top-level tests, before any behaviour was added to it.
-* The scheduler's holdoff after a served frame now stops when a frame of the
-  same class and session is issued, which ends the duplicate host segment
-  that ``test-tx_sched-seed2`` found. One case is not tested: a request that
-  falls before its own frame's event and is raised again before that event,
-  so the old event loads a holdoff over the new frame's mask. Host segments
-  cannot do this, because the retransmit buffer keeps a segment pinned until
-  its event, and the unit testbench's engine never withdraws a control or
-  retransmit request that way.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.

@@ -103,9 +103,12 @@ module tb_mst_tx_sched;
     int ctrl;
     bit arp_reply;
     int cycle;
+    int raise;  // raise of the request that the frame serves
   } start_t;
 
   start_t starts[$];
+  start_t preps [$];
+  start_t events[$];
 
   // BUILDER MODEL
   typedef enum int {
@@ -211,7 +214,17 @@ module tb_mst_tx_sched;
         start_t f;
         f = prep;
         f.cycle = cycle;
+        f.raise = current_raise(f);
         begin_run(f);
+      end
+      if (sch_prep_stb) begin
+        start_t p;
+        p.cls = sch_prep_class;
+        p.session = sch_prep_session;
+        p.ctrl = sch_prep_ctrl;
+        p.arp_reply = sch_prep_arp_reply;
+        p.cycle = cycle;
+        preps.push_back(p);
       end
 
       // events
@@ -224,6 +237,8 @@ module tb_mst_tx_sched;
         start_t f;
         void'(txe_due_q.pop_front());
         f = txe_q.pop_front();
+        f.cycle = cycle + 1;
+        events.push_back(f);
         bld_txe_valid   <= 1;
         bld_txe_session <= f.session;
         bld_txe_ctrl    <= f.arp_reply ? MST_CTRL_ARP : f.ctrl;
@@ -290,12 +305,36 @@ module tb_mst_tx_sched;
 
   // ENGINE MODEL
   // A served request bit drops ENGINE_LATENCY cycles after its event, and may come back later.
+  // The event clears only the raise of the request that its frame was started for, so a request
+  // withdrawn and raised again stays up through the event of the older frame.
   bit served_ctrl[SESSIONS][8];
   bit served_retx[SESSIONS];
   bit served_host[SESSIONS];
+  int raise_ctrl[SESSIONS][8];
+  int raise_retx[SESSIONS];
   bit repeat_ctrl = 0;
   int clear_due_q[$];
   start_t clear_q[$];
+
+  function automatic int current_raise(start_t f);
+    case (f.cls)
+      MST_CLASS_CTRL: return f.arp_reply ? 0 : raise_ctrl[f.session][f.ctrl];
+      MST_CLASS_RETX: return raise_retx[f.session];
+      default:        return 0;
+    endcase
+  endfunction
+
+  task automatic withdraw_request(input bit retx, input int session, input int kind);
+    if (retx) begin
+      eng_retx_req[session] = 0;
+      served_retx[session]  = 0;
+      raise_retx[session]++;
+    end else begin
+      eng_ctrl_req[session*8+kind] = 0;
+      served_ctrl[session][kind]   = 0;
+      raise_ctrl[session][kind]++;
+    end
+  endtask
 
   task automatic engine_serve(start_t f);
     clear_due_q.push_back(cycle + ENGINE_LATENCY);
@@ -313,11 +352,12 @@ module tb_mst_tx_sched;
         f = clear_q.pop_front();
         case (f.cls)
           MST_CLASS_CTRL:
-          if (!f.arp_reply) begin
+          if (!f.arp_reply && f.raise == raise_ctrl[f.session][f.ctrl]) begin
             if (!repeat_ctrl) eng_ctrl_req[f.session*8+f.ctrl] = 0;
             served_ctrl[f.session][f.ctrl] = 0;
           end
-          MST_CLASS_RETX: begin
+          MST_CLASS_RETX:
+          if (f.raise == raise_retx[f.session]) begin
             eng_retx_req[f.session] = 0;
             served_retx[f.session]  = 0;
           end
@@ -634,6 +674,63 @@ module tb_mst_tx_sched;
     run_words_max = 12;
   endtask
 
+  // A request is withdrawn while its frame is sent and raised again before that frame's event.
+  // The second raise gets one frame, prepared before the first frame's event, and that frame
+  // must stay masked until its own event, however long it runs.
+  task automatic test_requeue_before_event(input bit retx, input int session, input int kind);
+    int first_start;
+    int first_prep;
+    int first_event;
+    int frames = 0;
+    int prepared = 0;
+    int second_prep = -1;
+    int first_frame_event = -1;
+    string name;
+    int cls = retx ? MST_CLASS_RETX : MST_CLASS_CTRL;
+    int ctrl = retx ? 0 : kind;
+
+    if (retx) name = $sformatf("retransmission of session %0d", session);
+    else name = $sformatf("control kind %0d of session %0d", kind, session);
+    wait_quiet();
+    first_start = starts.size();
+    first_prep = preps.size();
+    first_event = events.size();
+    run_words_min = 40;
+    run_words_max = 40;
+    if (retx) eng_retx_req[session] = 1;
+    else eng_ctrl_req[session*8+kind] = 1;
+    while (starts.size() == first_start) @(negedge clk);
+    wait_cycles(2);
+    withdraw_request(retx, session, kind);
+    wait_cycles(3);
+    check_true({name, ": raised again while its first frame is sent"},
+               running && events.size() == first_event);
+    if (retx) eng_retx_req[session] = 1;
+    else eng_ctrl_req[session*8+kind] = 1;
+    wait_quiet();
+
+    for (int i = first_start; i < starts.size(); i++) begin
+      if (starts[i].cls == cls && starts[i].session == session && starts[i].ctrl == ctrl) frames++;
+    end
+    for (int i = first_prep; i < preps.size(); i++) begin
+      if (preps[i].cls == cls && preps[i].session == session && preps[i].ctrl == ctrl) begin
+        prepared++;
+        if (prepared == 2) second_prep = preps[i].cycle;
+      end
+    end
+    for (int i = first_event; i < events.size(); i++) begin
+      if (first_frame_event < 0 && events[i].cls == cls && events[i].session == session)
+        first_frame_event = events[i].cycle;
+    end
+    check_eq({name, ": frames started"}, frames, 2);
+    check_eq({name, ": frames prepared"}, prepared, 2);
+    check_eq({name, ": frames started in all"}, starts.size() - first_start, frames);
+    check_true({name, ": second frame prepared before the first frame's event"},
+               second_prep >= 0 && second_prep < first_frame_event);
+    run_words_min = 7;
+    run_words_max = 12;
+  endtask
+
   task automatic random_traffic(input int cycles);
     drop_enable = 1;
     repeat (cycles) begin
@@ -700,12 +797,24 @@ module tb_mst_tx_sched;
     check_eq("request after reset served", starts.size() - first, 1);
   endtask
 
+  task automatic finish_test(input string name);
+    if (errors == 0) $display("PASS %s: %0d checks", name, checks);
+    else $fatal(1, "FAIL %s: %0d errors in %0d checks", name, errors, checks);
+    $finish;
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     clear_all();
     wait_cycles(4);
     rst <= 0;
     wait_cycles(4);
+
+    if ($test$plusargs("REQUEUE_BEFORE_EVENT")) begin
+      test_requeue_before_event(1, 26, 0);
+      test_requeue_before_event(0, 27, MST_CTRL_ACK);
+      finish_test("tb_mst_tx_sched requeue before the event");
+    end
 
     test_latency();
     $display("%0d: latency done, %0d frames so far", cycle, starts.size());
@@ -742,9 +851,7 @@ module tb_mst_tx_sched;
              cancels);
     $display("control request to scheduler start: %0d cycles, order pending to start: %0d cycles",
              latency_ctrl, latency_order);
-    if (errors == 0) $display("PASS tb_mst_tx_sched: %0d checks", checks);
-    else $fatal(1, "FAIL tb_mst_tx_sched: %0d errors in %0d checks", errors, checks);
-    $finish;
+    finish_test("tb_mst_tx_sched");
   end
 
 endmodule

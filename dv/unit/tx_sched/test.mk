@@ -5,3 +5,12 @@ test-tx_sched-seed2:
 	$(call sim_run,tb_mst_tx_sched,dv/unit/tx_sched/tb.f,2,)
 test-tx_sched-seed3:
 	$(call sim_run,tb_mst_tx_sched,dv/unit/tx_sched/tb.f,3,)
+
+# A request withdrawn and raised again before its frame's event
+UNIT_TESTS += test-tx_sched-requeue test-tx_sched-requeue-seed2 test-tx_sched-requeue-seed3
+test-tx_sched-requeue:
+	$(call sim_run,tb_mst_tx_sched,dv/unit/tx_sched/tb.f,1,+REQUEUE_BEFORE_EVENT)
+test-tx_sched-requeue-seed2:
+	$(call sim_run,tb_mst_tx_sched,dv/unit/tx_sched/tb.f,2,+REQUEUE_BEFORE_EVENT)
+test-tx_sched-requeue-seed3:
+	$(call sim_run,tb_mst_tx_sched,dv/unit/tx_sched/tb.f,3,+REQUEUE_BEFORE_EVENT)
