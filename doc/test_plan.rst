@@ -1028,8 +1028,9 @@ Unit tests
 
 Each unit test is a make target ``test-<unit>`` in ``dv/unit/<unit>/test.mk``
 and checks its unit against a reference written in its own testbench. These
-rows cover the RFC 6528 ISS, the whole-MAC commit, the receive window and
-data on a SYN.
+rows cover the RFC 6528 ISS, the whole-MAC commit, the receive window, data
+on a SYN, the trace buffer's reads beside the writer and the scheduler's
+holdoff.
 
 ======================  ===========================================================================
 target                  checks
@@ -1099,6 +1100,20 @@ test-tcp_engine         The session engine against a TCP state model in the test
                         engine is reset in mid-traffic. The bound checker asserts that R.adv never
                         moves left within a connection and that a field kept at R.adv shows no less
                         than R.adv less the rounding.
+test-instr_trace        6,000 reads at random, most of them one to four entries behind the writer
+                        while events arrive on 70% of the edges, then directed reads with the
+                        events stopped: the held even entry, also on the edge that captures its
+                        pair, both halves of a pair waiting for its RAM write and another entry
+                        read on that edge, the deferred pair read back, a waiting pair with a
+                        capture on the read edge, and an even and an odd entry overwritten on the
+                        read edge. Every value comes from the testbench's reference of the
+                        buffer, and each directed read must reach exactly the cases it aims at
+test-tx_sched-requeue   a retransmit request and an ACK request withdrawn while their 40-word
+                        frame is sent and raised again before its transmit event. Each raise must
+                        get exactly one frame, the second prepared before the first frame's event,
+                        and no third frame may be prepared. The case runs in its own target, apart
+                        from ``test-tx_sched``, and fails on the current RTL (Known issues,
+                        "Failing tests")
 ======================  ===========================================================================
 
 The DMA driver of ``test-rtx_buf`` behaves as the DMA does under either
