@@ -26,7 +26,18 @@ module mst_tx_sched_chk (
     input wire [  1:0] prep_class_reg,
     input wire [  5:0] prep_session_reg,
     input wire [  2:0] prep_ctrl_reg,
-    input wire         prep_arp_reply_reg
+    input wire         prep_arp_reply_reg,
+    input wire         prep_rst_reply_reg,
+    input wire         holdoff_load,
+    input wire         holdoff_expire,
+    input wire [  1:0] holdoff_class_reg,
+    input wire [  5:0] holdoff_session_reg,
+    input wire [  2:0] holdoff_ctrl_reg,
+    input wire [  1:0] flight_count_reg,
+    input wire [  1:0] flight_class_reg,
+    input wire [  5:0] flight_session_reg,
+    input wire [  2:0] flight_ctrl_reg,
+    input wire         flight_reply_reg
 );
 
   localparam [1:0] CLASS_CTRL = 2'd1;
@@ -82,6 +93,30 @@ module mst_tx_sched_chk (
   assert property (@(posedge clk) disable iff (rst)
       sch_start && prep_class_reg == CLASS_CTRL && prep_ctrl_reg == CTRL_FIN && !prep_arp_reply_reg
       |-> !busy_before[prep_session_reg] && !pending_before[prep_session_reg]);
+
+  // FRAMES IN FLIGHT
+  // The builder reports every frame but a reset reply, in start order, so the count of frames
+  // started and not yet reported never goes below zero or above the two it can hold.
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (rst) flight_count_reg <= 2'd2);
+  a_event_after_start :
+  assert property (@(posedge clk) disable iff (rst) holdoff_load |-> flight_count_reg != 2'd0);
+
+  // HOLDOFF
+  // An expiring count never unmasks a frame that is prepared or still on the wire, because that
+  // frame is served by its own event.
+  wire prep_held = prep_class_reg == holdoff_class_reg && prep_session_reg == holdoff_session_reg &&
+      (prep_class_reg != CLASS_CTRL || prep_ctrl_reg == holdoff_ctrl_reg);
+  wire flight_held = flight_class_reg == holdoff_class_reg &&
+      flight_session_reg == holdoff_session_reg &&
+      (flight_class_reg != CLASS_CTRL || flight_ctrl_reg == holdoff_ctrl_reg);
+
+  a_expiry_spares_prepared :
+  assert property (@(posedge clk) disable iff (rst)
+      holdoff_expire && prep_valid_reg && !prep_arp_reply_reg && !prep_rst_reply_reg |-> !prep_held);
+  a_expiry_spares_sent :
+  assert property (@(posedge clk) disable iff (rst)
+      holdoff_expire && flight_count_reg != 2'd0 && !flight_reply_reg |-> !flight_held);
 
   // RESET
   a_quiet_in_reset :

@@ -63,6 +63,7 @@ module mst_tx_sched (
   localparam integer HOLDOFF_W = 5;
   localparam [HOLDOFF_W-1:0] HOLDOFF_CYCLES = 5'd16;  // engine and buffer time to drop a served request
   localparam integer COUNT_W = 8;
+  localparam integer REQUEST_KEY_W = 11;  // class, session, control kind
 
   // CONTROL REQUESTS ELIGIBLE FOR A PICK
   reg     [511:0] ctrl_wait_reg;  // prepared or sent, request not yet seen to fall
@@ -261,6 +262,45 @@ module mst_tx_sched (
   wire holdoff_expire = (holdoff_count_reg == {{(HOLDOFF_W - 1) {1'b0}}, 1'b1}) || (holdoff_load &&
       holdoff_count_reg != {HOLDOFF_W{1'b0}});
 
+  // FRAMES STARTED AND NOT YET REPORTED
+  // Events come in start order, and at most one more frame starts before the oldest is reported,
+  // so a count and the key of the latest start tell whether a newer frame is on the way.
+  reg [1:0] flight_count_reg;
+  reg [1:0] flight_class_reg;
+  reg [5:0] flight_session_reg;
+  reg [2:0] flight_ctrl_reg;
+  reg flight_reply_reg;  // ARP reply, which serves no request
+  wire start_reported = start_now && !prep_rst_reply_reg;  // reset replies have no event
+
+  // Keys are class, session and control kind, and the kind counts for control segments only.
+  function same_request;
+    input [REQUEST_KEY_W-1:0] key_a;
+    input [REQUEST_KEY_W-1:0] key_b;
+    begin
+      same_request = key_a[REQUEST_KEY_W-1:3] == key_b[REQUEST_KEY_W-1:3] &&
+          (key_a[REQUEST_KEY_W-1-:2] != MST_CLASS_CTRL || key_a[2:0] == key_b[2:0]);
+    end
+  endfunction
+
+  wire [REQUEST_KEY_W-1:0] event_key = {holdoff_load_class, bld_txe_session, bld_txe_ctrl};
+  wire [REQUEST_KEY_W-1:0] ctrl_issue_key = {MST_CLASS_CTRL, ctrl_cand_session_reg, ctrl_kind};
+  wire [REQUEST_KEY_W-1:0] retx_issue_key = {MST_CLASS_RETX, retx_cand_session_reg, 3'd0};
+  wire [REQUEST_KEY_W-1:0] host_issue_key = {MST_CLASS_HOST, host_fit_session_reg, 3'd0};
+  wire [REQUEST_KEY_W-1:0] prep_key = {prep_class_reg, prep_session_reg, prep_ctrl_reg};
+  wire [REQUEST_KEY_W-1:0] flight_key = {flight_class_reg, flight_session_reg, flight_ctrl_reg};
+
+  // A frame of the reported class and session that was issued after the reported frame owns the
+  // mask bit, so the event loads an empty count and leaves the bit to that frame's own event.
+  wire newer_ctrl_issue = issue_ctrl && same_request(ctrl_issue_key, event_key);
+  wire newer_retx_issue = issue_retx && same_request(retx_issue_key, event_key);
+  wire newer_host_issue = issue_host && same_request(host_issue_key, event_key);
+  wire prep_serves = prep_valid_reg && !prep_arp_reply_reg && !prep_rst_reply_reg;
+  wire newer_prepared = prep_serves && same_request(prep_key, event_key);
+  wire flight_newer = flight_count_reg == 2'd2 && !flight_reply_reg;  // started behind the reported
+  wire newer_started = flight_newer && same_request(flight_key, event_key);
+  wire event_superseded = newer_ctrl_issue || newer_retx_issue || newer_host_issue ||
+      newer_prepared || newer_started;
+
   // A new frame of the held class and session owns the mask bit from its issue on, so the
   // count of the older frame stops there, or its expiry would unmask the new frame in flight.
   wire holdoff_ctrl_match = holdoff_class_reg == MST_CLASS_CTRL &&
@@ -385,6 +425,11 @@ module mst_tx_sched (
       holdoff_class_reg     <= MST_CLASS_CTRL;
       holdoff_session_reg   <= 6'd0;
       holdoff_ctrl_reg      <= 3'd0;
+      flight_count_reg      <= 2'd0;
+      flight_class_reg      <= MST_CLASS_CTRL;
+      flight_session_reg    <= 6'd0;
+      flight_ctrl_reg       <= 3'd0;
+      flight_reply_reg      <= 1'b0;
     end else begin
       // candidates
       ctrl_cand_valid_reg   <= ctrl_pick_valid;
@@ -484,7 +529,7 @@ module mst_tx_sched (
 
       // holdoff
       if (holdoff_load) begin
-        holdoff_count_reg   <= HOLDOFF_CYCLES;
+        holdoff_count_reg   <= event_superseded ? {HOLDOFF_W{1'b0}} : HOLDOFF_CYCLES;
         holdoff_class_reg   <= holdoff_load_class;
         holdoff_session_reg <= holdoff_load_session;
         holdoff_ctrl_reg    <= holdoff_load_ctrl;
@@ -492,6 +537,19 @@ module mst_tx_sched (
         holdoff_count_reg <= {HOLDOFF_W{1'b0}};
       end else if (holdoff_count_reg != {HOLDOFF_W{1'b0}}) begin
         holdoff_count_reg <= holdoff_count_reg - {{(HOLDOFF_W - 1) {1'b0}}, 1'b1};
+      end
+
+      // frames in flight
+      if (start_reported && !holdoff_load) begin
+        flight_count_reg <= flight_count_reg + 2'd1;
+      end else if (holdoff_load && !start_reported) begin
+        flight_count_reg <= flight_count_reg - 2'd1;
+      end
+      if (start_reported) begin
+        flight_class_reg   <= prep_class_reg;
+        flight_session_reg <= prep_session_reg;
+        flight_ctrl_reg    <= prep_ctrl_reg;
+        flight_reply_reg   <= prep_arp_reply_reg;
       end
     end
   end

@@ -731,6 +731,65 @@ module tb_mst_tx_sched;
     run_words_max = 12;
   endtask
 
+  // The same case with the second raise swept across the first frame's event and the link held
+  // until that event, so the event meets the second frame prepared, being issued or not yet raised.
+  task automatic test_requeue_sweep(input bit retx, input int session, input int kind);
+    int cls = retx ? MST_CLASS_RETX : MST_CLASS_CTRL;
+    int ctrl = retx ? 0 : kind;
+    string name;
+
+    if (retx) name = $sformatf("retransmission of session %0d", session);
+    else name = $sformatf("control kind %0d of session %0d", kind, session);
+    run_words_min = 40;
+    run_words_max = 40;
+    for (int delay = 36; delay <= 52; delay++) begin
+      int first_start;
+      int first_prep;
+      int first_event;
+      int frames = 0;
+      int prepared = 0;
+      string label;
+
+      wait_quiet();
+      first_start = starts.size();
+      first_prep  = preps.size();
+      first_event = events.size();
+      if (retx) eng_retx_req[session] = 1;
+      else eng_ctrl_req[session*8+kind] = 1;
+      while (starts.size() == first_start) @(negedge clk);
+      force mtx_link_ready = 0;
+      wait_cycles(2);
+      withdraw_request(retx, session, kind);
+      fork
+        begin
+          wait_cycles(delay - 2);
+          if (retx) eng_retx_req[session] = 1;
+          else eng_ctrl_req[session*8+kind] = 1;
+        end
+        begin
+          while (events.size() == first_event) @(negedge clk);
+          wait_cycles(2);
+          release mtx_link_ready;
+        end
+      join
+      wait_quiet();
+
+      for (int i = first_start; i < starts.size(); i++) begin
+        if (starts[i].cls == cls && starts[i].session == session && starts[i].ctrl == ctrl)
+          frames++;
+      end
+      for (int i = first_prep; i < preps.size(); i++) begin
+        if (preps[i].cls == cls && preps[i].session == session && preps[i].ctrl == ctrl) prepared++;
+      end
+      label = $sformatf("%s, raised again %0d edges after its start", name, delay);
+      check_eq({label, ": frames started"}, frames, 2);
+      check_eq({label, ": frames prepared"}, prepared, 2);
+      check_eq({label, ": frames started in all"}, starts.size() - first_start, frames);
+    end
+    run_words_min = 7;
+    run_words_max = 12;
+  endtask
+
   task automatic random_traffic(input int cycles);
     drop_enable = 1;
     repeat (cycles) begin
@@ -813,6 +872,8 @@ module tb_mst_tx_sched;
     if ($test$plusargs("REQUEUE_BEFORE_EVENT")) begin
       test_requeue_before_event(1, 26, 0);
       test_requeue_before_event(0, 27, MST_CTRL_ACK);
+      test_requeue_sweep(1, 26, 0);
+      test_requeue_sweep(0, 27, MST_CTRL_ACK);
       finish_test("tb_mst_tx_sched requeue before the event");
     end
 
