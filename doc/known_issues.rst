@@ -26,24 +26,6 @@ and reports it if one starts to pass.
   frames, where the engine's SRTT stands well above the model's. The
   estimator itself is bit-exact in ``test-rtt_est`` and
   ``test-top-rtt-estimator``. No test target is listed for it.
-* ``test-tx_sched-requeue``: the scheduler sends a retransmission or a
-  control segment twice when its request is withdrawn while the frame is
-  sent and raised again before that frame's transmit event. The scheduler
-  prepares a second frame for the new request, as it should, but the first
-  frame's event then loads the 16-cycle holdoff for the same class and
-  session. Its expiry clears the second frame's wait mask while that frame
-  is still being sent (40 words in the test), and with the request still up
-  a third frame is prepared and started on the edge of the second frame's
-  event. The testbench's engine model clears a request only on the event of
-  a frame started for its latest raise, so it expects two frames. The
-  holdoff stops for a frame of its class and session issued after the load,
-  which ended the duplicate host segment that ``test-tx_sched-seed2`` found,
-  but not for one issued before it. Host segments cannot meet this case,
-  because the retransmit buffer keeps a segment pinned until its event.
-  Whether the session engine can withdraw and raise a request within one
-  frame was not checked at the top level.
-* ``test-tx_sched-requeue-seed2``: the same case with seed 2.
-* ``test-tx_sched-requeue-seed3``: the same case with seed 3.
 
 Failing under Verilator only
 ----------------------------
@@ -296,6 +278,10 @@ Unrun checks
 * The send MSS session register is checked by a unit test only
   (``test-session_table``). The send MSS check itself is also run at the top
   level by ``test-top-host-mss``.
+* A request withdrawn and raised again before its frame's transmit event is
+  tested in the scheduler's unit test only (``test-tx_sched-requeue``).
+  Whether the session engine does this within one frame was not checked at
+  the top level.
 * The no-speculation build of order control and the patcher is proved equal
   to its RTL (``make equiv-nospec``) but has not been laid out.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the

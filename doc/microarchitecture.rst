@@ -376,9 +376,19 @@ A host segment's transmit event waits while the list sequencer finishes an
 update, at most two cycles, so ``rtb_host_pending`` can still show the old
 head for three cycles after the event. The scheduler keeps a served host
 session masked until its pending flag falls or 16 cycles pass, which covers
-this. The count belongs to the frame whose event loaded it. When a new frame
-of the same class and session is prepared before the count ends, the count
-stops, so the mask keeps the new frame masked until its own event.
+this. The mask bit of a request belongs to the latest frame issued for it,
+and only that frame's event may start the count:
+
+* When a new frame of the same class and session (and control kind) is
+  prepared before the count ends, the count stops.
+* An event that finds a newer frame of its class and session already being
+  issued, prepared or started loads no count. This happens when a request is
+  withdrawn and raised again while its frame is sent.
+
+The scheduler tells the started case from a count of the frames it has
+started and not yet seen reported, and the key of the latest one. Events come
+in start order and at most two such frames are outstanding, which the bound
+checker asserts. Either way the new frame stays masked until its own event.
 
 Retransmit buffer inputs
 ------------------------

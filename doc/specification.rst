@@ -391,6 +391,11 @@ frame therefore never unpins the frame on the wire, and an ACK that covers a
 segment while its retransmission streams frees the blocks only after that
 frame has ended. The frame is sent whole and identical to the original.
 
+The session engine asks for a retransmission or a control segment by raising
+a request, and the scheduler sends one frame for each raise. A request that
+is withdrawn and raised again before the transmit event of its frame gets
+exactly one more frame (``test-tx_sched-requeue``).
+
 A session reset (an accepted RST or a host abort) flushes the session's
 segments. Everything the buffer accepted up to the reset's edge leaves the
 session's lists at once and returns its blocks in the background, at the

@@ -1111,9 +1111,11 @@ test-instr_trace        6,000 reads at random, most of them one to four entries 
 test-tx_sched-requeue   a retransmit request and an ACK request withdrawn while their 40-word
                         frame is sent and raised again before its transmit event. Each raise must
                         get exactly one frame, the second prepared before the first frame's event,
-                        and no third frame may be prepared. The case runs in its own target, apart
-                        from ``test-tx_sched``, and fails on the current RTL (Known issues,
-                        "Failing tests")
+                        and no third frame may be prepared. The second raise is then swept over
+                        17 edges around the first frame's event with the link held until that
+                        event, so the event meets the second frame started, prepared, being issued
+                        or not yet raised. The case runs in its own target, apart from
+                        ``test-tx_sched``
 ======================  ===========================================================================
 
 The DMA driver of ``test-rtx_buf`` behaves as the DMA does under either
