@@ -153,7 +153,7 @@ mst_mac_tx         34 to 72     43 to 92                32 to 97    36 to 74
 mst_mac_rx         38 to 81     39 to 81                35 to 87    37 to 81
 mst_axil_regs      46 to 93     47 to 95                42 to 100   46 to 95
 mst_dma            69 to 140    75 to 152               65 to 160   78 to 166
-mst_tx_sched       48 to 97     67 to 141               44 to 149   62 to 127
+mst_tx_sched       48 to 97     67 to 141               44 to 149   65 to 139
 mst_frame_builder  72 to 143    -                       68 to 151   77 to 156
 mst_tcp_engine     187 to 370   176 to 350, 128 to 260  121 to 389  149 to 296
 mst_session_table  133 to 266   123 to 249              117 to 280  130 to 248
@@ -254,7 +254,7 @@ mst_mac_tx         1,929   239        258.4      3           ``pnr-mst_mac_tx``
 mst_mac_rx         2,196   378        311.4      21          ``pnr-mst_mac_rx``
 mst_axil_regs      3,298   774        453.4      953         ``pnr-mst_axil_regs``
 mst_dma            14,086  3,613      2,025.8    32          ``pnr-mst_dma``
-mst_tx_sched       7,825   864        930.6      24          ``pnr-mst_tx_sched``
+mst_tx_sched       7,960   878        935.6      33          ``pnr-mst_tx_sched``
 mst_frame_builder  12,383  2,286      1,710.6    16          ``pnr-mst_frame_builder``
 mst_tcp_engine     73,528  15,994     14,916.1   50          ``pnr-mst_tcp_engine``
 mst_session_table  71,034  14,231     10,139.6   3           ``pnr-mst_session_table``
@@ -329,8 +329,9 @@ settings each run used. Cells after layout count standard cells without
 fill and taps, as ``syn/figures.py`` prints them. The tree column gives how
 far the unit's own clock tree lies outside the port clock latency of its
 run, later at WC or earlier at BC, which the check holds against the slack.
-The RTL of every row is that of ``46a7216``. Of the units, only the
-transmit scheduler changed after ``8f05655``, and it was laid out again.
+The RTL of every row but the transmit scheduler's is that of ``46a7216``.
+The scheduler's holdoff changed after that, and it was laid out again on
+``83e932c``.
 
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 block                    synthesized  after    setup WC  setup BC  hold WC  hold BC  unrouted  DRC  tree        equal    commit
@@ -339,7 +340,7 @@ mst_mac_tx               1,929        2,349    224.3     1,261.3   24.6     16.2
 mst_mac_rx               2,196        2,583    220.6     1,303.1   21.1     11.9     0         0    within      yes      ``8f05655``
 mst_axil_regs            3,298        5,166    715.6     806.5     36.2     18.9     0         0    within      yes      ``8f05655``
 mst_dma                  14,086       19,842   85.9      550.3     41.3     10.5     0         0    6.5 late    yes      ``8f05655``
-mst_tx_sched             7,825        9,819    77.1      498.1     24.9     20.8     0         0    within      yes      ``46a7216``
+mst_tx_sched             7,960        10,450   63.1      483.7     29.0     17.8     0         0    within      yes      ``83e932c``
 mst_frame_builder        12,383       19,814   37.0      473.1     20.1     13.7     0         0    4.8 late    yes      ``be9a860``
 mst_tcp_engine           73,528       113,510  3.6       393.9     34.9     3.2      0         0    within      yes      ``8f05655``
 mst_session_table        71,034       103,909  121.9     840.1     49.9     11.4     0         0    within      yes      ``c34c07f``
@@ -402,7 +403,7 @@ mst_mac_tx         2,677         556           20.8 %  2,349        228         
 mst_mac_rx         3,289         886           26.9 %  2,583        197           7.6 %
 mst_axil_regs      5,896         1,477         25.1 %  5,166        744           14.4 %
 mst_dma            24,364        8,793         36.1 %  19,842       4,229         21.3 %
-mst_tx_sched       13,363        4,313         32.3 %  9,819        953           9.7 %
+mst_tx_sched       13,363        4,313         32.3 %  10,450       1,415         13.5 %
 mst_frame_builder  29,031        12,304        42.4 %  19,814       3,116         15.7 %
 mst_tcp_engine     119,988       36,073        30.1 %  113,510      30,397        26.8 %
 mst_session_table  95,205        14,461        15.2 %  103,909      23,796        22.9 %
