@@ -82,10 +82,23 @@ module mst_rtt_est #(
 
   // STAGE 3: TIMEOUT AND CLAMP
   wire [RTTVAR_W-1:0] variance_term = (out_rttvar < GRANULE) ? GRANULE : out_rttvar;
-  wire [TICK_W:0] rto_sum = {{(TICK_W + 1 - SRTT_W + SRTT_FRAC) {1'b0}}, out_srtt[SRTT_W-1:SRTT_FRAC]}
-                          + {{(TICK_W + 1 - RTTVAR_W) {1'b0}}, variance_term};
-  wire [TICK_W-1:0] rto_high = (rto_sum > {1'b0, cfg_rto_max}) ? cfg_rto_max : rto_sum[TICK_W-1:0];
-  wire [TICK_W-1:0] rto_clamped = (rto_high < cfg_rto_min) ? cfg_rto_min : rto_high;
+  wire [TICK_W+1:0] srtt_term = {
+    {(TICK_W + 2 - SRTT_W + SRTT_FRAC) {1'b0}}, out_srtt[SRTT_W-1:SRTT_FRAC]
+  };
+  wire [TICK_W+1:0] variance_wide = {{(TICK_W + 2 - RTTVAR_W) {1'b0}}, variance_term};
+  wire [TICK_W-1:0] rto_sum = srtt_term[TICK_W-1:0] + variance_wide[TICK_W-1:0];
+
+  // Each bound is tested by a sum of three rows of its own, beside the RTO sum and not behind it,
+  // so that the clamp adds only a select to the adders. Only the sign bit of each difference is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TICK_W+1:0] above_max = srtt_term + variance_wide + {2'b11, ~cfg_rto_max};
+  wire [TICK_W+1:0] below_min = srtt_term + variance_wide + {2'b11, ~cfg_rto_min} + 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire over_max = !above_max[TICK_W+1];
+  wire under_min = below_min[TICK_W+1];
+  wire max_under_min = cfg_rto_max < cfg_rto_min;
+  wire [TICK_W-1:0] rto_clamped = over_max ? (max_under_min ? cfg_rto_min : cfg_rto_max) :
+                                  under_min ? cfg_rto_min : rto_sum;
 
   always @(posedge clk) begin
     if (rst) begin
