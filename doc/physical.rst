@@ -547,9 +547,10 @@ Both are in the RTL, so the layout was not run a second time.
 Gate-level checks
 -----------------
 
-``make gate`` passed on ``0cf5e6a``, whose RTL is the current one, with the
-whole-block netlist of the synthesis row below. It had passed on ``ccea95d``
-as well. Every register and every macro word of a netlist starts
+``make gate`` passed on ``1543c49``, the current RTL, with the whole-block
+netlist that the port clock gives (see the whole block below). It had passed
+on ``ccea95d``, ``0cf5e6a`` and ``8052f9b`` with the earlier constraints as
+well. Every register and every macro word of a netlist starts
 unknown, because the kit's cell models and our macro models have no initial
 values.
 
@@ -568,15 +569,13 @@ values.
 * ``gate-top`` runs ``order_conservative`` on the whole-block netlist with
   the top-level testbench and its pcap checks. It passed with 64 good
   frames sent, 56 order frames, no checksum, length or decimal error and
-  no retransmission flagged, in about 70 seconds.
+  no retransmission flagged.
 
 What was not run
 ----------------
 
 * Layout of the whole block.
 * The equivalence proof of the whole-block netlist against its RTL.
-* ``make synth-mst_toe`` and ``make gate`` with the port clock. The figures
-  of the whole block below were taken with the earlier constraints.
 * The synthesis path reports above with the port clock.
 * A second layout of the retransmit buffer and a third of the template
   store, whose misses are in the RTL, and the proofs of those two layouts.
@@ -587,19 +586,31 @@ What was not run
 Whole block
 -----------
 
-``make synth-mst_toe`` synthesizes the whole top at full size with the same
-libraries and constraints and without any timing exception. On ``ccea95d``,
-with the RFC 6528 ISS, silly-window avoidance, the whole-MAC commit and the
-DMA's eight write bursts, it gave 453,369 cells, 90,611 of them registers,
-and an area of 278,354.8 um2. It met the 2,560 ps clock with 26 ps to spare
-by synthesis's estimate of the layout, and ``make gate`` passed on that
-netlist. On ``0cf5e6a``, with the registered inputs of the retransmit buffer,
-the ARP staging rule and the DMA's handling of a cut receive entry, it gave
-453,945 cells, 90,773 of them registers, and an area of 278,424.5 um2, and
-met the clock with 10 ps to spare by the same estimate. ``make gate`` passed
-on that netlist too. Both runs predate the unit splits and the port clock.
-The run on the split RTL is given at the end of this note. The block holds 100
-macros:
+``make synth-mst_toe`` synthesizes the whole top at full size with the
+libraries and constraints of the units and without any timing exception.
+The whole block has no entry in the latency table, so its ports stay at the
+ideal edge of ``clk_port``. On ``1543c49``, the current RTL, it meets the
+clock by synthesis's estimate of the layout.
+
+=======================================  =============  =================
+figure                                   value          target
+=======================================  =============  =================
+cells                                    481,355        ``synth-mst_toe``
+registers                                97,310         ``synth-mst_toe``
+area, macros included                    282,483.0 um2  ``synth-mst_toe``
+macros                                   100            ``synth-mst_toe``
+slack by the layout estimate             36 ps          ``synth-mst_toe``
+worst path of the path report            -442.3 ps      ``synth-mst_toe``
+total negative slack of the path report  -420,469 ps    ``synth-mst_toe``
+gate-level checks                        passed         ``gate``
+=======================================  =============  =================
+
+``make gate`` runs ``synth-mst_toe`` first, and the figures above come from
+that run, whose netlist the gate-level checks then took. Every control
+output was known after reset, and ``order_conservative`` sent 64 good
+frames, 56 of them orders, with no checksum, length or decimal error and no
+retransmission flagged. The macros have not changed since the memory
+rework:
 
 ======================  =====  ==========
 macro                   count  area (um2)
@@ -609,44 +620,110 @@ macro                   count  area (um2)
 ``fakeregfile_64x64``   26     5,962.4
 ======================  =====  ==========
 
-The raw path report of the whole block gives -609.1 ps, from the cursor of
-the receive parser's option parser to its timestamp value
-(``u_rx_parser.u_opts.cursor_reg`` to ``tsval_reg``). It is taken before any
-repair, with wires estimated from fan-out. The same unit alone shows
--218.7 ps in that report and meets setup with 403.9 ps in layout (see the
-synthesis path reports above). The whole block has not been laid out, so its
-timing rests on the estimate.
+Which report decides
+~~~~~~~~~~~~~~~~~~~~
 
-Earlier runs of the same target follow. With the memory rework, before the order event and record changes were merged, it gave
-425,129 cells, 86,624 of them registers, and an area of 274,594.9 um2, and
-met the 2,560 ps clock with 31 ps to spare by synthesis's estimate of the
-layout, with the same 100 macros. ``make gate`` passed on that netlist.
+Synthesis times the same netlist twice. The layout estimate
+(``estimate.txt``, and the result line that ``make synth`` checks) adds
+what placement and repair will add: wire loads from a rough placement, the
+clock tree, buffer trees on nets of high fan-out and buffers at the ports.
+The path report (``timing.txt`` and ``results.txt``) times the netlist
+before any repair, with ideal clocks and wire loads by fan-out alone. There
+an unbuffered net of some 40 to 90 sinks costs 150 to 310 ps, and the worst
+paths are those that cross two or more such nets.
 
-After that merge, which brought the order event and record changes, the
-same target gave 443,225 cells, 91,124 of them registers, and an area of
-277,462.1 um2, and missed the clock by 40 ps by the estimate. The two
-gate-level simulations were run by hand on that netlist with the same
-sources and passed: every control output was known after reset, and
-``order_conservative`` sent 64 good frames with no checksum, length or
-decimal error.
+We let the estimate decide, because it times the netlist as repair will
+leave it, and because it is the figure that the target checks. The path
+report is read for paths that are late by their depth rather than by their
+fan-out. The estimate is not a layout either. Of the units in the tables
+above whose estimate was within 100 ps of the clock, the worst setup slack
+at WC after layout came out below the estimate in the TCP engine (by 46 ps)
+and the instrumentation (by 17 ps), and above it in every other unit but the
+retransmit buffer, whose miss is on a reset path that synthesis does not
+time. The whole block has not been laid out.
 
-With those changes the latest path ran inside order control, from
-the slot registers (``start_tag_reg``, ``session_reg``) through the push
-lanes and write positions of the order event queue to its memory. We now
-register the event lanes and data once before the queue and count the staged
-events in the ready rule. The same target then meets the clock, and the
-latest path moves to the TCP engine's RTT estimator:
+Path report
+~~~~~~~~~~~
 
-==========================  ========  =========  =========  ==========
-RTL                         cells     registers  area       slack (ps)
-==========================  ========  =========  =========  ==========
-without event input stage   425,346   84,286     274,505.2  -1
-with event input stage      423,956   84,498     274,299.2  52
-``ccea95d``                 453,369   90,611     278,354.8  26
-``0cf5e6a`` (current RTL)   453,945   90,773     278,424.5  10
-==========================  ========  =========  =========  ==========
+The worst path of the report on ``1543c49`` lies in the retransmit buffer's
+lists. It runs from the session of an acknowledgement, through the read of
+that session's list state and a 32-bit sequence compare, to
+``u_rtx_buf.u_lists.release_due_reg``. Synthesis merged the session register
+with another of equal value, so the report names the RTT estimator's tag
+register (``u_tcp_engine.u_rtt.u_rtt_est.out_srtt_tag``) as the start. Four
+nets of 38 to 62 sinks take 650 ps of the path before repair. The retransmit
+buffer's own layout (``8f05655``) had its latest setup path elsewhere, from
+``rst_bus``, so this path was faster there once repaired. We left it as it
+is, because the estimate meets on it.
 
-Every row was measured by ``make synth-mst_toe``.
+The ISS hash round (``u_tcp_engine.u_intake.u_iss_hash.step_reg`` to
+``m_hash``), which led the report on ``8052f9b`` at -517.7 ps, is no longer
+among the four worst endpoints of the report, and the hash unit was not
+changed. On ``4185f73`` the report's worst path ran in order control, from a
+slot's session register to the status queue
+(``u_order_ctrl.u_report.u_status.mem_reg``), at -371.6 ps.
+
+Port clock and the RTT estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the port clock, the RTL of ``8052f9b`` (unchanged up to ``4185f73``)
+missed the clock by 142 ps by the estimate, where the earlier constraints
+had given 26 ps to spare. Run again on that RTL with the earlier constraint
+file (``SYN_SDC``), the same target gave the figures of ``8052f9b`` exactly,
+so the difference comes from the constraints alone. The netlist changed with
+them, and the latest path moved to the RTO stage of the RTT estimator
+(``u_rtt_est.out_rttvar`` to ``out_rto``).
+
+That stage added SRTT/8 and the variance term, compared the sum with
+``RTO_MAX``, and then compared the result with ``RTO_MIN``. Synthesis built
+the add as a chain of full adders, which took about 1.4 ns, and the two
+compares and selects behind it took 0.8 ns. Each bound is now tested by a
+sum of three rows of its own (the sign of SRTT/8 + variance - bound), beside
+the RTO sum, so the clamp adds only a select behind the adders. The
+function is unchanged, and the old and new module were proved equal with
+Yosys's ``equiv_induct``, run by hand.
+
+``test-rtt_est`` and ``test-tcp_engine``, each with three seeds,
+``test-top-rtt-estimator``, ``test-top-rto-resend``,
+``test-top-open-close`` and ``test-top-iss-rfc6528`` passed on the change,
+as did ``make lint-default`` and ``make elab-default``. The first synthesis
+after it met the clock, so no second attempt was needed. The latest path by
+the estimate is now the SRTT update of the estimator's first stage, through
+the read of the session's SRTT into ``u_rtt_est.s1_srtt_reg``.
+
+Earlier runs
+~~~~~~~~~~~~
+
+Every row was measured by ``make synth-mst_toe``. The rows up to
+``8052f9b`` used the earlier constraints, whose ports were timed against
+``clk``. Slacks are in picoseconds, and figures the earlier notes did not
+keep are marked n/a.
+
+=============================================  ========  =========  =========  ========  ===========
+RTL                                            cells     registers  area       estimate  path report
+=============================================  ========  =========  =========  ========  ===========
+memory rework, before the order event merge    425,129   86,624     274,594.9  31        n/a
+after the order event merge                    443,225   91,124     277,462.1  -40       n/a
+without the event input stage                  425,346   84,286     274,505.2  -1        n/a
+with the event input stage                     423,956   84,498     274,299.2  52        n/a
+``ccea95d``                                    453,369   90,611     278,354.8  26        n/a
+``0cf5e6a``                                    453,945   90,773     278,424.5  10        n/a
+``8052f9b`` (split RTL)                        480,886   97,311     282,411.4  26        -517.7
+``4185f73`` (port clock)                       481,969   97,310     282,465.2  -142      -371.6
+``1543c49`` (port clock, RTO clamp)            481,355   97,310     282,483.0  36        -442.3
+=============================================  ========  =========  =========  ========  ===========
+
+After the order event merge the latest path ran inside order control, from
+the slot registers through the push lanes of the order event queue to its
+memory, and registering the event lanes once before the queue closed it.
+The RTL of ``ccea95d`` added the RFC 6528 ISS, silly-window avoidance, the
+whole-MAC commit and the DMA's eight write bursts, and that of ``0cf5e6a``
+the registered inputs of the retransmit buffer, the ARP staging rule and the
+DMA's handling of a cut receive entry. The 6,500 more registers of
+``8052f9b`` are mostly the three 32-bit host counts of each session. A path
+report of the whole block before the unit splits gave -609.1 ps, from the
+cursor of the receive parser's option parser to its timestamp value
+(``u_rx_parser.u_opts.cursor_reg`` to ``tsval_reg``).
 
 Split proofs
 ~~~~~~~~~~~~
@@ -675,20 +752,3 @@ mst_tcp_engine     no answer in either form             (known issues)
 The TCP engine's split also removed two redundant registers and moved three
 RAMs into a submodule, and no comparison across it ended with an answer.
 The known issues give each attempt.
-
-Whole block on the current RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth-mst_toe`` on ``8052f9b``, with the split RTL and the earlier
-constraints, gave
-480,886 cells, 97,311 of them registers, and an area of 282,411.4 um2, and
-met the clock with 26 ps to spare by synthesis's estimate of the layout. The
-6,500 more registers than before are mostly the three 32-bit host counts of
-each session. Its raw path report, taken before any repair, gives -517.7 ps
-on the ISS hash round of the TCP engine
-(``u_tcp_engine.u_intake.u_iss_hash.step_reg`` to ``m_hash``): a select net
-with a fan-out of 88 takes 312 ps unbuffered, and a chain of about 40 cells
-follows. The engine's own layout repairs that net and meets setup at WC with
-3.6 ps. ``make gate`` passed on the same netlist: every control output was
-known after reset, and ``order_conservative`` sent 64 good frames with no
-checksum, length or decimal error.

@@ -114,7 +114,7 @@ Every figure names the make target that measured it.
 | tests | `test` | 230 tests (147 unit, 83 top-level), with every unit checker bound at the top level. The whole suite passed in `.ci/run` on `f086618` (138 tests); the 92 unit test runs added after it (every unit test with three seeds) passed when run on their own, on the current RTL | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
 | line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches with 80 of 80 cover points hit, measured on `149a9a6`, before the bus reset, split and scheduler changes; not rerun in full on the current RTL (listed) | 90 % over every test, every cover point hit |
-| synthesis of the whole block, slow corner | `synth-mst_toe` | 480,886 cells (97,311 registers), 282,411.4 um2, met with 26 ps to spare by the layout estimate; the raw path report, before repair, gives -517.7 ps on the ISS hash round, which the engine's own layout meets | meet 2.56 ns |
+| synthesis of the whole block, slow corner, ports on the virtual clock | `synth-mst_toe` | 481,355 cells (97,310 registers), 282,483.0 um2, met with 36 ps to spare by the layout estimate, which decides; the path report before repair gives -442.3 ps in the retransmit buffer's lists, where four unbuffered nets of 38 to 62 sinks take 650 ps (Physical design, Whole block) | meet 2.56 ns |
 | layout of every unit, WC and BC, ports on a virtual clock with each unit's tree latency | `pnr-<unit>`, `pnr-nospec-<unit>` | 15 of 17 units and both no-speculation builds routed with no DRC and no negative slack, each proved equal to its RTL; the retransmit buffer misses setup at WC by 97.3 ps and hold at BC by 156.5 ps, and the template store hold at BC by 26.6 ps (listed, both need RTL changes); hold buffers fell in 15 of 17 units and rose in the session table and the template store, from 54.5 % to 21.8 % of the retransmit buffer's cells | every unit |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of the current RTL: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, each passed when run on the current RTL of its unit; the RX FIFO's delivery checks are now proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
