@@ -7,6 +7,7 @@ module mst_tmpl_store_chk (
     input wire         template_reg_ack,
     input wire         template_reg_err,
     input wire         bld_tpl_rd_en,
+    input wire [255:0] tpl_rd_data,
     input wire [  3:0] state_reg,
     input wire         ram_en,
     input wire         ram_we,
@@ -30,6 +31,12 @@ module mst_tmpl_store_chk (
   a_builder_reads :
   assert property (@(posedge clk) disable iff (rst) bld_tpl_rd_en |-> ram_en && !ram_we);
 
+  // ROWS HELD BETWEEN READS
+  a_row_changes_after_read :
+  assert property (@(posedge clk) disable iff (rst)
+      !$isunknown($past(tpl_rd_data)) && tpl_rd_data != $past(tpl_rd_data) |->
+      $past(bld_tpl_rd_en, 2));
+
   // VALID ONLY SET BY A COMMIT
   a_valid_from_commit :
   assert property (@(posedge clk) disable iff (rst) $countones(
@@ -50,6 +57,7 @@ bind mst_tmpl_store mst_tmpl_store_chk u_chk (
     .template_reg_ack(template_reg_ack),
     .template_reg_err(template_reg_err),
     .bld_tpl_rd_en   (bld_tpl_rd_en),
+    .tpl_rd_data     (tpl_rd_data),
     .state_reg       (state_reg),
     .ram_en          (ram_en),
     .ram_we          (ram_we),

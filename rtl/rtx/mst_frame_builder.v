@@ -164,6 +164,7 @@ module mst_frame_builder (
 
   localparam integer RTB_PAY_LAT = 4;
   localparam [MST_WORD_IDX_W-1:0] WORD_AFTER_START = 8'd2;  // words 0 and 1 come from the start
+  localparam [MST_WORD_IDX_W-1:0] ROW_LEAD = 8'd2;  // row read to its first chunk
 
   // PREPARED FRAME
   wire        prep_idle;
@@ -410,10 +411,9 @@ module mst_frame_builder (
   wire loading = run_active_reg && !(pt_abort && !drain_valid);
   wire is_last = layout_valid_reg && word_index_reg == last_index_reg;
   wire [MST_WORD_IDX_W-1:0] pay_rel = word_index_reg - pay_first_word_reg;
-  wire [MST_WORD_IDX_W-1:0] pay_rel_next = pay_rel + 1'b1;
+  wire [MST_WORD_IDX_W-1:0] pay_rel_next = pay_rel + ROW_LEAD;  // word whose row is read now
   wire in_payload = layout_valid_reg && has_payload_reg && word_index_reg >= pay_first_word_reg;
   wire at_first_payload = in_payload && word_index_reg == pay_first_word_reg;
-  reg [255:0] row_reg;
   reg [47:0] prev_chunk_reg;
   reg [63:0] chunk;
   reg [63:0] word_data;
@@ -425,10 +425,8 @@ module mst_frame_builder (
   always @(*) begin
     if (!run_order_reg) begin
       chunk = rtb_pay_valid ? rtb_pay_data : 64'd0;
-    end else if (pay_rel[1:0] == 2'd0) begin
-      chunk = tpl_rd_data[63:0];
     end else begin
-      chunk = row_reg[{pay_rel[1:0], 6'd0}+:64];
+      chunk = tpl_rd_data[{pay_rel[1:0], 6'd0}+:64];
     end
 
     if (!in_payload) begin
@@ -445,10 +443,11 @@ module mst_frame_builder (
   end
 
   // PAYLOAD FETCH
-  // Template rows are read one cycle before their first chunk is sent. The buffer stream is
-  // started RTB_PAY_LAT cycles before the first payload word.
+  // Template rows are read two cycles before their first chunk is sent, because the store
+  // registers its read data, and the row stays on tpl_rd_data until the next row replaces it.
+  // The buffer stream is started RTB_PAY_LAT cycles before the first payload word.
   assign bld_tpl_rd_en = run_active_reg && run_order_reg && layout_valid_reg && has_payload_reg &&
-      word_index_reg + 1'b1 >= pay_first_word_reg && pay_rel_next[1:0] == 2'd0 &&
+      word_index_reg + ROW_LEAD >= pay_first_word_reg && pay_rel_next[1:0] == 2'd0 &&
       {pay_rel_next, 3'd0} < run_len_reg && !pt_abort;
   assign bld_tpl_rd_addr = {run_session_reg, run_tmpl_reg, pay_rel_next[4:2]};
   // The first payload word can be word 6, so the stream may have to start in the layout cycle,
@@ -666,9 +665,6 @@ module mst_frame_builder (
 
     if (in_payload) begin
       prev_chunk_reg <= chunk[63:16];
-      if (pay_rel[1:0] == 2'd0) begin
-        row_reg <= tpl_rd_data;
-      end
     end
   end
 

@@ -269,7 +269,22 @@ module mst_tmpl_store (
       .rdata(ram_rdata)
   );
 
-  assign tpl_rd_data = ram_rdata;
+  // BUILDER ROW REGISTER
+  // Builder rows leave through a register loaded on the edge after each builder read and held
+  // until the next one. Read data straight from the macros cannot meet the output hold time.
+  reg                 bld_read_reg;
+  reg [MST_ROW_W-1:0] bld_row_reg;
+
+  always @(posedge clk) begin
+    if (rst) bld_read_reg <= 1'b0;
+    else bld_read_reg <= bld_tpl_rd_en;
+  end
+
+  always @(posedge clk) begin
+    if (bld_read_reg) bld_row_reg <= ram_rdata;
+  end
+
+  assign tpl_rd_data = bld_row_reg;
 
   // METADATA
   // The commit writes the copy that reads do not use in ST_META and turns reads over to it on

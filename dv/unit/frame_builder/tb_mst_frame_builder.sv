@@ -78,6 +78,8 @@ module tb_mst_frame_builder;
   wire bld_tpl_rd_en;
   wire [11:0] bld_tpl_rd_addr;
   logic [255:0] tpl_rd_data;
+  logic tpl_read = 1'b0;
+  logic [255:0] tpl_macro_row;
   wire [5:0] bld_sqa_session;
   wire [31:0] sqa_snd_nxt;
   wire [5:0] bld_stb_session;
@@ -250,11 +252,14 @@ module tb_mst_frame_builder;
     eng_rst_reply     <= st_rst_reply[bld_eng_session];
     eng_rst_ack_form  <= st_rst_ack_form[bld_eng_session];
     eng_rst_seq       <= st_rst_seq[bld_eng_session];
+    // template store: the macro on the read edge, its row register on the next one
+    tpl_read <= bld_tpl_rd_en;
     if (bld_tpl_rd_en) begin
       for (int i = 0; i < 32; i++) begin
-        tpl_rd_data[8*i+:8] <= tpl_bytes[bld_tpl_rd_addr[11:6]][bld_tpl_rd_addr[5:3]][32*bld_tpl_rd_addr[2:0]+i];
+        tpl_macro_row[8*i+:8] <= tpl_bytes[bld_tpl_rd_addr[11:6]][bld_tpl_rd_addr[5:3]][32*bld_tpl_rd_addr[2:0]+i];
       end
     end
+    if (tpl_read) tpl_rd_data <= tpl_macro_row;
   end
 
   logic ts_hold = 0;
@@ -781,6 +786,8 @@ module tb_mst_frame_builder;
   int lane4_frames = 0;
   int ts_frames = 0;
   int zero_sum_frames = 0;
+  int early_payload_frames = 0;  // order payload from word 6, first row read at word 4
+  int early_one_row_frames = 0;
   int kind_count[8];
   int cls_count[4];
 
@@ -884,6 +891,10 @@ module tb_mst_frame_builder;
               if (cur.order) check_eq("order TCP sum", bld_tcp_sum, cur.tcp_sum);
               frames_checked++;
               if (cur.order) order_frames++;
+              if (cur.order && cur.len != 0 && cur.payload_pos / 8 == 6) begin
+                early_payload_frames++;
+                if (cur.len <= 32) early_one_row_frames++;
+              end
               cls_count[cur.cls]++;
               if (cur.lane4) lane4_frames++;
               if (cur.bytes[12] == 8'h81) vlan_frames++;
@@ -1338,6 +1349,7 @@ module tb_mst_frame_builder;
     if (late_aborts == 0) fail("no abort in the cycle after the last word");
     if (pt_latency == 0 && first_aborts == 0) fail("no abort on the first word");
     if (zero_sum_frames == 0) fail("no zero-checksum frame was sent");
+    if (early_one_row_frames == 0) fail("no one-row order payload from word 6");
     if (seg_starts == 0 || seg_cancels == 0) fail("no segment frame start or cancel reported");
     if (started_q.size() != 0 || end_q.size() != 0) fail("frames left unfinished");
     $display(
@@ -1351,6 +1363,8 @@ module tb_mst_frame_builder;
     $display("aborts after the last word %0d, on the first word %0d, FIN retransmits %0d, first FINs after a close %0d",
              late_aborts, first_aborts, fin_retransmits, fin_first_closing);
     $display("SYN and SYN-ACK without window scale %0d", wscale_omitted);
+    $display("order payloads from word 6 %0d, of one row %0d", early_payload_frames,
+             early_one_row_frames);
     $display("segment frames started %0d, cancelled %0d", seg_starts, seg_cancels);
     $display("resets: abort form %0d, SEQ=SEG.ACK %0d, SEQ 0 with ACK %0d", rst_forms[0],
              rst_forms[1], rst_forms[2]);

@@ -284,18 +284,40 @@ module tb_mst_tmpl_store;
     end
   endtask
 
-  // Builder reads every row through its own port while the host may be busy.
+  task automatic check_row(input string what, input int r, input tmpl_t t);
+    for (int k = 0; k < 32; k++) begin
+      check($sformatf("%s row %0d byte %0d", what, r, k), tpl_rd_data[k*8+:8], t.payload[r*32+k]);
+    end
+  endtask
+
+  // BUILDER ROW PORT
+  // A row read on edge k is on tpl_rd_data from edge k+1 on and stays there until the next
+  // read replaces it, also while the host reads the macros.
   task automatic check_rows(input int index, input tmpl_t t);
+    logic [255:0] held;
+    logic [ 31:0] rdata;
     for (int r = 0; r < 8; r++) begin
       @(negedge clk);
+      held            = tpl_rd_data;
       bld_tpl_rd_en   = 1'b1;
       bld_tpl_rd_addr = 12'(index * 8 + r);
       @(negedge clk);
       bld_tpl_rd_en = 1'b0;
-      for (int k = 0; k < 32; k++) begin
-        check($sformatf("row %0d byte %0d", r, k), tpl_rd_data[k*8+:8], t.payload[r*32+k]);
-      end
+      check("row held until the edge after the read", tpl_rd_data === held, 1);
+      @(negedge clk);
+      check_row("spaced", r, t);
+      reg_read(OFF_PAYLOAD + 32 * ((r + 3) % 8), rdata);
+      check_row("after a host read", r, t);
     end
+
+    // a read on every edge
+    for (int n = 0; n < 10; n++) begin
+      @(negedge clk);
+      if (n >= 2) check_row("streamed", n - 2, t);
+      bld_tpl_rd_en   = n < 8;
+      bld_tpl_rd_addr = 12'(index * 8 + n % 8);
+    end
+    bld_tpl_rd_en = 1'b0;
   endtask
 
   function automatic tmpl_t plain_template(input int len);

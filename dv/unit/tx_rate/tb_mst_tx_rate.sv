@@ -86,6 +86,8 @@ module tb_mst_tx_rate;
   wire bld_tpl_rd_en;
   wire [11:0] bld_tpl_rd_addr;
   logic [255:0] tpl_rd_data = 0;
+  logic tpl_read = 1'b0;
+  logic [255:0] tpl_macro_row = 0;
   wire [5:0] bld_sqa_session;
   wire [31:0] sqa_snd_nxt;
   wire [5:0] bld_stb_session;
@@ -427,11 +429,14 @@ module tb_mst_tx_rate;
     );
     eng_rcv_nxt <= st_rcv_nxt[bld_eng_session];
     eng_rcv_wnd <= st_rcv_wnd[bld_eng_session];
+    // template store: the macro on the read edge, its row register on the next one
+    tpl_read <= bld_tpl_rd_en;
     if (bld_tpl_rd_en) begin
       for (int i = 0; i < 32; i++) begin
-        tpl_rd_data[8*i+:8] <= tpl_bytes[bld_tpl_rd_addr[5:3]][32*bld_tpl_rd_addr[2:0]+i];
+        tpl_macro_row[8*i+:8] <= tpl_bytes[bld_tpl_rd_addr[5:3]][32*bld_tpl_rd_addr[2:0]+i];
       end
     end
+    if (tpl_read) tpl_rd_data <= tpl_macro_row;
     ts_clock <= ts_clock + 1;
   end
 
