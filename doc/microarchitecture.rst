@@ -263,11 +263,11 @@ The template payload is read by the builder through the store's row port:
 bytes; 12 bits) sampled on edge k give ``tpl_rd_data`` (256 bits, byte 0 in
 bits 7:0) in the cycle after edge k+1, and the row stays there until the
 next read replaces it. The store loads the row into a register on edge k+1,
-because read data straight from its macros cannot meet the output hold time.
-The builder therefore reads each row two words before its first word and
-takes all four words of the row from the port. Host reads and commit sums
-use the macro output, and the store gives this port priority over host
-writes.
+so that the port is driven by a flop and not by the macros through the read
+multiplexer. The builder therefore reads each row two words before its first
+word, takes that word from the port and keeps the row in its own register
+for the other three. Host reads and commit sums use the macro output, and
+the store gives this port priority over host writes.
 
 Order decisions
 ---------------

@@ -414,6 +414,7 @@ module mst_frame_builder (
   wire [MST_WORD_IDX_W-1:0] pay_rel_next = pay_rel + ROW_LEAD;  // word whose row is read now
   wire in_payload = layout_valid_reg && has_payload_reg && word_index_reg >= pay_first_word_reg;
   wire at_first_payload = in_payload && word_index_reg == pay_first_word_reg;
+  reg [255:0] row_reg;
   reg [47:0] prev_chunk_reg;
   reg [63:0] chunk;
   reg [63:0] word_data;
@@ -425,8 +426,10 @@ module mst_frame_builder (
   always @(*) begin
     if (!run_order_reg) begin
       chunk = rtb_pay_valid ? rtb_pay_data : 64'd0;
+    end else if (pay_rel[1:0] == 2'd0) begin
+      chunk = tpl_rd_data[63:0];
     end else begin
-      chunk = tpl_rd_data[{pay_rel[1:0], 6'd0}+:64];
+      chunk = row_reg[{pay_rel[1:0], 6'd0}+:64];
     end
 
     if (!in_payload) begin
@@ -444,8 +447,8 @@ module mst_frame_builder (
 
   // PAYLOAD FETCH
   // Template rows are read two cycles before their first chunk is sent, because the store
-  // registers its read data, and the row stays on tpl_rd_data until the next row replaces it.
-  // The buffer stream is started RTB_PAY_LAT cycles before the first payload word.
+  // registers its read data. The buffer stream is started RTB_PAY_LAT cycles before the first
+  // payload word.
   assign bld_tpl_rd_en = run_active_reg && run_order_reg && layout_valid_reg && has_payload_reg &&
       word_index_reg + ROW_LEAD >= pay_first_word_reg && pay_rel_next[1:0] == 2'd0 &&
       {pay_rel_next, 3'd0} < run_len_reg && !pt_abort;
@@ -665,6 +668,9 @@ module mst_frame_builder (
 
     if (in_payload) begin
       prev_chunk_reg <= chunk[63:16];
+      if (pay_rel[1:0] == 2'd0) begin
+        row_reg <= tpl_rd_data;
+      end
     end
   end
 

@@ -271,7 +271,7 @@ module mst_tmpl_store (
 
   // BUILDER ROW REGISTER
   // Builder rows leave through a register loaded on the edge after each builder read and held
-  // until the next one. Read data straight from the macros cannot meet the output hold time.
+  // until the next one, so that the port is driven by a flop and not by the read multiplexer.
   reg                 bld_read_reg;
   reg [MST_ROW_W-1:0] bld_row_reg;
 
