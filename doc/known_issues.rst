@@ -280,10 +280,16 @@ Unmet targets
   note): the retransmit buffer misses setup at WC by 97.3 ps (``rst_bus``
   through the free list's booking adders) and hold at BC by 156.5 ps (its
   unregistered outputs ``rtb_rsv_ok``, ``rtb_host_pending`` and
-  ``rtb_host_head_len``), after one run. The template store misses hold at
-  BC by 26.6 ps on its second run (35.3 ps on the first), on the read data
-  that reaches ``tpl_rd_data`` from the macros through the read multiplexer.
-  Both need their outputs registered in the RTL.
+  ``rtb_host_head_len``), after one run. It needs those outputs registered
+  in the RTL.
+* The template store misses hold at BC by 31.5 ps at ``tpl_rd_data``
+  (``pnr-mst_tmpl_store`` on ``9be0169``), with its row port now driven by a
+  register. Its metadata outputs miss by up to 20.3 ps and the registered
+  ``template_reg_rdata`` by up to 16.6 ps. Every output needs about 400 ps
+  of hold buffers at BC to meet the 695 ps late value of the store's port
+  clock latency entry, whose tree now ends at 486 ps at WC, and the extracted
+  layout finds those chains faster than repair estimated. The two earlier
+  runs, with the row port driven by the macros, missed by 35.3 and 26.6 ps.
 
 Unrun checks
 ------------

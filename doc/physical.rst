@@ -154,7 +154,7 @@ mst_mac_rx         38 to 81     39 to 81                35 to 87    37 to 81
 mst_axil_regs      46 to 93     47 to 95                42 to 100   46 to 95
 mst_dma            69 to 140    75 to 152               65 to 160   78 to 166
 mst_tx_sched       48 to 97     67 to 141               44 to 149   62 to 127
-mst_frame_builder  72 to 143    -                       68 to 151   77 to 156
+mst_frame_builder  72 to 143    -                       68 to 151   76 to 159
 mst_tcp_engine     187 to 370   176 to 350, 128 to 260  121 to 389  149 to 296
 mst_session_table  133 to 266   123 to 249              117 to 280  130 to 248
 mst_timers         33 to 73     33 to 73                30 to 77    41 to 87
@@ -163,7 +163,7 @@ mst_rx_fifo        139 to 270   123 to 240              116 to 285  127 to 247
 mst_patcher        81 to 161    94 to 186               76 to 196   98 to 201
 mst_seq_acct       108 to 218   114 to 226              102 to 237  108 to 223
 mst_rx_parser      101 to 205   118 to 232              95 to 245   103 to 212
-mst_tmpl_store     344 to 661   238 to 494              225 to 695  226 to 453
+mst_tmpl_store     344 to 661   238 to 494              225 to 695  254 to 486
 mst_instr          182 to 369   118 to 244              112 to 388  167 to 324
 mst_rtx_buf        304 to 611   -                       289 to 642  244 to 491
 =================  ===========  ======================  ==========  ============
@@ -255,7 +255,7 @@ mst_mac_rx         2,196   378        311.4      21          ``pnr-mst_mac_rx``
 mst_axil_regs      3,298   774        453.4      953         ``pnr-mst_axil_regs``
 mst_dma            14,086  3,613      2,025.8    32          ``pnr-mst_dma``
 mst_tx_sched       7,825   864        930.6      24          ``pnr-mst_tx_sched``
-mst_frame_builder  12,383  2,286      1,710.6    16          ``pnr-mst_frame_builder``
+mst_frame_builder  12,308  2,286      1,704.3    10          ``pnr-mst_frame_builder``
 mst_tcp_engine     73,528  15,994     14,916.1   50          ``pnr-mst_tcp_engine``
 mst_session_table  71,034  14,231     10,139.6   3           ``pnr-mst_session_table``
 mst_timers         842     153        105.8      16          ``pnr-mst_timers``
@@ -264,7 +264,7 @@ mst_rx_fifo        15,746  4,007      7,775.3    10          ``pnr-mst_rx_fifo``
 mst_patcher        29,698  5,384      4,083.7    17          ``pnr-mst_patcher``
 mst_seq_acct       44,286  6,144      6,250.5    12          ``pnr-mst_seq_acct``
 mst_rx_parser      49,340  12,073     7,058.4    21          ``pnr-mst_rx_parser``
-mst_tmpl_store     15,981  1,345      68,094.6   1           ``pnr-mst_tmpl_store``
+mst_tmpl_store     18,008  1,602      68,277.0   0           ``pnr-mst_tmpl_store``
 mst_instr          32,203  8,168      28,113.2   65          ``pnr-mst_instr``
 mst_rtx_buf        59,794  12,053     123,309.5  27          ``pnr-mst_rtx_buf``
 =================  ======  =========  =========  ==========  =========================
@@ -272,9 +272,10 @@ mst_rtx_buf        59,794  12,053     123,309.5  27          ``pnr-mst_rtx_buf``
 The timers unit sits inside the TCP engine and is also counted there. The
 rows were measured by the first step of the layout target, which runs the
 same synthesis, on the commit that the layout table gives. Every
-synthesized netlist above but those of the template store and the
-retransmit buffer, whose layouts missed, was proved equal to its RTL by the
-proof steps of its layout target. The macros that the RAM wrappers chose
+synthesized netlist above but that of the retransmit buffer, whose layout
+missed, was proved equal to its RTL by the proof steps of its layout target.
+For the template store, whose layout also missed, those steps were run by
+hand after the target had stopped. The macros that the RAM wrappers chose
 are listed below.
 
 =================  =========================================  ==========
@@ -329,8 +330,11 @@ settings each run used. Cells after layout count standard cells without
 fill and taps, as ``syn/figures.py`` prints them. The tree column gives how
 far the unit's own clock tree lies outside the port clock latency of its
 run, later at WC or earlier at BC, which the check holds against the slack.
-The RTL of every row is that of ``46a7216``. Of the units, only the
-transmit scheduler changed after ``8f05655``, and it was laid out again.
+The RTL of every other row is that of ``46a7216``. Of those units, only
+the transmit scheduler changed after ``8f05655``, and it was laid out
+again. The template store and the frame builder were laid out on the
+registered row port (``9be0169`` and ``35d4ee1``, whose store differs only in
+a comment).
 
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 block                    synthesized  after    setup WC  setup BC  hold WC  hold BC  unrouted  DRC  tree        equal    commit
@@ -340,7 +344,7 @@ mst_mac_rx               2,196        2,583    220.6     1,303.1   21.1     11.9
 mst_axil_regs            3,298        5,166    715.6     806.5     36.2     18.9     0         0    within      yes      ``8f05655``
 mst_dma                  14,086       19,842   85.9      550.3     41.3     10.5     0         0    6.5 late    yes      ``8f05655``
 mst_tx_sched             7,825        9,819    77.1      498.1     24.9     20.8     0         0    within      yes      ``46a7216``
-mst_frame_builder        12,383       19,814   37.0      473.1     20.1     13.7     0         0    4.8 late    yes      ``be9a860``
+mst_frame_builder        12,308       19,988   39.2      470.3     20.7     14.3     0         0    8.2 late    yes      ``35d4ee1``
 mst_tcp_engine           73,528       113,510  3.6       393.9     34.9     3.2      0         0    within      yes      ``8f05655``
 mst_session_table        71,034       103,909  121.9     840.1     49.9     11.4     0         0    within      yes      ``c34c07f``
 mst_timers               842          1,114    161.1     965.8     32.8     14.2     0         0    9.9 late    yes      ``8f05655``
@@ -349,7 +353,7 @@ mst_rx_fifo              15,746       22,001   642.9     1,087.7   22.5     15.0
 mst_patcher              29,698       35,400   39.0      452.5     40.8     10.4     0         0    5.5 late    yes      ``8f05655``
 mst_seq_acct             44,286       52,882   59.2      443.1     64.9     17.4     0         0    within      yes      ``be9a860``
 mst_rx_parser            49,340       69,396   355.0     1,147.5   39.2     8.8      0         0    within      yes      ``8f05655``
-mst_tmpl_store           15,981       41,812   203.8     706.8     74.0     -26.6    0         0    within      not run  ``be9a860``
+mst_tmpl_store           18,008       41,912   105.1     594.5     76.8     -31.5    0         0    within      yes      ``9be0169``
 mst_instr                32,203       45,860   47.8      757.2     49.3     10.0     0         0    within      yes      ``be9a860``
 mst_rtx_buf              59,794       89,668   -97.3     309.0     1.3      -156.5   0         0    45.0 early  not run  ``8f05655``
 mst_order_ctrl (nospec)  10,091       12,952   109.9     510.0     38.7     14.6     0         0    1.2 late    yes      ``8f05655``
@@ -357,22 +361,44 @@ mst_patcher (nospec)     28,758       35,220   52.6      460.7     27.1     11.5
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 
 Every layout in the table routed all nets with no DRC violation. The check
-stops the target before the proofs where a layout misses, so the two misses
-have none. 15 of the 17 units meet every check. The retransmit buffer misses
-setup at WC and hold at BC (see below), and the template store misses hold
-at BC. The TCP engine meets setup at WC by only 3.6 ps, from the session
-table's MSS input to the initial congestion window (``u_compare.syn_cwnd``),
-and hold at BC by 3.2 ps at its ``eng_st_srtt`` outputs.
+stops the target before the proofs where a layout misses. The retransmit
+buffer therefore has none, and the two proofs of the template store were run
+by hand with the target's own commands and passed. 15 of the 17 units meet
+every check. The retransmit buffer misses setup at WC and hold at BC (see
+below), and the template store misses hold at BC. The TCP engine meets setup
+at WC by only 3.6 ps, from the session table's MSS input to the initial
+congestion window (``u_compare.syn_cwnd``), and hold at BC by 3.2 ps at its
+``eng_st_srtt`` outputs.
 
-The template store misses hold at BC by 26.6 ps at its read data outputs
-(``tpl_rd_data``) on its second run (``be9a860``). The first (``62a79c8``),
-with the entry measured on ``149a9a6`` alone, missed by 35.3 ps. The read
-data comes from the RAM macros through the read multiplexer, and the tree
-reaches the macro clock pins at 170 ps at BC, before any register, so
-those outputs need some 200 ps of buffers at BC against the late value of
-695 ps. Repair reported that it could not keep its margin, and that setup
-could not spare what hold would take on some of those paths. Registered
-read data outputs would remove the conflict.
+The template store has missed hold at BC on every run. With the row port
+driven by the macros through the read multiplexer it missed by 35.3 ps
+(``62a79c8``, with the entry measured on ``149a9a6`` alone) and by 26.6 ps
+(``be9a860``), at ``tpl_rd_data``. Repair then reported that setup could not
+spare what hold would take on some of those paths.
+
+On ``9be0169`` the row port is driven by a register, and the layout misses
+by 31.5 ps. A report of every failing endpoint of the final layout at BC,
+made by hand, shows that the miss is not tied to the macros:
+
+======================  =========  ===============  ===================
+outputs                 endpoints  worst hold (ps)  driven by
+======================  =========  ===============  ===================
+``tpl_rd_data``         55         -31.5            row register
+``tpl_meta_*``          22         -20.3            macros, one register
+``template_reg_rdata``  6          -16.6            host read register
+======================  =========  ===============  ===================
+
+The registers are clocked some 260 ps after the edge at BC, and their
+outputs must reach the port after the late value of 695 ps, so each needs
+about 400 ps of hold buffers, 24 of them in a chain on the worst path. After
+global routing, repair met hold on every output with 10 ps to spare above its
+output margin of some 73 ps, and the extracted layout found the worst path
+at least 114 ps faster. Setup at WC keeps 105.1 ps in the final layout.
+The late value comes
+from the tree on ``149a9a6`` (661 ps), while the store's own tree now ends at
+486 ps at WC. An entry measured on the current tree, or an output margin
+that follows the padding rather than the tree, would shorten the chains.
+Both lie in the constraints and layout settings, which were not changed.
 
 The DMA, the timers, the patcher and both no-speculation units were laid out
 on ``8f05655`` under a check that required the tree to lie wholly within
@@ -403,7 +429,7 @@ mst_mac_rx         3,289         886           26.9 %  2,583        197         
 mst_axil_regs      5,896         1,477         25.1 %  5,166        744           14.4 %
 mst_dma            24,364        8,793         36.1 %  19,842       4,229         21.3 %
 mst_tx_sched       13,363        4,313         32.3 %  9,819        953           9.7 %
-mst_frame_builder  29,031        12,304        42.4 %  19,814       3,116         15.7 %
+mst_frame_builder  29,031        12,304        42.4 %  19,988       3,268         16.3 %
 mst_tcp_engine     119,988       36,073        30.1 %  113,510      30,397        26.8 %
 mst_session_table  95,205        14,461        15.2 %  103,909      23,796        22.9 %
 mst_timers         1,309         192           14.7 %  1,114        7             0.6 %
@@ -412,7 +438,7 @@ mst_rx_fifo        31,129        14,079        45.2 %  22,001       5,027       
 mst_patcher        46,856        15,464        33.0 %  35,400       3,647         10.3 %
 mst_seq_acct       58,873        8,220         14.0 %  52,882       879           1.7 %
 mst_rx_parser      78,758        25,335        32.2 %  69,396       15,915        22.9 %
-mst_tmpl_store     34,050        12,902        37.9 %  41,812       19,098        45.7 %
+mst_tmpl_store     34,050        12,902        37.9 %  41,912       18,841        45.0 %
 mst_instr          57,260        21,440        37.4 %  45,860       9,780         21.3 %
 mst_rtx_buf        156,908       85,541        54.5 %  89,668       19,540        21.8 %
 =================  ============  ============  ======  ===========  ============  ======
@@ -424,13 +450,16 @@ same difference at BC, where a buffer is fast, plus the output margin of hold
 repair. Units with wide outputs and deep trees gain least, and two lose.
 The session table has 2,472 output bits, and its hold buffers rose from
 14,461 to 23,796, of which 18,411 sit on paths to an output. The template
-store's rose from 12,902 to 19,098, mostly on its read data outputs, and its
-layout misses hold. In the retransmit buffer they fell from 85,541 to
+store's rose from 12,902 to 18,841, of which 16,682 sit on paths to an
+output (6,205 of them to ``tpl_rd_data``), and its layout misses hold. In the retransmit buffer they fell from 85,541 to
 19,540, but that layout misses timing.
 
 The frame builder takes the first header words of every session as vector
 inputs, which gives it 3,664 pins. At 24 % utilization the die edge had
 3,532 pin positions and pin placement stopped, so it is now laid out at 22 %.
+A builder that took every word of a template row from the store's registered
+port, without a row register of its own, synthesized to 11,720 cells, and its
+die at 22 % had 3,596 positions, so the builder keeps that register.
 
 Synthesis path reports
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -578,8 +607,10 @@ What was not run
 * ``make synth-mst_toe`` and ``make gate`` with the port clock. The figures
   of the whole block below were taken with the earlier constraints.
 * The synthesis path reports above with the port clock.
-* A second layout of the retransmit buffer and a third of the template
-  store, whose misses are in the RTL, and the proofs of those two layouts.
+* A second layout of the retransmit buffer, whose misses are in the RTL,
+  and its proofs.
+* A layout of the template store with a changed port clock latency entry or
+  output margin.
 * Table entries equal to each unit's final tree. Each entry spans earlier
   trees, and the check covers the difference where the final tree lies
   outside it.
