@@ -155,7 +155,7 @@ mst_axil_regs      46 to 93     47 to 95                42 to 100   46 to 95
 mst_dma            69 to 140    75 to 152               65 to 160   78 to 166
 mst_tx_sched       48 to 97     67 to 141               44 to 149   65 to 139
 mst_frame_builder  72 to 143    -                       68 to 151   77 to 156
-mst_tcp_engine     187 to 370   176 to 350, 128 to 260  121 to 389  149 to 296
+mst_tcp_engine     187 to 370   176 to 350, 128 to 260  121 to 389  130 to 254
 mst_session_table  133 to 266   123 to 249              117 to 280  130 to 248
 mst_timers         33 to 73     33 to 73                30 to 77    41 to 87
 mst_order_ctrl     61 to 121    70 to 141               57 to 149   75 to 158
@@ -256,7 +256,7 @@ mst_axil_regs      3,298   774        453.4      953         ``pnr-mst_axil_regs
 mst_dma            14,086  3,613      2,025.8    32          ``pnr-mst_dma``
 mst_tx_sched       7,960   878        935.6      33          ``pnr-mst_tx_sched``
 mst_frame_builder  12,383  2,286      1,710.6    16          ``pnr-mst_frame_builder``
-mst_tcp_engine     73,528  15,994     14,916.1   50          ``pnr-mst_tcp_engine``
+mst_tcp_engine     74,080  15,994     14,958.4   57          ``pnr-mst_tcp_engine``
 mst_session_table  71,034  14,231     10,139.6   3           ``pnr-mst_session_table``
 mst_timers         842     153        105.8      16          ``pnr-mst_timers``
 mst_order_ctrl     10,478  1,933      1,484.2    25          ``pnr-mst_order_ctrl``
@@ -329,9 +329,12 @@ settings each run used. Cells after layout count standard cells without
 fill and taps, as ``syn/figures.py`` prints them. The tree column gives how
 far the unit's own clock tree lies outside the port clock latency of its
 run, later at WC or earlier at BC, which the check holds against the slack.
-The RTL of every row but the transmit scheduler's is that of ``46a7216``.
-The scheduler's holdoff changed after that, and it was laid out again on
-``83e932c``.
+The RTL of every row but those of the transmit scheduler and the TCP engine
+is that of ``46a7216``. The scheduler's holdoff changed after that, and it
+was laid out again on ``83e932c``. The RTO clamp of the engine's RTT
+estimator changed on ``1543c49``, and the engine was laid out again on
+``a8815d1``, whose engine RTL, constraints and layout settings are those of
+``1543c49``.
 
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 block                    synthesized  after    setup WC  setup BC  hold WC  hold BC  unrouted  DRC  tree        equal    commit
@@ -342,7 +345,7 @@ mst_axil_regs            3,298        5,166    715.6     806.5     36.2     18.9
 mst_dma                  14,086       19,842   85.9      550.3     41.3     10.5     0         0    6.5 late    yes      ``8f05655``
 mst_tx_sched             7,960        10,450   63.1      483.7     29.0     17.8     0         0    within      yes      ``83e932c``
 mst_frame_builder        12,383       19,814   37.0      473.1     20.1     13.7     0         0    4.8 late    yes      ``be9a860``
-mst_tcp_engine           73,528       113,510  3.6       393.9     34.9     3.2      0         0    within      yes      ``8f05655``
+mst_tcp_engine           74,080       110,321  1.6       380.8     35.2     7.2      0         0    within      yes      ``a8815d1``
 mst_session_table        71,034       103,909  121.9     840.1     49.9     11.4     0         0    within      yes      ``c34c07f``
 mst_timers               842          1,114    161.1     965.8     32.8     14.2     0         0    9.9 late    yes      ``8f05655``
 mst_order_ctrl           10,478       13,550   38.0      475.9     35.5     14.6     0         0    9.3 late    yes      ``be9a860``
@@ -361,9 +364,29 @@ Every layout in the table routed all nets with no DRC violation. The check
 stops the target before the proofs where a layout misses, so the two misses
 have none. 15 of the 17 units meet every check. The retransmit buffer misses
 setup at WC and hold at BC (see below), and the template store misses hold
-at BC. The TCP engine meets setup at WC by only 3.6 ps, from the session
-table's MSS input to the initial congestion window (``u_compare.syn_cwnd``),
-and hold at BC by 3.2 ps at its ``eng_st_srtt`` outputs.
+at BC. The TCP engine meets setup at WC by only 1.6 ps, and hold at BC by
+7.2 ps at its ``eng_st_rto`` outputs.
+
+The engine's latest path at WC is the session table's peer address, which
+passes through the engine to the reset reply without a register
+(``stb_tuple_peer_ip`` to ``eng_rsp_peer_ip``). The port clock launches it
+at the early latency for hold and captures it at the late one, so hold at
+BC needs 248 ps of delay on it. The 23 hold buffers that provide this take
+some 650 ps at WC of the 706 ps that setup leaves. In the whole block the
+same bits run from a register of the session table straight to the reset
+reply. The other paths of the engine have more margin:
+
+* between registers, the ISS hash round (``u_intake.u_iss_hash.step_reg``
+  to ``v1_reg``) meets with 82.9 ps,
+* the initial congestion window (``u_compare.syn_cwnd``), the latest path
+  of the layout on ``8f05655`` at 3.6 ps, meets with 101.1 ps,
+* the SRTT update (``u_rtt.u_rtt_est.s1_srtt_reg``) meets with 108.0 ps,
+  and the RTO stage (``u_rtt.u_rtt_est.out_rto``) with 301.4 ps.
+
+All four are at WC on the extracted final layout. The first is from the
+final report of ``pnr-mst_tcp_engine``. The other three were read by hand
+from the same layout, with its own constraints and parasitics, because the
+target reports only the worst paths.
 
 The template store misses hold at BC by 26.6 ps at its read data outputs
 (``tpl_rd_data``) on its second run (``be9a860``). The first (``62a79c8``),
@@ -385,6 +408,8 @@ and both proofs on ``be9a860`` on the same layouts, and all passed.
 The runs of the table used 4 threads, two layouts at a time, on a shared
 machine. After synthesis, a small unit took 1 to 2 minutes, the session
 table 16, the TCP engine 6 and the retransmit buffer 34, proofs included.
+The engine's run on ``a8815d1`` used 6 threads on six cores that other jobs
+shared, and took 11 minutes after synthesis, proofs included.
 
 Hold buffers
 ~~~~~~~~~~~~
@@ -405,7 +430,7 @@ mst_axil_regs      5,896         1,477         25.1 %  5,166        744         
 mst_dma            24,364        8,793         36.1 %  19,842       4,229         21.3 %
 mst_tx_sched       13,363        4,313         32.3 %  10,450       1,415         13.5 %
 mst_frame_builder  29,031        12,304        42.4 %  19,814       3,116         15.7 %
-mst_tcp_engine     119,988       36,073        30.1 %  113,510      30,397        26.8 %
+mst_tcp_engine     119,988       36,073        30.1 %  110,321      26,915        24.4 %
 mst_session_table  95,205        14,461        15.2 %  103,909      23,796        22.9 %
 mst_timers         1,309         192           14.7 %  1,114        7             0.6 %
 mst_order_ctrl     14,746        3,128         21.2 %  13,550       1,886         13.9 %
@@ -465,9 +490,9 @@ mst_timers         ``cfg_ts_prescale`` to        -33.6     ``cfg_tick_cycles`` t
 =================  ============================  ========  ============================  ==========
 
 The engine's congestion-window path, which an earlier path report gave at
--77.9 ps, is no longer among the four worst raw paths of the engine. It is
+-77.9 ps, is no longer among the four worst raw paths of the engine. It was
 the latest path of the engine's layout, from the session table's MSS input
-(``stb_eng_mss``) to the initial window (``u_compare.syn_cwnd``), and meets
+(``stb_eng_mss``) to the initial window (``u_compare.syn_cwnd``), and met
 with 53.0 ps. Both sides of the table were measured by ``pnr-<block>``, on
 ``875f864`` for the session table, on ``9b961c4`` for the DMA and on
 ``ccea95d`` for the other units.
@@ -638,7 +663,7 @@ leave it, and because it is the figure that the target checks. The path
 report is read for paths that are late by their depth rather than by their
 fan-out. The estimate is not a layout either. Of the units in the tables
 above whose estimate was within 100 ps of the clock, the worst setup slack
-at WC after layout came out below the estimate in the TCP engine (by 46 ps)
+at WC after layout came out below the estimate in the TCP engine (by 55 ps)
 and the instrumentation (by 17 ps), and above it in every other unit but the
 retransmit buffer, whose miss is on a reset path that synthesis does not
 time. The whole block has not been laid out.
@@ -690,7 +715,9 @@ Yosys's ``equiv_induct``, run by hand.
 as did ``make lint-default`` and ``make elab-default``. The first synthesis
 after it met the clock, so no second attempt was needed. The latest path by
 the estimate is now the SRTT update of the estimator's first stage, through
-the read of the session's SRTT into ``u_rtt_est.s1_srtt_reg``.
+the read of the session's SRTT into ``u_rtt_est.s1_srtt_reg``. The engine's
+own layout on this RTL (``pnr-mst_tcp_engine``) met every check at its first
+attempt, and both of its proofs passed.
 
 Earlier runs
 ~~~~~~~~~~~~
