@@ -75,7 +75,10 @@ Known limits and weaknesses
 * The campaign's RTT check cannot see the engine's own sample edges. It takes
   each sample as a window of five tick values and keeps every timing
   hypothesis that the observed edges allow, so a sample is checked exactly
-  only in the estimator arithmetic. While the RX FIFO may be full, the
+  only in the estimator arithmetic. Where a timeout may have cancelled a
+  timing, new data that ends before the late ACK reaches the engine is taken
+  as both timed and not timed, so a missed or extra sample there goes
+  unnoticed if another hypothesis matches. While the RX FIFO may be full, the
   testbench cannot tell which ACKs the engine took, and a session whose
   hypotheses pass 256 is no longer followed. It is seeded again from the SRTT
   and RTO registers once all its data is acknowledged, so the samples between

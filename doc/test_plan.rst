@@ -848,8 +848,9 @@ neither producer index passes the answered entries and records.
 Campaign
 --------
 
-``make campaign`` runs 100,000 order frames with seed ``DV_SEED`` on all 64
-sessions. Each session draws VLAN, timestamps and mode at random, gets four
+``make campaign`` runs 100,000 order frames (``CAMPAIGN_FRAMES``) with seed
+``DV_SEED`` on all 64 sessions. Each session draws VLAN, timestamps and mode
+at random, gets four
 random templates and a receive quota of 6,144, 16,384 or 65,536 bytes, and
 opens with an ISS that crosses 2^32 within its first 150 KB. A template is
 FIX with ASCII quantity and price, or up to four binary and ASCII fields at
@@ -952,12 +953,17 @@ Transmit checks
   those inside the engine, so a sample may be R0 - 2 to R0 + 2 ticks, new
   data that ends while the last sample may still be on its way in may or may
   not be timed, and a timeout may have cancelled a timing where no ACK moved
-  for the minimum RTO. A peer frame that the engine may not have taken both
-  samples and does not. The model keeps every such hypothesis and a read must
-  match one. A session whose hypotheses pass 256 is no longer followed and
-  its samples since the last read are not counted. It is seeded again from
-  SRTT and RTO once a certain ACK has covered all its data and nothing has
-  been timed since, with S as read and every V that gives the RTO read,
+  for the minimum RTO at some point after the timing started. Such a timing
+  may run until the ACK reaches the engine, so new data that ends before then
+  may or may not be timed. A peer frame that the engine may not have taken both samples and does not. The
+  model keeps every such hypothesis and a read must match one. A session
+  whose hypotheses pass 256 is no longer followed and its samples since the
+  last read are not counted. It is seeded again from SRTT and RTO once a
+  certain ACK has covered all its data and no new data has ended since, up to
+  the second of the two reads, with S as read and every V that gives the RTO
+  read,
+* the summary-full counter at the end, which must be zero, because the
+  models take a bare ACK that found room in the RX FIFO as taken,
 * the engine's retransmit counters, read over AXI4-Lite, against the data
   segments that tshark flags as retransmitted in the pcap.
 

@@ -3,6 +3,7 @@
 DV_OUT     := build/dv
 DV_TB      := dv/tb/tb_top.f
 DV_SEED    ?= 1
+CAMPAIGN_FRAMES ?= 100000
 DV_PCAP    := dv/scripts/pcap_check.sh
 
 # $(call dv_top_test,TARGET,TEST,MIN_RETX,MAX_RETX,EXTRA): target test-top-TARGET runs +TEST=TEST
@@ -140,7 +141,7 @@ TOP_TESTS += test-top-campaign-short
 
 campaign:
 	@rm -rf $(DV_OUT)/campaign && mkdir -p $(DV_OUT)/campaign
-	$(call sim_run,tb_top,$(DV_TB),$(DV_SEED),+TEST=campaign +FRAMES=100000 +OUTDIR=$(DV_OUT)/campaign)
+	$(call sim_run,tb_top,$(DV_TB),$(DV_SEED),+TEST=campaign +FRAMES=$(CAMPAIGN_FRAMES) +OUTDIR=$(DV_OUT)/campaign)
 	$(DV_PCAP) $(DV_OUT)/campaign 0 any $(DV_OUT)/campaign/engine_retransmits
 
 # SELF-TESTS OF THE MODEL AND THE BFMS

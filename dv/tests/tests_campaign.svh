@@ -64,6 +64,7 @@ localparam int CAMPAIGN_FIFO_ROWS  = 512;
 localparam int CAMPAIGN_RX_LOG2    = 3;
 localparam [19:0] CAMPAIGN_REG_CWND      = 20'h50;
 localparam [19:0] CAMPAIGN_REG_FIFO_FULL = MST_REG_RX + 20'h148;
+localparam [19:0] CAMPAIGN_REG_SUM_FULL  = MST_REG_RX + 20'h14C;
 
 typedef struct {
   int        session;
@@ -436,6 +437,14 @@ function automatic void window_engine_frames();
     parsed_t p;
     int s;
     bit [31:0] shown, limit;
+    if (rtt_trace >= 0 || rtt_history_on) begin
+      p = parse_frame(sb.kept[i].without_fcs());
+      s = p.ok ? sb.session_of(p) : -1;
+      if (s >= 0 && rtt_noted(s))
+        rtt_note(s, $sformatf("rtt: edge %0d session %0d engine frame %0d to %0d, status %0d, SEQ %08h, %0d bytes, ACK %08h, flags %02h",
+                 edge_count, s, sb.kept[i].start_edge, sb.kept[i].end_edge, sb.kept[i].status, p.h.seq,
+                 p.payload_len, p.h.ack, p.h.flags));
+    end
     if (sb.kept[i].status != FRAME_GOOD) continue;
     p = parse_frame(sb.kept[i].without_fcs());
     if (!p.ok || !p.h.flags[MST_TCP_ACK] || p.h.flags[MST_TCP_RST] || p.h.flags[MST_TCP_SYN]) continue;
@@ -460,10 +469,13 @@ endfunction
 // retransmission cancels the timing. The edges seen here are a few cycles off those inside the
 // engine, so the model keeps a set of hypotheses per session: each sample is taken as R0 - 2 to
 // R0 + 2 ticks, new data that ends while the previous sample may still be on its way into the
-// engine is both timed and not timed, and where no ACK has advanced for the minimum RTO a timeout
-// may have cancelled the timing, so the timing is both kept and dropped. A peer frame that the
-// engine may not have taken (see above) both samples and does not. Reading SRTT and RTO keeps the
-// hypotheses that match, and a read that matches none is an error.
+// engine is both timed and not timed, and where no ACK has advanced for the minimum RTO, also in a
+// gap that ended after the timing started, a timeout may have cancelled the timing, so the timing
+// is both kept and dropped. A dropped timing may still run until the ACK reaches the engine, which
+// can be hundreds of edges behind the receive PCS queue, so new data that ends before then is also
+// both timed and not timed. A peer frame that the engine may not have taken (see above) both
+// samples and does not. Reading SRTT and RTO keeps the hypotheses that match, and a read that
+// matches none is an error.
 typedef struct {
   rtt_state_t st;
   bit         timing;
@@ -480,6 +492,7 @@ rtt_hypothesis_t rtt_hyps[64][$];
 longint          rtt_settle[64];
 bit [31:0]       rtt_highest_ack[64];
 longint          rtt_ack_advanced[64];
+longint          rtt_timeout_window_end[64];   // a timeout may have fired before this edge
 int              rtt_unverified[64];
 bit              rtt_lost[64];
 int              rtt_samples;
@@ -493,6 +506,19 @@ longint          rtt_data_edge[64];    // new data last ended
 int              rtt_suspensions;
 int              rtt_reseeds;
 int              rtt_trace = -1;       // +TRACE_RTT=session prints the session's timing events
+bit              rtt_history_on;       // +RTT_HISTORY keeps every session's recent events for a mismatch
+string           rtt_history[64][$];
+
+function automatic bit rtt_noted(int s);
+  return s == rtt_trace || rtt_history_on;
+endfunction
+
+function automatic void rtt_note(int s, string line);
+  if (s == rtt_trace) $display("%s", line);
+  if (!rtt_history_on) return;
+  rtt_history[s].push_back(line);
+  if (rtt_history[s].size() > 120) void'(rtt_history[s].pop_front());
+endfunction
 
 function automatic longint rtt_ticks(longint at);
   return (at - time_base) / rtt_tick;
@@ -505,8 +531,23 @@ function automatic void rtt_keep(ref rtt_hypothesis_t set[$], input rtt_hypothes
   if (set.size() > rtt_most_hypotheses) rtt_most_hypotheses = set.size();
 endfunction
 
+function automatic void rtt_show(int s, string what);
+  if (!rtt_noted(s)) return;
+  rtt_note(s, $sformatf("rtt: session %0d %s, %0d hypotheses", s, what, rtt_hyps[s].size()));
+  for (int i = 0; i < rtt_hyps[s].size() && i < 6; i++)
+    rtt_note(s, $sformatf("rtt:   S %0d V %0d RTO %0d timing %0b to %08h from edge %0d, busy until %0d", rtt_hyps[s][i].st.srtt,
+             rtt_hyps[s][i].st.rttvar, rtt_hyps[s][i].st.rto, rtt_hyps[s][i].timing, rtt_hyps[s][i].seq_end,
+             rtt_hyps[s][i].start_edge, rtt_hyps[s][i].busy_until));
+endfunction
+
 function automatic bit rtt_timeout_possible(int s, longint at);
   return at - rtt_ack_advanced[s] >= longint'(rtt_rto_min) * rtt_tick - 100;
+endfunction
+
+// A timing that started before an advancing ACK reached the engine may have been cancelled by a
+// timeout in the gap ahead of that ACK
+function automatic bit rtt_timeout_after(int s, longint start, longint at);
+  return rtt_timeout_possible(s, at) || rtt_timeout_window_end[s] > start;
 endfunction
 
 // Called by the testbench glue on every edge
@@ -515,9 +556,9 @@ function automatic void rtt_service();
   rtt_hypothesis_t next[$], h;
   while (sb.tx_events.size() > 0) begin
     e = sb.tx_events.pop_front();
-    if (e.session == rtt_trace)
-      $display("rtt: edge %0d session %0d %s ends at SEQ %08h, frame ended on edge %0d", edge_count, e.session,
-               e.retransmit ? "retransmission" : "new data", e.seq_end, e.end_edge);
+    if (rtt_noted(e.session))
+      rtt_note(e.session, $sformatf("rtt: edge %0d session %0d %s ends at SEQ %08h, frame ended on edge %0d", edge_count,
+               e.session, e.retransmit ? "retransmission" : "new data", e.seq_end, e.end_edge));
     if (window_model_on && e.retransmit) window_loss(e.session);
     if (!e.retransmit) rtt_data_edge[e.session] = e.end_edge;
     if (rtt_suspended[e.session]) continue;
@@ -526,7 +567,7 @@ function automatic void rtt_service();
     for (int i = 0; i < rtt_hyps[e.session].size(); i++) begin
       h = rtt_hyps[e.session][i];
       if (e.retransmit) h.timing = 1'b0;
-      else if (h.timing && rtt_timeout_possible(e.session, e.end_edge)) begin
+      else if (h.timing && rtt_timeout_after(e.session, h.start_edge, e.end_edge)) begin
         rtt_keep(next, h);
         h.seq_end = e.seq_end;
         h.start_edge = e.end_edge - 4;
@@ -539,12 +580,14 @@ function automatic void rtt_service();
       rtt_keep(next, h);
     end
     if (next.size() > 256) begin
+      if (rtt_noted(e.session)) rtt_note(e.session, $sformatf("rtt: edge %0d session %0d no longer followed", edge_count, e.session));
       rtt_suspended[e.session] = 1'b1;
       rtt_suspensions++;
       rtt_unverified[e.session] = 0;
       next = {};
     end
     rtt_hyps[e.session] = next;
+    rtt_show(e.session, "after the frame");
   end
   if (window_model_on) begin
     window_settle();
@@ -571,14 +614,15 @@ function automatic void rtt_peer_frame(bytes_t f, longint now);
   sampled = 1'b0;
   timeout_possible = rtt_timeout_possible(s, arrive);
   if (certain && (seq_gt(p.h.ack, rtt_highest_ack[s]) || rtt_ack_advanced[s] == 0)) begin
+    if (timeout_possible) rtt_timeout_window_end[s] = arrive;
     rtt_highest_ack[s] = p.h.ack;
     rtt_ack_advanced[s] = arrive;
   end
   if (certain && seq_ge(p.h.ack, sb.snd_nxt[s])) rtt_acked_edge[s] = arrive;
   if (rtt_suspended[s]) return;
-  if (s == rtt_trace)
-    $display("rtt: edge %0d session %0d ACK %08h%s, %0d hypotheses", now, s, p.h.ack, certain ? "" : " (may be lost)",
-             rtt_hyps[s].size());
+  if (rtt_noted(s))
+    rtt_note(s, $sformatf("rtt: edge %0d session %0d ACK %08h%s, %0d hypotheses", now, s, p.h.ack, certain ? "" : " (may be lost)",
+             rtt_hyps[s].size()));
   for (int i = 0; i < rtt_hyps[s].size(); i++) begin
     longint r0;
     h = rtt_hyps[s][i];
@@ -588,8 +632,11 @@ function automatic void rtt_peer_frame(bytes_t f, longint now);
     end
     sampled = 1'b1;
     r0 = rtt_ticks(arrive) - rtt_ticks(h.start_edge);
-    if (timeout_possible || !certain) begin
-      if (timeout_possible) h.timing = 1'b0;
+    if (rtt_timeout_after(s, h.start_edge, arrive) || !certain) begin
+      if (rtt_timeout_after(s, h.start_edge, arrive)) begin
+        h.timing = 1'b0;
+        h.busy_until = arrive + 48;
+      end
       rtt_keep(next, h);
       h = rtt_hyps[s][i];
     end
@@ -607,6 +654,7 @@ function automatic void rtt_peer_frame(bytes_t f, longint now);
   // is no longer followed until it is seeded again, and its samples since the last read are not
   // counted.
   if (next.size() > 256) begin
+    if (rtt_noted(s)) rtt_note(s, $sformatf("rtt: edge %0d session %0d no longer followed", now, s));
     rtt_suspended[s] = 1'b1;
     rtt_suspensions++;
     rtt_hyps[s] = {};
@@ -614,6 +662,7 @@ function automatic void rtt_peer_frame(bytes_t f, longint now);
     return;
   end
   rtt_hyps[s] = next;
+  rtt_show(s, "after the ACK");
   if (sampled) begin
     if (certain) begin
       rtt_samples++;
@@ -807,7 +856,7 @@ task automatic rtt_check_registers();
     axil.read_ok(session_reg(s, REG_S_SRTT), srtt);
     axil.read_ok(session_reg(s, REG_S_RTO), rto);
     rtt_reads++;
-    if (s == rtt_trace) $display("rtt: edge %0d session %0d SRTT %0d RTO %0d", edge_count, s, srtt, rto);
+    if (rtt_noted(s)) rtt_note(s, $sformatf("rtt: edge %0d session %0d SRTT %0d RTO %0d", edge_count, s, srtt, rto));
     if (rtt_settle[s] != settle || rtt_suspended[s]) continue;
     kept = {};
     for (int i = 0; i < rtt_hyps[s].size(); i++)
@@ -818,6 +867,7 @@ task automatic rtt_check_registers();
                          rtt_hyps[s].size(), rtt_unverified[s]));
       for (int i = 0; i < rtt_hyps[s].size(); i++)
         if (i < 8) $display("  model state %0d: S %0d V %0d RTO %0d", i, rtt_hyps[s][i].st.srtt, rtt_hyps[s][i].st.rttvar, rtt_hyps[s][i].st.rto);
+      foreach (rtt_history[s][k]) $display("%s", rtt_history[s][k]);
       rtt_lost[s] = 1'b1;
       continue;
     end
@@ -832,11 +882,15 @@ endtask
 // is every value that gives the RTO read. An RTO at its maximum leaves V open and waits.
 task automatic rtt_reseed(int s);
   bit [31:0] srtt, rto;
-  longint base, low, high;
+  longint base, low, high, data_edge;
   if (rtt_acked_edge[s] <= rtt_data_edge[s] || edge_count < rtt_acked_edge[s] + 300) return;
+  data_edge = rtt_data_edge[s];
   axil.read_ok(session_reg(s, REG_S_SRTT), srtt);
   axil.read_ok(session_reg(s, REG_S_RTO), rto);
-  if (rtt_data_edge[s] >= rtt_acked_edge[s]) return;
+
+  // New data during the reads may already have been timed and sampled, and its ACK may still be on
+  // its way to the engine, so the edges after the reads cannot tell that it is done.
+  if (rtt_data_edge[s] != data_edge) return;
   rtt_hyps[s] = {};
   if (srtt == 0) rtt_hyps[s].push_back('{default: 0});
   else begin
@@ -861,6 +915,9 @@ task automatic rtt_reseed(int s);
     end
   end
   if (rtt_hyps[s].size() == 0) return;
+  if (rtt_noted(s))
+    rtt_note(s, $sformatf("rtt: edge %0d session %0d seeded again from SRTT %0d RTO %0d, V %0d to %0d, acked on edge %0d, data ended on edge %0d",
+             edge_count, s, srtt, rto, low, high, rtt_acked_edge[s], rtt_data_edge[s]));
   rtt_suspended[s] = 1'b0;
   rtt_reseeds++;
 endtask
@@ -1031,7 +1088,7 @@ task automatic test_campaign();
   int abort_kind, abort_field, abort_aim;
   longint engine_retransmits, value, throttled, peer_resent, peer_timeouts;
   bit commit_on_fields;
-  bit [31:0] register_value, fifo_full;
+  bit [31:0] register_value, fifo_full, summary_full;
   mst_template tp;
   mst_strat_beat b, first;
   longint at;
@@ -1064,6 +1121,7 @@ task automatic test_campaign();
   sb.keep_tx_events = 1'b1;
   rtt_on = 1'b1;
   void'($value$plusargs("TRACE_RTT=%d", rtt_trace));
+  rtt_history_on = $test$plusargs("RTT_HISTORY");
   for (s = 0; s < sessions; s++) begin
     session_setup(s, $urandom_range(1), $urandom_range(1), $urandom_range(1));
     case ($urandom_range(2))
@@ -1255,6 +1313,10 @@ task automatic test_campaign();
       tb_error($sformatf("session %0d: cwnd %0d outside the model's %0d to %0d", s, register_value, cw_lo[s], cw_hi[s]));
   end
   axil.read_ok(CAMPAIGN_REG_FIFO_FULL, fifo_full);
+
+  // The window and RTT models take a bare ACK that found room in the FIFO as taken by the engine
+  axil.read_ok(CAMPAIGN_REG_SUM_FULL, summary_full);
+  if (summary_full != 0) tb_error($sformatf("%0d segments dropped for a full summary queue", summary_full));
   if (fifo_full > fifo_maybe_drops)
     tb_error($sformatf("%0d segments dropped for a full RX FIFO, the model allows %0d", fifo_full, fifo_maybe_drops));
 
