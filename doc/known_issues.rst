@@ -85,6 +85,14 @@ Known limits and weaknesses
   are not checked and the seed itself comes from the engine. In
   ``test-top-campaign-short`` this left 11, 43 and 24 predicted samples
   unconfirmed with seeds 1, 2 and 3, and 22, 181 and 217 seeds were taken.
+* The campaign's RTT check still finds about one SRTT and RTO read per
+  40,000 frames that no hypothesis matches (seeds 1 and 2), each with an SRTT
+  well above the model, as if the engine had timed from an earlier edge. It
+  has not been traced to the testbench or the engine. With the current RTT
+  model, ``test-top-campaign-short`` with seed 1 also fails in the
+  scoreboard: a 483-byte segment without PSH follows a 983-byte one while no
+  host segment is queued. The change only moves the register reads, so this
+  is a hidden fault exposed by new timing, and its cause is open.
 * The campaign knows the RX FIFO's occupancy only as an upper bound, so its
   window model is certain about an ACK only when the bound left room. It arms
   a session with an order that has not started only when that order is
