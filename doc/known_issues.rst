@@ -9,13 +9,36 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass. No test is listed at present.
+and reports it if one starts to pass.
+
+* ``make campaign`` (100,000 frames, outside CI) fails its RTT check with
+  seed 1 on two sessions and with seed 2 on three, for example "session 51:
+  SRTT 60 and RTO 50 match none of 249 model states after 2 samples". Every
+  other check of both runs passes, as the README gives. We traced three of
+  the mismatches to the campaign's timing model, not to the engine. A
+  register read that reseeds a session's model raced an ACK already on its
+  way. Data sent while a late ACK was still due after a possible timeout was
+  taken as timed. A timeout in a gap before the latest ACK was not counted.
+  Fixes for these were tried but are not in the testbench, because with them
+  the 3,000-frame slice with seed 1 stops on a scoreboard error not yet
+  explained ("483 bytes of new data that no order or host segment owns").
+  One mismatch remains unexplained with those fixes, about once in 40,000
+  frames, where the engine's SRTT stands well above the model's. The
+  estimator itself is bit-exact in ``test-rtt_est`` and
+  ``test-top-rtt-estimator``. No test is listed at present.
 
 Failing under Verilator only
 ----------------------------
 
 ``make coverage`` expects a test listed here to fail under Verilator, and
-``make test`` does not. No test is listed at present.
+``make test`` does not.
+
+* ``test-instr_trace-seed3``: the trace buffer's unit test draws its register
+  reads at random and checks at the end that they met a waiting pair, the
+  held entry and a capture edge. Under Verilator, whose random numbers differ
+  from the simulator's, seed 3 never reads the held entry, so that reach
+  check fails. No check of a read value fails. The test needs a directed read
+  of the held entry.
 
 Simulator faults
 ----------------
@@ -66,8 +89,8 @@ Known limits and weaknesses
 
 * A single-session order stream gives the slot after each order to a waiting
   host segment, because the next order of the session is held until its
-  predecessor has been decided. ``test-top-host-sustained`` measured 49.4
-  edges per order beside host segments with ``STARVE_LIMIT`` 16 and 45.8
+  predecessor has been decided. ``test-top-host-sustained`` measured 46.2
+  edges per order beside host segments with ``STARVE_LIMIT`` 16 and 45.5
   with 0. Counting such an order as waiting for the starvation guard was
   tried and left out. With it the test saw 19 order frames in a row at
   ``STARVE_LIMIT`` 16, because the guard holds orders back only once the host
@@ -180,18 +203,26 @@ Known limits and weaknesses
 * The reset reply queue holds two replies. Segments without a connection
   that arrive faster than the link sends their resets lose their replies,
   which are counted in ``RST_DROPPED``.
-* ``make equiv-split-mst_tcp_engine SPLIT_BASE=149a9a6`` gave no answer.
-  The old netlist was proved equal to the old RTL, but against the split RTL
-  the checker ended INCONCLUSIVE (exit 2), because it pairs the RAM macros by
-  instance name and the split moved the view, status and scan RAMs into
-  ``u_mirror``. With those instances renamed by hand in a copy of the
-  netlist, it ran out of its 1800 s budget, also INCONCLUSIVE. The split has
-  no proof, and its equality rests on the unit and top-level tests that were
-  run on it.
-* The FIN on a SYN-ACK and the reset reply for a segment whose session
-  closed while its summary waited are shown by ``test-tcp_engine`` and
-  ``test-rst_reply``. No top-level test covered either of them when they
-  were added.
+* The split of the TCP engine into modules has no equivalence proof. Its
+  split commit (``f9f98e7``) also removed two redundant registers and moved
+  the view, status and scan RAMs into ``u_mirror``. The old netlist is proved
+  equal to the old RTL, but every comparison across the split ended with no
+  answer (exit 2). Against the split RTL the checker pairs macros by instance
+  name and found none. With the macros renamed by hand it used up its
+  1,800 s. Against the split netlist it found no relation between the
+  registers without a reset, and used up its search share (1,139 s and
+  2,040 s) from two edges of ``rst``, also with unreset registers left free
+  after the reset. Every other split is proved, as the physical design note
+  lists. The engine's split was tested instead, by its unit tests and the
+  top-level tests, before any behaviour was added to it.
+* The scheduler's holdoff after a served frame now stops when a frame of the
+  same class and session is issued, which ends the duplicate host segment
+  that ``test-tx_sched-seed2`` found. One case is not tested: a request that
+  falls before its own frame's event and is raised again before that event,
+  so the old event loads a holdoff over the new frame's mask. Host segments
+  cannot do this, because the retransmit buffer keeps a segment pinned until
+  its event, and the unit testbench's engine never withdraws a control or
+  retransmit request that way.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.
@@ -206,7 +237,7 @@ Known limits and weaknesses
   of the retransmitted frame to 16 edges after its terminate word. The status
   field of first-word, last-word and retransmission entries is not specified
   and not checked.
-* ``test-rtx_buf`` runs with seed 1 only in CI. Seeds 1 to 300 were run by
+* ``test-rtx_buf`` runs with seeds 1 to 3 in CI. Seeds 1 to 300 were run by
   hand in the simulator and all pass. Seed 82 (and seed 4 on older RTL) used
   to stop in the last ``drain`` after the reset in mid-traffic, with the DMA
   input idle and the testbench's DMA driver offering a payload beat. The
@@ -245,10 +276,25 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-* CI time: the first complete ``make coverage`` over every unit and
-  top-level test took 2,960 s, and the whole ``.ci/run`` 3,324 s (55
-  minutes) on this machine, above the 30-minute aim. Most of it is the C++
-  compile of the 54 coverage models.
+* CI time: the last complete ``.ci/run`` took 3,324 s (55 minutes) on 8
+  cores, 2,960 s of it in ``make coverage``, on ``149a9a6``, above the
+  30-minute aim. Since then about 90 unit test runs (three seeds each) and
+  17 top-level tests were added. Neither the 8-core time nor the
+  2-core time (``taskset -c 0,1 bash .ci/run``, limit 120 minutes) was
+  measured on the current RTL, because the machine was shared by several
+  jobs and every timed run was cut short by their load. A flow that builds
+  one model for most top-level groups, shares the job slots between the
+  stages and caches the simulator's compiled testbenches was tried and is
+  not in the project, because it was never seen to finish a run.
+
+* Layout with the virtual port clock (``pnr-<unit>``, physical design
+  note): the retransmit buffer misses setup at WC by 97.3 ps (``rst_bus``
+  through the free list's booking adders) and hold at BC by 156.5 ps (its
+  unregistered outputs ``rtb_rsv_ok``, ``rtb_host_pending`` and
+  ``rtb_host_head_len``), after one run. The template store misses hold at
+  BC by 26.6 ps on its second run (35.3 ps on the first), on the read data
+  that reaches ``tpl_rd_data`` from the macros through the read multiplexer.
+  Both need their outputs registered in the RTL.
 
 Unrun checks
 ------------
@@ -259,10 +305,11 @@ Unrun checks
 * The no-speculation build of order control and the patcher is proved equal
   to its RTL (``make equiv-nospec``) but has not been laid out.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
-  3,000-frame slice ``test-top-campaign-short``. The full campaign has not
-  been run since the peer sends data and the model follows the send and
-  congestion windows. Before that it took about 7 minutes of simulation and 2
-  of tshark.
+  3,000-frame slice ``test-top-campaign-short``.
+* ``make coverage`` and ``make formal`` were not run in full on the current
+  RTL. The coverage figures of the README were measured on ``149a9a6``.
+  The new top-level test groups were built under Verilator, and each formal
+  job passed when run alone on its unit's current RTL.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.
@@ -286,12 +333,4 @@ Unrun checks
 * ``make pnr`` and the equivalence check of routed netlists were run on units
   only, as the physical design note says. The full block has not been placed,
   and its netlist has not been proved equal to its RTL. Each layout row of
-  the physical design note names the RTL it ran on: nine units on
-  ``7e51d10``, five on ``ccea95d``, the retransmit buffer on ``f787115``, the
-  session table on ``875f864`` and the DMA on ``9b961c4``. The RX FIFO, the
-  DMA and the session table have changed since their runs (read and release
-  positions, the header answer report, base alignment and the host segment
-  counts), and their synthesis and layout have not been run again. The
-  receive parser, the template store and order control were split into
-  modules, with no change of behaviour, after their runs. The RTL of every
-  other unit is unchanged since its run.
+  the physical design note names the RTL it ran on.
