@@ -936,7 +936,9 @@ checks run:
   and end ``SENT``. At least one must be checked.
 * After the run, with every window open, SND.UNA must equal SND.NXT, SND.WND
   the peer's window and cwnd must lie within the model's bounds, for every
-  session.
+  session. Before these reads the peer stops dropping frames and sends one
+  more ACK on every session, because the window update that ends a squeeze
+  may have been the session's last frame and may have been dropped.
 * The model also keeps the order reserve. Blocks of an open order, and of a
   sent one until 1,000 edges after an ACK certainly covered it, count as
   held, and the campaign holds an ARM while it could find fewer than 48
@@ -955,13 +957,14 @@ Transmit checks
   not be timed, and a timeout may have cancelled a timing where no ACK moved
   for the minimum RTO at some point after the timing started. Such a timing
   may run until the ACK reaches the engine, so new data that ends before then
-  may or may not be timed. A peer frame that the engine may not have taken both samples and does not. The
-  model keeps every such hypothesis and a read must match one. A session
-  whose hypotheses pass 256 is no longer followed and its samples since the
-  last read are not counted. It is seeded again from SRTT and RTO once a
-  certain ACK has covered all its data and no new data has ended since, up to
-  the second of the two reads, with S as read and every V that gives the RTO
-  read,
+  may or may not be timed. A peer frame that the engine may not have taken
+  both samples and does not. The model keeps every such hypothesis and a
+  read must match one. A session whose hypotheses pass 256 is no longer
+  followed and its samples since the last read are not counted. It is seeded
+  again from SRTT and RTO once the number of a certain ACK is at or above
+  SND.NXT, 300 edges after that ACK reached the engine, and no new data has
+  ended up to the second of the two reads, with S as read and every V that
+  gives the RTO read,
 * the summary-full counter at the end, which must be zero, because the
   models take a bare ACK that found room in the RX FIFO as taken,
 * the engine's retransmit counters, read over AXI4-Lite, against the data

@@ -504,7 +504,8 @@ int              rtt_reads;
 int              rtt_most_hypotheses;
 int              rtt_overflows;
 bit              rtt_suspended[64];
-longint          rtt_acked_edge[64];   // a certain ACK covered all data seen so far
+longint          rtt_acked_edge[64];   // the engine has taken the ACK of rtt_acked_seq
+bit [31:0]       rtt_acked_seq[64];    // highest certain ACK that covered all data sent before it
 longint          rtt_data_edge[64];    // new data last ended
 int              rtt_suspensions;
 int              rtt_reseeds;
@@ -621,7 +622,10 @@ function automatic void rtt_peer_frame(bytes_t f, longint now);
     rtt_highest_ack[s] = p.h.ack;
     rtt_ack_advanced[s] = arrive;
   end
-  if (certain && seq_ge(p.h.ack, sb.snd_nxt[s])) rtt_acked_edge[s] = arrive;
+  if (certain && seq_ge(p.h.ack, sb.snd_nxt[s])) begin
+    rtt_acked_seq[s] = p.h.ack;
+    rtt_acked_edge[s] = arrive;
+  end
   if (rtt_suspended[s]) return;
   if (rtt_noted(s))
     rtt_note(s, $sformatf("rtt: edge %0d session %0d ACK %08h%s, %0d hypotheses", now, s, p.h.ack, certain ? "" : " (may be lost)",
@@ -883,10 +887,13 @@ endtask
 // A suspended session is seeded again from SRTT and RTO once a certain ACK has covered all its data
 // and nothing has been timed since, so that the engine times no segment. S is read directly and V
 // is every value that gives the RTO read. An RTO at its maximum leaves V open and waits.
+// The ACK is judged by its number against SND.NXT, not by its arrival edge against the end of the
+// data, because an ACK that waits behind other frames in the receive PCS can reach the engine after
+// new data that it does not cover has ended.
 task automatic rtt_reseed(int s);
   bit [31:0] srtt, rto;
   longint base, low, high, data_edge;
-  if (rtt_acked_edge[s] <= rtt_data_edge[s] || edge_count < rtt_acked_edge[s] + 300) return;
+  if (rtt_acked_edge[s] == 0 || !seq_ge(rtt_acked_seq[s], sb.snd_nxt[s]) || edge_count < rtt_acked_edge[s] + 300) return;
   data_edge = rtt_data_edge[s];
   axil.read_ok(session_reg(s, REG_S_SRTT), srtt);
   axil.read_ok(session_reg(s, REG_S_RTO), rto);
@@ -1286,6 +1293,12 @@ task automatic test_campaign();
       for (int i = 0; i < sessions; i++) if (peer.out_pending(i) || rx_expect[i].size() > 0) left = 1'b1;
     end while (left && waited < 2000000);
   end
+
+  // The window update that ends a squeeze may have been lost on purpose, and the peer sends
+  // nothing more on an idle session, so every session gets its final window once more, without
+  // loss, before SND.WND is compared.
+  peer.drop_out_percent = 0;
+  for (s = 0; s < sessions; s++) if (peer.conn[s].state == PEER_ESTABLISHED) peer.send_ack(s, edge_count);
   wait_tx_consumed(400000);
   drain(2000, 400000);
   rx_host_stop = 1'b1;
