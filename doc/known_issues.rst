@@ -9,23 +9,7 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass.
-
-* ``make campaign`` (100,000 frames, outside CI) fails its RTT check with
-  seed 1 on two sessions and with seed 2 on three, for example "session 51:
-  SRTT 60 and RTO 50 match none of 249 model states after 2 samples". Every
-  other check of both runs passes, as the README gives. We traced three of
-  the mismatches to the campaign's timing model, not to the engine. A
-  register read that reseeds a session's model raced an ACK already on its
-  way. Data sent while a late ACK was still due after a possible timeout was
-  taken as timed. A timeout in a gap before the latest ACK was not counted.
-  Fixes for these were tried but are not in the testbench, because with them
-  the 3,000-frame slice with seed 1 stops on a scoreboard error not yet
-  explained ("483 bytes of new data that no order or host segment owns").
-  One mismatch remains unexplained with those fixes, about once in 40,000
-  frames, where the engine's SRTT stands well above the model's. The
-  estimator itself is bit-exact in ``test-rtt_est`` and
-  ``test-top-rtt-estimator``. No test is listed at present.
+and reports it if one starts to pass. No test is listed at present.
 
 Failing under Verilator only
 ----------------------------
@@ -104,28 +88,31 @@ Known limits and weaknesses
   unnoticed if another hypothesis matches. While the RX FIFO may be full, the
   testbench cannot tell which ACKs the engine took, and a session whose
   hypotheses pass 256 is no longer followed. It is seeded again from the SRTT
-  and RTO registers once all its data is acknowledged, so the samples between
-  are not checked and the seed itself comes from the engine. In
-  ``test-top-campaign-short`` this left 11, 43 and 24 predicted samples
-  unconfirmed with seeds 1, 2 and 3, and 22, 181 and 217 seeds were taken.
-* The campaign's RTT check still finds about one SRTT and RTO read per
-  40,000 frames that no hypothesis matches (seeds 1 and 2), each with an SRTT
-  well above the model, as if the engine had timed from an earlier edge. It
-  has not been traced to the testbench or the engine. With the current RTT
-  model, ``test-top-campaign-short`` with seed 1 also fails in the
-  scoreboard: a 483-byte segment without PSH follows a 983-byte one while no
-  host segment is queued. The change only moves the register reads, so this
-  is a hidden fault exposed by new timing, and its cause is open.
+  and RTO registers once the number of a certain ACK has reached SND.NXT, so
+  the samples between are not checked and the seed itself comes from the
+  engine.
+  ``make campaign`` left 1,173 of 48,705 predicted samples unconfirmed with
+  seed 1 and 1,018 of 45,480 with seed 2, with 6,421 and 6,766 seeds taken.
+  ``test-top-campaign-short`` left 29, 12 and 19 unconfirmed with seeds 1, 2
+  and 3, with 173, 112 and 210 seeds taken.
 * The campaign knows the RX FIFO's occupancy only as an upper bound, so its
   window model is certain about an ACK only when the bound left room. It arms
   a session with an order that has not started only when that order is
   certainly waiting for its window, never when it certainly is not, and it
   holds ARMs rather than let the order reserve run dry, so ``REJ_BLOCKS`` is
   not reached in the campaign.
-* The specification does not say when the slot of a segment without payload
-  is freed. The campaign's FIFO bound assumes within 40 edges of its last
-  byte. If the engine held such slots behind committed payload, the
-  ``RX_FIFO_FULL`` check at the end of the campaign would fail.
+* The specification frees the RX FIFO's slots and rows in segment order,
+  but the campaign's FIFO bound frees a segment without payload 40 edges
+  after its last byte, and one with payload once the host has seen its last
+  byte, whatever older segments still hold. While older payload waits for
+  the receive ring the bound can therefore be too low, and the window and
+  RTT models may take a bare ACK as certain that the engine dropped for a
+  full FIFO. The ``RX_FIFO_FULL`` check at the end compares counts only
+  (5,273 drops against 67,296 segments that may have been dropped in
+  ``make campaign`` with seed 1), so it cannot show this. A bound freed in
+  order would also stay behind every out-of-order segment until its bytes
+  reach the host, where the engine frees it at once, and was not tried. No
+  run has failed on it.
 * The specification leaves cwnd growth in slow start open (it names RFC 5681
   and gives only congestion avoidance). The campaign therefore bounds cwnd
   below by the initial window, or one MSS once an ACK may have been lost, and
@@ -222,7 +209,10 @@ Known limits and weaknesses
   so the old event loads a holdoff over the new frame's mask. Host segments
   cannot do this, because the retransmit buffer keeps a segment pinned until
   its event, and the unit testbench's engine never withdraws a control or
-  retransmit request that way.
+  retransmit request that way. On the scheduler before the fix,
+  ``test-top-campaign-short`` with seed 1 also sent one 483-byte host segment
+  twice as new data, at consecutive SEQs, once the campaign's register reads
+  had moved. It passes on the fixed scheduler.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.
