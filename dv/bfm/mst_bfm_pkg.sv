@@ -508,7 +508,9 @@ package mst_bfm_pkg;
         int unsigned n;
         n = ack - c.out_base;
         if (n > c.out_data.size()) n = c.out_data.size();
-        c.out_data = c.out_data[n:$];
+        // Popped, not sliced: Verilator 5.052 keeps one byte of q[n:$] when n is the queue's size,
+        // and the peer would send that byte again as new data.
+        repeat (n) void'(c.out_data.pop_front());
         c.out_base = ack;
         if ($signed(c.resend_nxt - ack) < 0) c.resend_nxt = ack;
         c.rto_backoff = 0;

@@ -705,11 +705,20 @@ task automatic campaign_rx_entry(bit [15:0] index);
   end
   for (int i = 0; i < length; i++)
     if (host_mem.peek(entry + 16 + i) != rx_expect[s][i]) begin
+      string seen, sent;
+      seen = "";
+      sent = "";
+      for (int k = i; k < length && k < i + 8; k++) begin
+        seen = {seen, $sformatf(" %02h", host_mem.peek(entry + 16 + k))};
+        sent = {sent, $sformatf(" %02h", rx_expect[s][k])};
+      end
+      $display("receive entry %0d of %0d bytes:%s, peer sent:%s", index, length, seen, sent);
       tb_error($sformatf("session %0d: receive entry byte %0d at SEQ %08h differs from what the peer sent", s, i, seq + i));
       rx_broken[s] = 1'b1;
       return;
     end
-  rx_expect[s] = rx_expect[s][length:$];
+  // Popped, not sliced: Verilator 5.052 keeps one byte of q[n:$] when n is the queue's size.
+  repeat (length) void'(rx_expect[s].pop_front());
   rx_expect_seq[s] += length;
   rx_credit_pending[s] += length;
   rx_host_bytes += length;
