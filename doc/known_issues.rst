@@ -63,6 +63,28 @@ Simulator faults
   that its valid is high at the edge that takes the request, so such a loss
   fails at the driver.
 
+* Verilator 5.052 keeps one element of a queue slice ``q[n:$]`` when ``n``
+  equals the size of ``q``, where the language gives an empty queue. In the
+  module below the simulator prints 0 and Verilator 1.
+
+  .. code-block:: systemverilog
+
+     module t;
+       bit [7:0] q[$] = '{8'h11, 8'h22};
+       initial begin
+         q = q[2:$];
+         $display("%0d", q.size());
+       end
+     endmodule
+
+  Under Verilator the campaign's peer therefore kept the last byte of its
+  payload once every byte was acknowledged and sent it again as new data,
+  and the receive check kept the last byte that it had compared, so
+  ``make COVERAGE=1 test-top-campaign-short`` stopped with seed 1 on
+  "session 1: receive entry byte 0 at SEQ 100000ca differs from what the
+  peer sent". The engine wrote the bytes that the peer had sent. Both places
+  now pop the bytes instead, and the slice passes under Verilator with seed 1.
+
 Missing features
 ----------------
 

@@ -108,8 +108,8 @@ Every figure names the make target that measured it.
 | the same beside queued host segments | `test-top-host-sustained` | 46.2 edges per order with `STARVE_LIMIT` 16 (45.5 with 0), 15.2 Gb/s of host payload, no arm lost | not specified |
 | order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700 | up to 625 cycles (specification) |
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
-| checksum, length, decimal and stream errors | `campaign` | measured on `356f5c4`: 0 in 100,000 (seed 1) and 100,004 (seed 2) order frames, and 0 stream errors, in both directions: 16,865,325 and 17,706,446 committed bytes compared with the peer's stream, and 9,178,332 and 10,010,534 bytes from the peer reached host memory exactly once. Statuses with seed 1 (seed 2): `SENT` 99,873 (99,846), `ABORTED` 7,357 (7,366), `LATE_MISS` 477 (376), `RANGE` 7,601 (7,137), `REJ_WAITING` 6,593 (6,356), `PROTOCOL` 7,943 (7,188), none of the others. The engine's retransmit counters, 2,146 and 2,161, equal the data segments that tshark flags as retransmitted. CI runs the 3,000-frame slice `test-top-campaign-short`, which passes with seeds 1, 2 and 3 | 0 in 100,000 |
-| RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign on `356f5c4`, 47,532 of 48,705 predicted samples (seed 1) and 44,462 of 45,480 (seed 2) confirmed by SRTT and RTO reads, no read unmatched, and 6,421 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
+| checksum, length, decimal and stream errors | `campaign` | measured on `6c6f18b`: 0 in 100,000 (seed 1) and 100,004 (seed 2) order frames, and 0 stream errors, in both directions: 16,865,325 and 17,706,446 committed bytes compared with the peer's stream, and 9,178,332 and 10,010,534 bytes from the peer reached host memory exactly once. Statuses with seed 1 (seed 2): `SENT` 99,873 (99,846), `ABORTED` 7,357 (7,366), `LATE_MISS` 477 (376), `RANGE` 7,601 (7,137), `REJ_WAITING` 6,593 (6,356), `PROTOCOL` 7,943 (7,188), none of the others. The engine's retransmit counters, 2,146 and 2,161, equal the data segments that tshark flags as retransmitted. CI runs the 3,000-frame slice `test-top-campaign-short`, which passes with seeds 1, 2 and 3, and under Verilator (`COVERAGE=1`) with seed 1 | 0 in 100,000 |
+| RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign on `6c6f18b`, 47,532 of 48,705 predicted samples (seed 1) and 44,462 of 45,480 (seed 2) confirmed by SRTT and RTO reads, no read unmatched, and 6,421 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
 | tests | `test` | 230 tests (147 unit, 83 top-level), with every unit checker bound at the top level. The whole suite passed in `.ci/run` on `f086618` (138 tests); the 92 unit test runs added after it (every unit test with three seeds) passed when run on their own, on the current RTL | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
 | line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches with 80 of 80 cover points hit, measured on `149a9a6`, before the bus reset, split and scheduler changes; not rerun in full on the current RTL (listed) | 90 % over every test, every cover point hit |
