@@ -9,23 +9,7 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass.
-
-* ``make campaign`` (100,000 frames, outside CI) fails its RTT check with
-  seed 1 on two sessions and with seed 2 on three, for example "session 51:
-  SRTT 60 and RTO 50 match none of 249 model states after 2 samples". Every
-  other check of both runs passes, as the README gives. We traced three of
-  the mismatches to the campaign's timing model, not to the engine. A
-  register read that reseeds a session's model raced an ACK already on its
-  way. Data sent while a late ACK was still due after a possible timeout was
-  taken as timed. A timeout in a gap before the latest ACK was not counted.
-  Fixes for these were tried but are not in the testbench, because with them
-  the 3,000-frame slice with seed 1 stops on a scoreboard error not yet
-  explained ("483 bytes of new data that no order or host segment owns").
-  One mismatch remains unexplained with those fixes, about once in 40,000
-  frames, where the engine's SRTT stands well above the model's. The
-  estimator itself is bit-exact in ``test-rtt_est`` and
-  ``test-top-rtt-estimator``. No test target is listed for it.
+and reports it if one starts to pass. No test is listed at present.
 
 Failing under Verilator only
 ----------------------------
@@ -74,6 +58,28 @@ Simulator faults
   that its valid is high at the edge that takes the request, so such a loss
   fails at the driver.
 
+* Verilator 5.052 keeps one element of a queue slice ``q[n:$]`` when ``n``
+  equals the size of ``q``, where the language gives an empty queue. In the
+  module below the simulator prints 0 and Verilator 1.
+
+  .. code-block:: systemverilog
+
+     module t;
+       bit [7:0] q[$] = '{8'h11, 8'h22};
+       initial begin
+         q = q[2:$];
+         $display("%0d", q.size());
+       end
+     endmodule
+
+  Under Verilator the campaign's peer therefore kept the last byte of its
+  payload once every byte was acknowledged and sent it again as new data,
+  and the receive check kept the last byte that it had compared, so
+  ``make COVERAGE=1 test-top-campaign-short`` stopped with seed 1 on
+  "session 1: receive entry byte 0 at SEQ 100000ca differs from what the
+  peer sent". The engine wrote the bytes that the peer had sent. Both places
+  now pop the bytes instead, and the slice passes under Verilator with seed 1.
+
 Missing features
 ----------------
 
@@ -93,23 +99,37 @@ Known limits and weaknesses
 * The campaign's RTT check cannot see the engine's own sample edges. It takes
   each sample as a window of five tick values and keeps every timing
   hypothesis that the observed edges allow, so a sample is checked exactly
-  only in the estimator arithmetic. While the RX FIFO may be full, the
+  only in the estimator arithmetic. Where a timeout may have cancelled a
+  timing, new data that ends before the late ACK reaches the engine is taken
+  as both timed and not timed, so a missed or extra sample there goes
+  unnoticed if another hypothesis matches. While the RX FIFO may be full, the
   testbench cannot tell which ACKs the engine took, and a session whose
   hypotheses pass 256 is no longer followed. It is seeded again from the SRTT
-  and RTO registers once all its data is acknowledged, so the samples between
-  are not checked and the seed itself comes from the engine. In
-  ``test-top-campaign-short`` this left 11, 43 and 24 predicted samples
-  unconfirmed with seeds 1, 2 and 3, and 22, 181 and 217 seeds were taken.
+  and RTO registers once the number of a certain ACK has reached SND.NXT, so
+  the samples between are not checked and the seed itself comes from the
+  engine.
+  ``make campaign`` left 1,173 of 48,705 predicted samples unconfirmed with
+  seed 1 and 1,018 of 45,480 with seed 2, with 6,421 and 6,766 seeds taken.
+  ``test-top-campaign-short`` left 29, 12 and 19 unconfirmed with seeds 1, 2
+  and 3, with 173, 112 and 210 seeds taken.
 * The campaign knows the RX FIFO's occupancy only as an upper bound, so its
   window model is certain about an ACK only when the bound left room. It arms
   a session with an order that has not started only when that order is
   certainly waiting for its window, never when it certainly is not, and it
   holds ARMs rather than let the order reserve run dry, so ``REJ_BLOCKS`` is
   not reached in the campaign.
-* The specification does not say when the slot of a segment without payload
-  is freed. The campaign's FIFO bound assumes within 40 edges of its last
-  byte. If the engine held such slots behind committed payload, the
-  ``RX_FIFO_FULL`` check at the end of the campaign would fail.
+* The specification frees the RX FIFO's slots and rows in segment order,
+  but the campaign's FIFO bound frees a segment without payload 40 edges
+  after its last byte, and one with payload once the host has seen its last
+  byte, whatever older segments still hold. While older payload waits for
+  the receive ring the bound can therefore be too low, and the window and
+  RTT models may take a bare ACK as certain that the engine dropped for a
+  full FIFO. The ``RX_FIFO_FULL`` check at the end compares counts only
+  (5,273 drops against 67,296 segments that may have been dropped in
+  ``make campaign`` with seed 1), so it cannot show this. A bound freed in
+  order would also stay behind every out-of-order segment until its bytes
+  reach the host, where the engine frees it at once, and was not tried. No
+  run has failed on it.
 * The specification leaves cwnd growth in slow start open (it names RFC 5681
   and gives only congestion avoidance). The campaign therefore bounds cwnd
   below by the initial window, or one MSS once an ACK may have been lost, and
