@@ -5,11 +5,15 @@ SYNTH      ?= gatesyn
 PNR        ?= laypnr
 EQUIV      ?= eqcheck
 
+# The simulator keeps each compiled testbench in SIM_CACHE and checks its sources before reuse,
+# so the tests of one testbench and option set compile it once. Concurrent runs may share it.
+SIM_CACHE ?= build/sim_cache
+
 # $(call sim_run,TOP,FILELIST,SEED,EXTRA): compile and run one testbench with assertions on
-sim_run = $(SIM) sim -F $(2) --top $(1) --seed $(3) --timescale 1ns/1ps $(4) $(SIM_EXTRA)
+sim_run = $(SIM) sim -F $(2) --top $(1) --seed $(3) --timescale 1ns/1ps --cache $(SIM_CACHE) $(4) $(SIM_EXTRA)
 
 # $(call sim_run_random,TOP,FILELIST,SEED,DUT_MODULE,EXTRA): the same from a random start state
-sim_run_random = $(SIM) sim -F $(2) --top $(1) --seed $(3) --timescale 1ns/1ps \
+sim_run_random = $(SIM) sim -F $(2) --top $(1) --seed $(3) --timescale 1ns/1ps --cache $(SIM_CACHE) \
 	--two-state=random:$(3) --two-state-module $(4) $(5) $(SIM_EXTRA)
 
 # $(call elab_check,TOP,FILELIST,TRUSTED): latches, loops, undriven and multiply driven nets refused;
