@@ -33,6 +33,13 @@ for target in "${targets[@]}"; do
   make -n --no-print-directory -f "$COV_MAKEFILE" COVERAGE=1 "$target" 2>/dev/null |
     grep '^dv/coverage/sim\.sh ' || true
 done >"$out/commands.txt"
+# One model per build configuration holds every top-level group of that configuration
+while read -r command; do
+  COV_GROUP_ONLY=1 bash -c "$command" 2>/dev/null || true
+done <"$out/commands.txt" | sort -u |
+  awk '{ groups[$1] = groups[$1] " " $2 } END { for (config in groups) print config groups[config] }' \
+    >"$out/bundles.txt"
+
 while read -r command; do
   set -- $command
   echo "$(filelist_bytes "$3") $command"

@@ -36,15 +36,19 @@ for option in "$@"; do
 done
 
 # TEST GROUP
-# A top-level test is built with the tests of its own group only. The group is the dispatcher
-# run_<group> in dv/tests that holds the test's name.
+# A top-level test is built with the tests of its own group, the dispatcher run_<group> in
+# dv/tests that holds the test's name. In a full coverage run, run.sh writes bundles.txt, which
+# gives the groups of every build configuration, so that all top-level tests of one configuration
+# share one model and the engine is compiled once for them.
 group=
+groups=
 test_name=
 for option in ${run_options[@]+"${run_options[@]}"}; do
   case $option in
     +TEST=*) test_name=${option#+TEST=} ;;
   esac
 done
+config=$(printf '%s\n' ${compile_options[@]+"${compile_options[@]}"} | cksum | cut -d' ' -f1)
 if [ "$top" = tb_top ] && [ -n "$test_name" ]; then
   group=$(awk -v name="\"$test_name\":" '
     /^task automatic run_[A-Za-z0-9_]+\(/ { split($3, parts, "("); group = parts[1] }
@@ -54,12 +58,27 @@ if [ "$top" = tb_top ] && [ -n "$test_name" ]; then
     echo "coverage: $target: no group dispatcher in dv/tests runs $test_name"
     exit 1
   fi
-  compile_options+=("+define+TB_GROUP=$group")
+  group=${group#run_}
+  if [ "${COV_GROUP_ONLY:-0}" = 1 ]; then
+    echo "$config $group"
+    exit 0
+  fi
+  groups=$group
+  if [ -f "$out/bundles.txt" ]; then
+    bundle=$(awk -v config="$config" -v group="$group" '
+      $1 == config { for (i = 2; i <= NF; i++) if ($i == group) { $1 = ""; print; exit } }' "$out/bundles.txt")
+    groups=${bundle:-$group}
+  fi
+  compile_options+=(+define+TB_GROUPS)
+  for bundled in $groups; do
+    compile_options+=("+define+TB_GROUP_$bundled")
+  done
 fi
+[ "${COV_GROUP_ONLY:-0}" = 1 ] && exit 0
 
 # BUILD
 unit=$(basename "$(dirname "$filelist")")
-build_name=$top${group:+-${group#run_}}
+build_name=$top${groups:+-${groups%% *}}
 if [ ${#compile_options[@]} -gt 0 ]; then
   build_name=$build_name-$(printf '%s\n' "${compile_options[@]}" | cksum | cut -d' ' -f1)
 fi

@@ -429,8 +429,8 @@ module tb_top;
   // TEST SELECTION
   // Every group file ends with a dispatcher run_<group>, and each test runs in a process of its own,
   // so the coverage simulator emits one function per test instead of one for the whole testbench.
-  // A build that defines TB_GROUP as one dispatcher (run_host, say) holds only the tests of that
-  // group, as tasks that are never called are not compiled.
+  // A build that defines TB_GROUPS holds only the groups named by their own TB_GROUP_<group>
+  // defines, as tasks that are never called are not compiled.
   initial begin
     bit found;
 
@@ -447,8 +447,55 @@ module tb_top;
 
     reset_all();
     found = 1'b0;
-`ifdef TB_GROUP
-    `TB_GROUP(test_name, found);
+`ifdef TB_GROUPS
+`ifdef TB_GROUP_session
+    if (!found) run_session(test_name, found);
+`endif
+`ifdef TB_GROUP_orders
+    if (!found) run_orders(test_name, found);
+`endif
+`ifdef TB_GROUP_tcp
+    if (!found) run_tcp(test_name, found);
+`endif
+`ifdef TB_GROUP_reset
+    if (!found) run_reset(test_name, found);
+`endif
+`ifdef TB_GROUP_host
+    if (!found) run_host(test_name, found);
+`endif
+`ifdef TB_GROUP_campaign
+    if (!found) run_campaign(test_name, found);
+`endif
+`ifdef TB_GROUP_instr
+    if (!found) run_instr(test_name, found);
+`endif
+`ifdef TB_GROUP_rx
+    if (!found) run_rx(test_name, found);
+`endif
+`ifdef TB_GROUP_protocol
+    if (!found) run_protocol(test_name, found);
+`endif
+`ifdef TB_GROUP_iss
+    if (!found) run_iss(test_name, found);
+`endif
+`ifdef TB_GROUP_receive
+    if (!found) run_receive(test_name, found);
+`endif
+`ifdef TB_GROUP_dma
+    if (!found) run_dma(test_name, found);
+`endif
+`ifdef TB_GROUP_bus_reset
+    if (!found) run_bus_reset(test_name, found);
+`endif
+`ifdef TB_GROUP_release
+    if (!found) run_release(test_name, found);
+`endif
+`ifdef TB_GROUP_bus_reset2
+    if (!found) run_bus_reset2(test_name, found);
+`endif
+`ifdef TB_GROUP_cover
+    if (!found) run_cover(test_name, found);
+`endif
 `else
     if (!found) run_session(test_name, found);
     if (!found) run_orders(test_name, found);
