@@ -427,13 +427,197 @@ module tb_top;
   end
 
   // TEST SELECTION
-  // Every group file ends with a dispatcher run_<group>, and each test runs in a process of its own,
-  // so the coverage simulator emits one function per test instead of one for the whole testbench.
+  // Every group file ends with a dispatcher run_<group>, and each group's dispatcher waits in a
+  // process of its own, so the coverage simulator compiles each group as a separate function of
+  // moderate size instead of one for the whole testbench, which it takes very long to build.
   // A build that defines TB_GROUPS holds only the groups named by their own TB_GROUP_<group>
   // defines, as tasks that are never called are not compiled.
+`ifndef TB_GROUPS
+`define TB_GROUP_session
+`define TB_GROUP_orders
+`define TB_GROUP_tcp
+`define TB_GROUP_reset
+`define TB_GROUP_host
+`define TB_GROUP_campaign
+`define TB_GROUP_instr
+`define TB_GROUP_rx
+`define TB_GROUP_protocol
+`define TB_GROUP_iss
+`define TB_GROUP_receive
+`define TB_GROUP_dma
+`define TB_GROUP_bus_reset
+`define TB_GROUP_release
+`define TB_GROUP_bus_reset2
+`define TB_GROUP_cover
+`endif
+
+  bit dispatch_open;
+  bit test_found;
+  int groups_built;
+  int groups_done;
+
+`ifdef TB_GROUP_session
   initial begin
     bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_session(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_orders
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_orders(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_tcp
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_tcp(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_reset
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_reset(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_host
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_host(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_campaign
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_campaign(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_instr
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_instr(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_rx
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_rx(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_protocol
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_protocol(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_iss
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_iss(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_receive
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_receive(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_dma
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_dma(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_bus_reset
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_bus_reset(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_release
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_release(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_bus_reset2
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_bus_reset2(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_cover
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_cover(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
 
+  initial begin
     sb = new();
     peer = new();
     sb.spec_built = SPEC_EN != 0;
@@ -446,75 +630,9 @@ module tb_top;
     $display("test %s, SPEC_EN %0d, INSTR_EN %0d", test_name, SPEC_EN, INSTR_EN);
 
     reset_all();
-    found = 1'b0;
-`ifdef TB_GROUPS
-`ifdef TB_GROUP_session
-    if (!found) run_session(test_name, found);
-`endif
-`ifdef TB_GROUP_orders
-    if (!found) run_orders(test_name, found);
-`endif
-`ifdef TB_GROUP_tcp
-    if (!found) run_tcp(test_name, found);
-`endif
-`ifdef TB_GROUP_reset
-    if (!found) run_reset(test_name, found);
-`endif
-`ifdef TB_GROUP_host
-    if (!found) run_host(test_name, found);
-`endif
-`ifdef TB_GROUP_campaign
-    if (!found) run_campaign(test_name, found);
-`endif
-`ifdef TB_GROUP_instr
-    if (!found) run_instr(test_name, found);
-`endif
-`ifdef TB_GROUP_rx
-    if (!found) run_rx(test_name, found);
-`endif
-`ifdef TB_GROUP_protocol
-    if (!found) run_protocol(test_name, found);
-`endif
-`ifdef TB_GROUP_iss
-    if (!found) run_iss(test_name, found);
-`endif
-`ifdef TB_GROUP_receive
-    if (!found) run_receive(test_name, found);
-`endif
-`ifdef TB_GROUP_dma
-    if (!found) run_dma(test_name, found);
-`endif
-`ifdef TB_GROUP_bus_reset
-    if (!found) run_bus_reset(test_name, found);
-`endif
-`ifdef TB_GROUP_release
-    if (!found) run_release(test_name, found);
-`endif
-`ifdef TB_GROUP_bus_reset2
-    if (!found) run_bus_reset2(test_name, found);
-`endif
-`ifdef TB_GROUP_cover
-    if (!found) run_cover(test_name, found);
-`endif
-`else
-    if (!found) run_session(test_name, found);
-    if (!found) run_orders(test_name, found);
-    if (!found) run_tcp(test_name, found);
-    if (!found) run_reset(test_name, found);
-    if (!found) run_host(test_name, found);
-    if (!found) run_campaign(test_name, found);
-    if (!found) run_instr(test_name, found);
-    if (!found) run_rx(test_name, found);
-    if (!found) run_protocol(test_name, found);
-    if (!found) run_iss(test_name, found);
-    if (!found) run_receive(test_name, found);
-    if (!found) run_dma(test_name, found);
-    if (!found) run_bus_reset(test_name, found);
-    if (!found) run_release(test_name, found);
-    if (!found) run_bus_reset2(test_name, found);
-    if (!found) run_cover(test_name, found);
-`endif
-    if (!found) $fatal(1, "unknown test %s", test_name);
+    dispatch_open = 1'b1;
+    wait (groups_done == groups_built);
+    if (!test_found) $fatal(1, "unknown test %s", test_name);
     finish_test();
   end
 
