@@ -26,24 +26,6 @@ and reports it if one starts to pass.
   frames, where the engine's SRTT stands well above the model's. The
   estimator itself is bit-exact in ``test-rtt_est`` and
   ``test-top-rtt-estimator``. No test target is listed for it.
-* ``test-tx_sched-requeue``: the scheduler sends a retransmission or a
-  control segment twice when its request is withdrawn while the frame is
-  sent and raised again before that frame's transmit event. The scheduler
-  prepares a second frame for the new request, as it should, but the first
-  frame's event then loads the 16-cycle holdoff for the same class and
-  session. Its expiry clears the second frame's wait mask while that frame
-  is still being sent (40 words in the test), and with the request still up
-  a third frame is prepared and started on the edge of the second frame's
-  event. The testbench's engine model clears a request only on the event of
-  a frame started for its latest raise, so it expects two frames. The
-  holdoff stops for a frame of its class and session issued after the load,
-  which ended the duplicate host segment that ``test-tx_sched-seed2`` found,
-  but not for one issued before it. Host segments cannot meet this case,
-  because the retransmit buffer keeps a segment pinned until its event.
-  Whether the session engine can withdraw and raise a request within one
-  frame was not checked at the top level.
-* ``test-tx_sched-requeue-seed2``: the same case with seed 2.
-* ``test-tx_sched-requeue-seed3``: the same case with seed 3.
 
 Failing under Verilator only
 ----------------------------
@@ -285,10 +267,16 @@ Unmet targets
   note): the retransmit buffer misses setup at WC by 97.3 ps (``rst_bus``
   through the free list's booking adders) and hold at BC by 156.5 ps (its
   unregistered outputs ``rtb_rsv_ok``, ``rtb_host_pending`` and
-  ``rtb_host_head_len``), after one run. The template store misses hold at
-  BC by 26.6 ps on its second run (35.3 ps on the first), on the read data
-  that reaches ``tpl_rd_data`` from the macros through the read multiplexer.
-  Both need their outputs registered in the RTL.
+  ``rtb_host_head_len``), after one run. It needs those outputs registered
+  in the RTL.
+* The template store misses hold at BC by 31.5 ps at ``tpl_rd_data``
+  (``pnr-mst_tmpl_store`` on ``9be0169``), with its row port now driven by a
+  register. Its metadata outputs miss by up to 20.3 ps and the registered
+  ``template_reg_rdata`` by up to 16.6 ps. Every output needs about 400 ps
+  of hold buffers at BC to meet the 695 ps late value of the store's port
+  clock latency entry, whose tree now ends at 486 ps at WC, and the extracted
+  layout finds those chains faster than repair estimated. The two earlier
+  runs, with the row port driven by the macros, missed by 35.3 and 26.6 ps.
 
 Unrun checks
 ------------
@@ -296,6 +284,10 @@ Unrun checks
 * The send MSS session register is checked by a unit test only
   (``test-session_table``). The send MSS check itself is also run at the top
   level by ``test-top-host-mss``.
+* A request withdrawn and raised again before its frame's transmit event is
+  tested in the scheduler's unit test only (``test-tx_sched-requeue``).
+  Whether the session engine does this within one frame was not checked at
+  the top level.
 * The no-speculation build of order control and the patcher is proved equal
   to its RTL (``make equiv-nospec``) but has not been laid out.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the

@@ -153,8 +153,8 @@ mst_mac_tx         34 to 72     43 to 92                32 to 97    36 to 74
 mst_mac_rx         38 to 81     39 to 81                35 to 87    37 to 81
 mst_axil_regs      46 to 93     47 to 95                42 to 100   46 to 95
 mst_dma            69 to 140    75 to 152               65 to 160   78 to 166
-mst_tx_sched       48 to 97     67 to 141               44 to 149   62 to 127
-mst_frame_builder  72 to 143    -                       68 to 151   77 to 156
+mst_tx_sched       48 to 97     67 to 141               44 to 149   65 to 139
+mst_frame_builder  72 to 143    -                       68 to 151   76 to 159
 mst_tcp_engine     187 to 370   176 to 350, 128 to 260  121 to 389  149 to 296
 mst_session_table  133 to 266   123 to 249              117 to 280  130 to 248
 mst_timers         33 to 73     33 to 73                30 to 77    41 to 87
@@ -163,7 +163,7 @@ mst_rx_fifo        139 to 270   123 to 240              116 to 285  127 to 247
 mst_patcher        81 to 161    94 to 186               76 to 196   98 to 201
 mst_seq_acct       108 to 218   114 to 226              102 to 237  108 to 223
 mst_rx_parser      101 to 205   118 to 232              95 to 245   103 to 212
-mst_tmpl_store     344 to 661   238 to 494              225 to 695  226 to 453
+mst_tmpl_store     344 to 661   238 to 494              225 to 695  254 to 486
 mst_instr          182 to 369   118 to 244              112 to 388  167 to 324
 mst_rtx_buf        304 to 611   -                       289 to 642  244 to 491
 =================  ===========  ======================  ==========  ============
@@ -254,8 +254,8 @@ mst_mac_tx         1,929   239        258.4      3           ``pnr-mst_mac_tx``
 mst_mac_rx         2,196   378        311.4      21          ``pnr-mst_mac_rx``
 mst_axil_regs      3,298   774        453.4      953         ``pnr-mst_axil_regs``
 mst_dma            14,086  3,613      2,025.8    32          ``pnr-mst_dma``
-mst_tx_sched       7,825   864        930.6      24          ``pnr-mst_tx_sched``
-mst_frame_builder  12,383  2,286      1,710.6    16          ``pnr-mst_frame_builder``
+mst_tx_sched       7,960   878        935.6      33          ``pnr-mst_tx_sched``
+mst_frame_builder  12,308  2,286      1,704.3    10          ``pnr-mst_frame_builder``
 mst_tcp_engine     73,528  15,994     14,916.1   50          ``pnr-mst_tcp_engine``
 mst_session_table  71,034  14,231     10,139.6   3           ``pnr-mst_session_table``
 mst_timers         842     153        105.8      16          ``pnr-mst_timers``
@@ -264,7 +264,7 @@ mst_rx_fifo        15,746  4,007      7,775.3    10          ``pnr-mst_rx_fifo``
 mst_patcher        29,698  5,384      4,083.7    17          ``pnr-mst_patcher``
 mst_seq_acct       44,286  6,144      6,250.5    12          ``pnr-mst_seq_acct``
 mst_rx_parser      49,340  12,073     7,058.4    21          ``pnr-mst_rx_parser``
-mst_tmpl_store     15,981  1,345      68,094.6   1           ``pnr-mst_tmpl_store``
+mst_tmpl_store     18,008  1,602      68,277.0   0           ``pnr-mst_tmpl_store``
 mst_instr          32,203  8,168      28,113.2   65          ``pnr-mst_instr``
 mst_rtx_buf        59,794  12,053     123,309.5  27          ``pnr-mst_rtx_buf``
 =================  ======  =========  =========  ==========  =========================
@@ -272,9 +272,10 @@ mst_rtx_buf        59,794  12,053     123,309.5  27          ``pnr-mst_rtx_buf``
 The timers unit sits inside the TCP engine and is also counted there. The
 rows were measured by the first step of the layout target, which runs the
 same synthesis, on the commit that the layout table gives. Every
-synthesized netlist above but those of the template store and the
-retransmit buffer, whose layouts missed, was proved equal to its RTL by the
-proof steps of its layout target. The macros that the RAM wrappers chose
+synthesized netlist above but that of the retransmit buffer, whose layout
+missed, was proved equal to its RTL by the proof steps of its layout target.
+For the template store, whose layout also missed, those steps were run by
+hand after the target had stopped. The macros that the RAM wrappers chose
 are listed below.
 
 =================  =========================================  ==========
@@ -329,8 +330,10 @@ settings each run used. Cells after layout count standard cells without
 fill and taps, as ``syn/figures.py`` prints them. The tree column gives how
 far the unit's own clock tree lies outside the port clock latency of its
 run, later at WC or earlier at BC, which the check holds against the slack.
-The RTL of every row is that of ``46a7216``. Of the units, only the
-transmit scheduler changed after ``8f05655``, and it was laid out again.
+The RTL of every other row is that of ``46a7216``. The transmit scheduler
+was laid out again on ``83e932c`` after its holdoff change, and the template
+store and the frame builder on the registered row port (``9be0169`` and
+``35d4ee1``, whose store differs only in a comment).
 
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 block                    synthesized  after    setup WC  setup BC  hold WC  hold BC  unrouted  DRC  tree        equal    commit
@@ -339,8 +342,8 @@ mst_mac_tx               1,929        2,349    224.3     1,261.3   24.6     16.2
 mst_mac_rx               2,196        2,583    220.6     1,303.1   21.1     11.9     0         0    within      yes      ``8f05655``
 mst_axil_regs            3,298        5,166    715.6     806.5     36.2     18.9     0         0    within      yes      ``8f05655``
 mst_dma                  14,086       19,842   85.9      550.3     41.3     10.5     0         0    6.5 late    yes      ``8f05655``
-mst_tx_sched             7,825        9,819    77.1      498.1     24.9     20.8     0         0    within      yes      ``46a7216``
-mst_frame_builder        12,383       19,814   37.0      473.1     20.1     13.7     0         0    4.8 late    yes      ``be9a860``
+mst_tx_sched             7,960        10,450   63.1      483.7     29.0     17.8     0         0    within      yes      ``83e932c``
+mst_frame_builder        12,308       19,988   39.2      470.3     20.7     14.3     0         0    8.2 late    yes      ``35d4ee1``
 mst_tcp_engine           73,528       113,510  3.6       393.9     34.9     3.2      0         0    within      yes      ``8f05655``
 mst_session_table        71,034       103,909  121.9     840.1     49.9     11.4     0         0    within      yes      ``c34c07f``
 mst_timers               842          1,114    161.1     965.8     32.8     14.2     0         0    9.9 late    yes      ``8f05655``
@@ -349,7 +352,7 @@ mst_rx_fifo              15,746       22,001   642.9     1,087.7   22.5     15.0
 mst_patcher              29,698       35,400   39.0      452.5     40.8     10.4     0         0    5.5 late    yes      ``8f05655``
 mst_seq_acct             44,286       52,882   59.2      443.1     64.9     17.4     0         0    within      yes      ``be9a860``
 mst_rx_parser            49,340       69,396   355.0     1,147.5   39.2     8.8      0         0    within      yes      ``8f05655``
-mst_tmpl_store           15,981       41,812   203.8     706.8     74.0     -26.6    0         0    within      not run  ``be9a860``
+mst_tmpl_store           18,008       41,912   105.1     594.5     76.8     -31.5    0         0    within      yes      ``9be0169``
 mst_instr                32,203       45,860   47.8      757.2     49.3     10.0     0         0    within      yes      ``be9a860``
 mst_rtx_buf              59,794       89,668   -97.3     309.0     1.3      -156.5   0         0    45.0 early  not run  ``8f05655``
 mst_order_ctrl (nospec)  10,091       12,952   109.9     510.0     38.7     14.6     0         0    1.2 late    yes      ``8f05655``
@@ -357,22 +360,44 @@ mst_patcher (nospec)     28,758       35,220   52.6      460.7     27.1     11.5
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 
 Every layout in the table routed all nets with no DRC violation. The check
-stops the target before the proofs where a layout misses, so the two misses
-have none. 15 of the 17 units meet every check. The retransmit buffer misses
-setup at WC and hold at BC (see below), and the template store misses hold
-at BC. The TCP engine meets setup at WC by only 3.6 ps, from the session
-table's MSS input to the initial congestion window (``u_compare.syn_cwnd``),
-and hold at BC by 3.2 ps at its ``eng_st_srtt`` outputs.
+stops the target before the proofs where a layout misses. The retransmit
+buffer therefore has none, and the two proofs of the template store were run
+by hand with the target's own commands and passed. 15 of the 17 units meet
+every check. The retransmit buffer misses setup at WC and hold at BC (see
+below), and the template store misses hold at BC. The TCP engine meets setup
+at WC by only 3.6 ps, from the session table's MSS input to the initial
+congestion window (``u_compare.syn_cwnd``), and hold at BC by 3.2 ps at its
+``eng_st_srtt`` outputs.
 
-The template store misses hold at BC by 26.6 ps at its read data outputs
-(``tpl_rd_data``) on its second run (``be9a860``). The first (``62a79c8``),
-with the entry measured on ``149a9a6`` alone, missed by 35.3 ps. The read
-data comes from the RAM macros through the read multiplexer, and the tree
-reaches the macro clock pins at 170 ps at BC, before any register, so
-those outputs need some 200 ps of buffers at BC against the late value of
-695 ps. Repair reported that it could not keep its margin, and that setup
-could not spare what hold would take on some of those paths. Registered
-read data outputs would remove the conflict.
+The template store has missed hold at BC on every run. With the row port
+driven by the macros through the read multiplexer it missed by 35.3 ps
+(``62a79c8``, with the entry measured on ``149a9a6`` alone) and by 26.6 ps
+(``be9a860``), at ``tpl_rd_data``. Repair then reported that setup could not
+spare what hold would take on some of those paths.
+
+On ``9be0169`` the row port is driven by a register, and the layout misses
+by 31.5 ps. A report of every failing endpoint of the final layout at BC,
+made by hand, shows that the miss is not tied to the macros:
+
+======================  =========  ===============  ===================
+outputs                 endpoints  worst hold (ps)  driven by
+======================  =========  ===============  ===================
+``tpl_rd_data``         55         -31.5            row register
+``tpl_meta_*``          22         -20.3            macros, one register
+``template_reg_rdata``  6          -16.6            host read register
+======================  =========  ===============  ===================
+
+The registers are clocked some 260 ps after the edge at BC, and their
+outputs must reach the port after the late value of 695 ps, so each needs
+about 400 ps of hold buffers, 24 of them in a chain on the worst path. After
+global routing, repair met hold on every output with 10 ps to spare above its
+output margin of some 73 ps, and the extracted layout found the worst path
+at least 114 ps faster. Setup at WC keeps 105.1 ps in the final layout.
+The late value comes
+from the tree on ``149a9a6`` (661 ps), while the store's own tree now ends at
+486 ps at WC. An entry measured on the current tree, or an output margin
+that follows the padding rather than the tree, would shorten the chains.
+Both lie in the constraints and layout settings, which were not changed.
 
 The DMA, the timers, the patcher and both no-speculation units were laid out
 on ``8f05655`` under a check that required the tree to lie wholly within
@@ -402,8 +427,8 @@ mst_mac_tx         2,677         556           20.8 %  2,349        228         
 mst_mac_rx         3,289         886           26.9 %  2,583        197           7.6 %
 mst_axil_regs      5,896         1,477         25.1 %  5,166        744           14.4 %
 mst_dma            24,364        8,793         36.1 %  19,842       4,229         21.3 %
-mst_tx_sched       13,363        4,313         32.3 %  9,819        953           9.7 %
-mst_frame_builder  29,031        12,304        42.4 %  19,814       3,116         15.7 %
+mst_tx_sched       13,363        4,313         32.3 %  10,450       1,415         13.5 %
+mst_frame_builder  29,031        12,304        42.4 %  19,988       3,268         16.3 %
 mst_tcp_engine     119,988       36,073        30.1 %  113,510      30,397        26.8 %
 mst_session_table  95,205        14,461        15.2 %  103,909      23,796        22.9 %
 mst_timers         1,309         192           14.7 %  1,114        7             0.6 %
@@ -412,7 +437,7 @@ mst_rx_fifo        31,129        14,079        45.2 %  22,001       5,027       
 mst_patcher        46,856        15,464        33.0 %  35,400       3,647         10.3 %
 mst_seq_acct       58,873        8,220         14.0 %  52,882       879           1.7 %
 mst_rx_parser      78,758        25,335        32.2 %  69,396       15,915        22.9 %
-mst_tmpl_store     34,050        12,902        37.9 %  41,812       19,098        45.7 %
+mst_tmpl_store     34,050        12,902        37.9 %  41,912       18,841        45.0 %
 mst_instr          57,260        21,440        37.4 %  45,860       9,780         21.3 %
 mst_rtx_buf        156,908       85,541        54.5 %  89,668       19,540        21.8 %
 =================  ============  ============  ======  ===========  ============  ======
@@ -424,13 +449,16 @@ same difference at BC, where a buffer is fast, plus the output margin of hold
 repair. Units with wide outputs and deep trees gain least, and two lose.
 The session table has 2,472 output bits, and its hold buffers rose from
 14,461 to 23,796, of which 18,411 sit on paths to an output. The template
-store's rose from 12,902 to 19,098, mostly on its read data outputs, and its
-layout misses hold. In the retransmit buffer they fell from 85,541 to
+store's rose from 12,902 to 18,841, of which 16,682 sit on paths to an
+output (6,205 of them to ``tpl_rd_data``), and its layout misses hold. In the retransmit buffer they fell from 85,541 to
 19,540, but that layout misses timing.
 
 The frame builder takes the first header words of every session as vector
 inputs, which gives it 3,664 pins. At 24 % utilization the die edge had
 3,532 pin positions and pin placement stopped, so it is now laid out at 22 %.
+A builder that took every word of a template row from the store's registered
+port, without a row register of its own, synthesized to 11,720 cells, and its
+die at 22 % had 3,596 positions, so the builder keeps that register.
 
 Synthesis path reports
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -547,9 +575,10 @@ Both are in the RTL, so the layout was not run a second time.
 Gate-level checks
 -----------------
 
-``make gate`` passed on ``0cf5e6a``, whose RTL is the current one, with the
-whole-block netlist of the synthesis row below. It had passed on ``ccea95d``
-as well. Every register and every macro word of a netlist starts
+``make gate`` passed on ``1543c49``, the current RTL, with the whole-block
+netlist that the port clock gives (see the whole block below). It had passed
+on ``ccea95d``, ``0cf5e6a`` and ``8052f9b`` with the earlier constraints as
+well. Every register and every macro word of a netlist starts
 unknown, because the kit's cell models and our macro models have no initial
 values.
 
@@ -568,18 +597,18 @@ values.
 * ``gate-top`` runs ``order_conservative`` on the whole-block netlist with
   the top-level testbench and its pcap checks. It passed with 64 good
   frames sent, 56 order frames, no checksum, length or decimal error and
-  no retransmission flagged, in about 70 seconds.
+  no retransmission flagged.
 
 What was not run
 ----------------
 
 * Layout of the whole block.
 * The equivalence proof of the whole-block netlist against its RTL.
-* ``make synth-mst_toe`` and ``make gate`` with the port clock. The figures
-  of the whole block below were taken with the earlier constraints.
 * The synthesis path reports above with the port clock.
-* A second layout of the retransmit buffer and a third of the template
-  store, whose misses are in the RTL, and the proofs of those two layouts.
+* A second layout of the retransmit buffer, whose misses are in the RTL,
+  and its proofs.
+* A layout of the template store with a changed port clock latency entry or
+  output margin.
 * Table entries equal to each unit's final tree. Each entry spans earlier
   trees, and the check covers the difference where the final tree lies
   outside it.
@@ -587,19 +616,31 @@ What was not run
 Whole block
 -----------
 
-``make synth-mst_toe`` synthesizes the whole top at full size with the same
-libraries and constraints and without any timing exception. On ``ccea95d``,
-with the RFC 6528 ISS, silly-window avoidance, the whole-MAC commit and the
-DMA's eight write bursts, it gave 453,369 cells, 90,611 of them registers,
-and an area of 278,354.8 um2. It met the 2,560 ps clock with 26 ps to spare
-by synthesis's estimate of the layout, and ``make gate`` passed on that
-netlist. On ``0cf5e6a``, with the registered inputs of the retransmit buffer,
-the ARP staging rule and the DMA's handling of a cut receive entry, it gave
-453,945 cells, 90,773 of them registers, and an area of 278,424.5 um2, and
-met the clock with 10 ps to spare by the same estimate. ``make gate`` passed
-on that netlist too. Both runs predate the unit splits and the port clock.
-The run on the split RTL is given at the end of this note. The block holds 100
-macros:
+``make synth-mst_toe`` synthesizes the whole top at full size with the
+libraries and constraints of the units and without any timing exception.
+The whole block has no entry in the latency table, so its ports stay at the
+ideal edge of ``clk_port``. On ``1543c49``, the current RTL, it meets the
+clock by synthesis's estimate of the layout.
+
+=======================================  =============  =================
+figure                                   value          target
+=======================================  =============  =================
+cells                                    481,355        ``synth-mst_toe``
+registers                                97,310         ``synth-mst_toe``
+area, macros included                    282,483.0 um2  ``synth-mst_toe``
+macros                                   100            ``synth-mst_toe``
+slack by the layout estimate             36 ps          ``synth-mst_toe``
+worst path of the path report            -442.3 ps      ``synth-mst_toe``
+total negative slack of the path report  -420,469 ps    ``synth-mst_toe``
+gate-level checks                        passed         ``gate``
+=======================================  =============  =================
+
+``make gate`` runs ``synth-mst_toe`` first, and the figures above come from
+that run, whose netlist the gate-level checks then took. Every control
+output was known after reset, and ``order_conservative`` sent 64 good
+frames, 56 of them orders, with no checksum, length or decimal error and no
+retransmission flagged. The macros have not changed since the memory
+rework:
 
 ======================  =====  ==========
 macro                   count  area (um2)
@@ -609,44 +650,110 @@ macro                   count  area (um2)
 ``fakeregfile_64x64``   26     5,962.4
 ======================  =====  ==========
 
-The raw path report of the whole block gives -609.1 ps, from the cursor of
-the receive parser's option parser to its timestamp value
-(``u_rx_parser.u_opts.cursor_reg`` to ``tsval_reg``). It is taken before any
-repair, with wires estimated from fan-out. The same unit alone shows
--218.7 ps in that report and meets setup with 403.9 ps in layout (see the
-synthesis path reports above). The whole block has not been laid out, so its
-timing rests on the estimate.
+Which report decides
+~~~~~~~~~~~~~~~~~~~~
 
-Earlier runs of the same target follow. With the memory rework, before the order event and record changes were merged, it gave
-425,129 cells, 86,624 of them registers, and an area of 274,594.9 um2, and
-met the 2,560 ps clock with 31 ps to spare by synthesis's estimate of the
-layout, with the same 100 macros. ``make gate`` passed on that netlist.
+Synthesis times the same netlist twice. The layout estimate
+(``estimate.txt``, and the result line that ``make synth`` checks) adds
+what placement and repair will add: wire loads from a rough placement, the
+clock tree, buffer trees on nets of high fan-out and buffers at the ports.
+The path report (``timing.txt`` and ``results.txt``) times the netlist
+before any repair, with ideal clocks and wire loads by fan-out alone. There
+an unbuffered net of some 40 to 90 sinks costs 150 to 310 ps, and the worst
+paths are those that cross two or more such nets.
 
-After that merge, which brought the order event and record changes, the
-same target gave 443,225 cells, 91,124 of them registers, and an area of
-277,462.1 um2, and missed the clock by 40 ps by the estimate. The two
-gate-level simulations were run by hand on that netlist with the same
-sources and passed: every control output was known after reset, and
-``order_conservative`` sent 64 good frames with no checksum, length or
-decimal error.
+We let the estimate decide, because it times the netlist as repair will
+leave it, and because it is the figure that the target checks. The path
+report is read for paths that are late by their depth rather than by their
+fan-out. The estimate is not a layout either. Of the units in the tables
+above whose estimate was within 100 ps of the clock, the worst setup slack
+at WC after layout came out below the estimate in the TCP engine (by 46 ps)
+and the instrumentation (by 17 ps), and above it in every other unit but the
+retransmit buffer, whose miss is on a reset path that synthesis does not
+time. The whole block has not been laid out.
 
-With those changes the latest path ran inside order control, from
-the slot registers (``start_tag_reg``, ``session_reg``) through the push
-lanes and write positions of the order event queue to its memory. We now
-register the event lanes and data once before the queue and count the staged
-events in the ready rule. The same target then meets the clock, and the
-latest path moves to the TCP engine's RTT estimator:
+Path report
+~~~~~~~~~~~
 
-==========================  ========  =========  =========  ==========
-RTL                         cells     registers  area       slack (ps)
-==========================  ========  =========  =========  ==========
-without event input stage   425,346   84,286     274,505.2  -1
-with event input stage      423,956   84,498     274,299.2  52
-``ccea95d``                 453,369   90,611     278,354.8  26
-``0cf5e6a`` (current RTL)   453,945   90,773     278,424.5  10
-==========================  ========  =========  =========  ==========
+The worst path of the report on ``1543c49`` lies in the retransmit buffer's
+lists. It runs from the session of an acknowledgement, through the read of
+that session's list state and a 32-bit sequence compare, to
+``u_rtx_buf.u_lists.release_due_reg``. Synthesis merged the session register
+with another of equal value, so the report names the RTT estimator's tag
+register (``u_tcp_engine.u_rtt.u_rtt_est.out_srtt_tag``) as the start. Four
+nets of 38 to 62 sinks take 650 ps of the path before repair. The retransmit
+buffer's own layout (``8f05655``) had its latest setup path elsewhere, from
+``rst_bus``, so this path was faster there once repaired. We left it as it
+is, because the estimate meets on it.
 
-Every row was measured by ``make synth-mst_toe``.
+The ISS hash round (``u_tcp_engine.u_intake.u_iss_hash.step_reg`` to
+``m_hash``), which led the report on ``8052f9b`` at -517.7 ps, is no longer
+among the four worst endpoints of the report, and the hash unit was not
+changed. On ``4185f73`` the report's worst path ran in order control, from a
+slot's session register to the status queue
+(``u_order_ctrl.u_report.u_status.mem_reg``), at -371.6 ps.
+
+Port clock and the RTT estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the port clock, the RTL of ``8052f9b`` (unchanged up to ``4185f73``)
+missed the clock by 142 ps by the estimate, where the earlier constraints
+had given 26 ps to spare. Run again on that RTL with the earlier constraint
+file (``SYN_SDC``), the same target gave the figures of ``8052f9b`` exactly,
+so the difference comes from the constraints alone. The netlist changed with
+them, and the latest path moved to the RTO stage of the RTT estimator
+(``u_rtt_est.out_rttvar`` to ``out_rto``).
+
+That stage added SRTT/8 and the variance term, compared the sum with
+``RTO_MAX``, and then compared the result with ``RTO_MIN``. Synthesis built
+the add as a chain of full adders, which took about 1.4 ns, and the two
+compares and selects behind it took 0.8 ns. Each bound is now tested by a
+sum of three rows of its own (the sign of SRTT/8 + variance - bound), beside
+the RTO sum, so the clamp adds only a select behind the adders. The
+function is unchanged, and the old and new module were proved equal with
+Yosys's ``equiv_induct``, run by hand.
+
+``test-rtt_est`` and ``test-tcp_engine``, each with three seeds,
+``test-top-rtt-estimator``, ``test-top-rto-resend``,
+``test-top-open-close`` and ``test-top-iss-rfc6528`` passed on the change,
+as did ``make lint-default`` and ``make elab-default``. The first synthesis
+after it met the clock, so no second attempt was needed. The latest path by
+the estimate is now the SRTT update of the estimator's first stage, through
+the read of the session's SRTT into ``u_rtt_est.s1_srtt_reg``.
+
+Earlier runs
+~~~~~~~~~~~~
+
+Every row was measured by ``make synth-mst_toe``. The rows up to
+``8052f9b`` used the earlier constraints, whose ports were timed against
+``clk``. Slacks are in picoseconds, and figures the earlier notes did not
+keep are marked n/a.
+
+=============================================  ========  =========  =========  ========  ===========
+RTL                                            cells     registers  area       estimate  path report
+=============================================  ========  =========  =========  ========  ===========
+memory rework, before the order event merge    425,129   86,624     274,594.9  31        n/a
+after the order event merge                    443,225   91,124     277,462.1  -40       n/a
+without the event input stage                  425,346   84,286     274,505.2  -1        n/a
+with the event input stage                     423,956   84,498     274,299.2  52        n/a
+``ccea95d``                                    453,369   90,611     278,354.8  26        n/a
+``0cf5e6a``                                    453,945   90,773     278,424.5  10        n/a
+``8052f9b`` (split RTL)                        480,886   97,311     282,411.4  26        -517.7
+``4185f73`` (port clock)                       481,969   97,310     282,465.2  -142      -371.6
+``1543c49`` (port clock, RTO clamp)            481,355   97,310     282,483.0  36        -442.3
+=============================================  ========  =========  =========  ========  ===========
+
+After the order event merge the latest path ran inside order control, from
+the slot registers through the push lanes of the order event queue to its
+memory, and registering the event lanes once before the queue closed it.
+The RTL of ``ccea95d`` added the RFC 6528 ISS, silly-window avoidance, the
+whole-MAC commit and the DMA's eight write bursts, and that of ``0cf5e6a``
+the registered inputs of the retransmit buffer, the ARP staging rule and the
+DMA's handling of a cut receive entry. The 6,500 more registers of
+``8052f9b`` are mostly the three 32-bit host counts of each session. A path
+report of the whole block before the unit splits gave -609.1 ps, from the
+cursor of the receive parser's option parser to its timestamp value
+(``u_rx_parser.u_opts.cursor_reg`` to ``tsval_reg``).
 
 Split proofs
 ~~~~~~~~~~~~
@@ -675,20 +782,3 @@ mst_tcp_engine     no answer in either form             (known issues)
 The TCP engine's split also removed two redundant registers and moved three
 RAMs into a submodule, and no comparison across it ended with an answer.
 The known issues give each attempt.
-
-Whole block on the current RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth-mst_toe`` on ``8052f9b``, with the split RTL and the earlier
-constraints, gave
-480,886 cells, 97,311 of them registers, and an area of 282,411.4 um2, and
-met the clock with 26 ps to spare by synthesis's estimate of the layout. The
-6,500 more registers than before are mostly the three 32-bit host counts of
-each session. Its raw path report, taken before any repair, gives -517.7 ps
-on the ISS hash round of the TCP engine
-(``u_tcp_engine.u_intake.u_iss_hash.step_reg`` to ``m_hash``): a select net
-with a fan-out of 88 takes 312 ps unbuffered, and a chain of about 40 cells
-follows. The engine's own layout repairs that net and meets setup at WC with
-3.6 ps. ``make gate`` passed on the same netlist: every control output was
-known after reset, and ``order_conservative`` sent 64 good frames with no
-checksum, length or decimal error.
