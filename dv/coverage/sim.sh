@@ -15,7 +15,7 @@ build_only=${COV_BUILD_ONLY:-0}
 
 # At -O0 the long unit tests run fifteen times slower, and above -O1 the testbenches
 # whose tasks are inlined into a few very large functions take many minutes to compile.
-# The top-level models hold the whole engine and are built once per test group. At -O0 they
+# The top-level models hold the whole engine and are built once per configuration. At -O0 they
 # compile in about 60% of the processor time, and the top-level tests run about 1.5 times slower.
 if [ "$top" = tb_top ]; then
   optimize=${COV_OPT:--O0}
