@@ -164,26 +164,3 @@ test-cases-current:
 	diff -r -q --exclude='*.py' --exclude=__pycache__ dv/tests/cases $(DV_OUT)/cases
 
 TOP_TESTS += test-model-selftest test-bfm-selftest test-cases-current
-
-# The self-tests again under Verilator, which the coverage runs use
-# They run for well under a second, so the C++ is compiled without optimisation and split into
-# small files built in parallel. Almost all of their time was the compile.
-VERILATOR      ?= verilator
-DV_VL_FLAGS    := --binary --timing -Wno-fatal -Wno-lint -Wno-style -j 0 --output-split 5000 \
-	--output-split-cfuncs 500 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-
-.PHONY: test-model-selftest-verilator test-bfm-selftest-verilator
-test-model-selftest-verilator:
-	@rm -rf $(DV_OUT)/vl_model && mkdir -p $(DV_OUT)/vl_model
-	$(VERILATOR) $(DV_VL_FLAGS) --top-module mst_model_selftest -F dv/tests/model_selftest.f \
-		-Mdir $(DV_OUT)/vl_model/obj >$(DV_OUT)/vl_model/build.log
-	$(DV_OUT)/vl_model/obj/Vmst_model_selftest +CASES=dv/tests/cases
-
-test-bfm-selftest-verilator:
-	@rm -rf $(DV_OUT)/vl_bfm && mkdir -p $(DV_OUT)/vl_bfm/run
-	$(VERILATOR) $(DV_VL_FLAGS) --top-module mst_bfm_selftest -F dv/tests/bfm_selftest.f \
-		-Mdir $(DV_OUT)/vl_bfm/obj >$(DV_OUT)/vl_bfm/build.log
-	$(DV_OUT)/vl_bfm/obj/Vmst_bfm_selftest +OUTDIR=$(DV_OUT)/vl_bfm/run
-	$(DV_PCAP) $(DV_OUT)/vl_bfm/run 2 2
-
-TOP_TESTS += test-model-selftest-verilator test-bfm-selftest-verilator
