@@ -103,15 +103,17 @@ verilate=(verilator --main --exe --timing --assert --coverage-line --coverage-us
 
 # Verilator inlines every task into the process that calls it, and each test runs in a process of
 # its own, which becomes one C++ coroutine of up to a few megabytes. Such files hold the test
-# sequence, not the per-cycle code. gcc takes several times longer on them at -O1, so every file
-# that defines a coroutine, and every file over 2 MB, is compiled at -O0, without the precompiled
-# header, which gcc refuses under other options.
+# sequence, not the per-cycle code. gcc takes several times longer on them at -O1, so in a model
+# built at -O1 every file that defines a coroutine, and every file over 2 MB, is compiled at -O0,
+# without the precompiled header, which gcc refuses under other options.
 verilate_model() {
   local timer=()
   if [ -x /usr/bin/time ]; then
     timer=(/usr/bin/time -o "$build_dir/verilate_time.txt" -f "%e s wall, %U s user, %S s system, %M kB")
   fi
   ${timer[@]+"${timer[@]}"} "${verilate[@]}" >>"$build_dir/build.log" 2>&1 || return 1
+  : >"$build_dir/obj/large.mk"
+  [ "$optimize" = -O0 ] && return 0
   { find "$build_dir/obj" -maxdepth 1 -name '*.cpp' -size +2M -printf '%f\n'
     grep -l '^VlCoroutine .*) {$' "$build_dir/obj"/*.cpp | xargs -r -n1 basename || true; } | sort -u |
     sed 's/\(.*\)\.cpp$/\1.o: override OPT_FAST=-O0\n\1.o: override OPT_SLOW=-O0\n\1.o: override VK_PCH_I_FAST=\n\1.o: override VK_PCH_I_SLOW=/' \
