@@ -23,12 +23,19 @@ measured this way, for example ``make COVERAGE=1 test-rx_parser``.
 
 * Each unit testbench is built once per set of defines under
   ``build/coverage/<unit>/<top>/`` and shared by the tests that use it.
-* The top-level testbench is built once per test group and set of defines,
-  under ``build/coverage/tb/tb_top-<group>-<hash>/``. The group of a test is
-  the dispatcher in ``dv/tests`` whose case names it, and the build defines
-  ``TB_GROUP`` as that dispatcher, so each model holds the tests of one group
-  only. The nine groups of the default build and the builds without
-  speculation or instrumentation give 12 models.
+* The top-level testbench is built once per set of defines, under
+  ``build/coverage/tb/tb_top-<group>-<hash>/``. The group of a test is the
+  dispatcher in ``dv/tests`` whose case names it. Before it builds anything,
+  ``make coverage`` collects the groups of every test of each set of defines
+  in ``bundles.txt``, and the model of that set holds those groups only
+  (``TB_GROUPS`` and one ``TB_GROUP_<group>`` define each). The default
+  build holds all 16 groups, and the builds without speculation or
+  instrumentation hold the groups of their own few tests, so the top level
+  takes three models. A test run on its own with ``COVERAGE=1`` builds a
+  model of its own group, unless a full run has left ``bundles.txt``.
+* The simulator used by ``make test`` keeps each compiled testbench in
+  ``build/sim_cache`` and checks its sources before it reuses one, so the
+  tests of one testbench and set of defines compile it once.
 * ``make coverage`` verilates every distinct model first, then compiles all of
   them under one make, the largest first, and runs the tests under the same
   make, each after its own model, so compile jobs and test runs share the
@@ -89,9 +96,14 @@ A process that waits on time or events becomes one C++ coroutine, and
 ``--output-split-cfuncs`` cannot split a coroutine. When ``tb_top`` called
 every test from one ``initial`` block, that block became a single function of
 853,000 lines in a 61 MB file. Every branch of a ``fork`` becomes a coroutine
-of its own, so each dispatcher now runs its test as ``fork test_x(); join``,
-which behaves as a plain call. Each test is then one function, and with
-``TB_GROUP`` each model holds one group.
+of its own, so each dispatcher runs its test as ``fork test_x(); join``,
+which behaves as a plain call. Each test is then one function. The
+dispatchers themselves wait in processes of their own, one per group, for
+the start of the test. When they were called in turn from one ``initial``
+block, a model of every group took more than 15 minutes of processor time
+to verilate, against 22 s for one group and 64 s for four. With one process
+per group, the model of all 16 groups verilated in 275 s of processor time
+into 149 MB of C++ (by hand, with the options of ``make coverage``).
 
 The table gives the verilation of one model. The first three rows were
 verilated by hand with the options of ``make coverage``, and the rest come
@@ -118,6 +130,11 @@ minutes of wall time with three jobs on the loaded machine). The twelve models t
 about 75 minutes of processor time to compile and 5 to verilate. The single
 model of the whole testbench had not compiled after more than 20 minutes of
 processor time and 7 GB of memory.
+That was before the dispatchers had processes of their own. The model of
+all 16 groups now compiles in 1,403 s of processor time and 1.4 GB of memory
+at its peak, and the two models of the builds without speculation or
+instrumentation in about 330 s and 440 s of wall time each, all measured by
+``make coverage`` within ``taskset -c 0,1 bash .ci/run``.
 
 What is counted
 ---------------
