@@ -92,18 +92,21 @@ module mst_rtx_dma_in #(
 
   // DMA RESET
   // A segment cut by a DMA reset ends as stale, so its blocks go back to the free list, and the
-  // blocks booked for it but not yet taken are given back.
+  // blocks booked for it but not yet taken are given back. The count is read only with unbook,
+  // so it is chosen by the state alone and the reset only flags it.
   wire abandon_accept = abandon && state_reg == ST_ACCEPT;
   wire abandon_data = abandon && state_reg == ST_DATA;
   assign unbook = abandon_accept || abandon_data;
-  assign unbook_count = abandon_accept ? booked_reg : booked_reg - taken_reg;
+  assign unbook_count = state_reg == ST_ACCEPT ? booked_reg : booked_reg - taken_reg;
 
   // BEATS
   wire need_block = beat_reg[2:0] == 3'd0;
   wire block_ok = !need_block || (alloc_valid && !copy_want);
   assign dma_dat_ready = state_reg == ST_DATA && !pend_valid_reg && block_ok && !abandon;
   wire beat = dma_dat_valid && dma_dat_ready;
-  assign dma_take = beat && need_block;
+  wire take_ready = state_reg == ST_DATA && !pend_valid_reg && need_block && alloc_valid
+      && !copy_want;
+  assign dma_take = dma_dat_valid && !abandon && take_ready;
   assign link_wr_en = dma_take && taken_reg != 4'd0;
   assign link_wr_addr = block_reg;
   assign link_wr_data = alloc_block;

@@ -41,6 +41,7 @@ module mst_rtx_free #(
 );
 
   localparam [COUNT_W-1:0] ALL_BLOCKS = BLOCKS[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] WINDOW_OFFSET = {{(COUNT_W - 5) {1'b0}}, 5'd16};
   localparam integer CHAIN_DEPTH = 4;
   localparam [2:0] CHAIN_FULL = 3'd4;
   localparam integer CHAIN_W = BLOCK_W + 4;
@@ -65,6 +66,10 @@ module mst_rtx_free #(
   wire               refill = (!pre_valid_reg || take) && !fill_pending_reg;
   wire               refill_fresh = refill && fresh_left;
   wire               refill_fifo = refill && !fresh_left && fifo_left;
+
+  // The refill is decided late in the cycle by a take, so it only picks a count summed before.
+  wire [COUNT_W-1:0] fifo_count_up = fifo_count_reg + 1'b1;
+  wire [COUNT_W-1:0] fifo_count_down = fifo_count_reg - 1'b1;
 
   wire               push;
   wire [BLOCK_W-1:0] push_block;
@@ -108,8 +113,11 @@ module mst_rtx_free #(
       if (refill_fifo) begin
         fifo_rd_ptr_reg <= fifo_rd_ptr_reg + 1'b1;
       end
-      fifo_count_reg   <= fifo_count_reg + {{(COUNT_W - 1) {1'b0}}, push}
-          - {{(COUNT_W - 1) {1'b0}}, refill_fifo};
+      if (push && !refill_fifo) begin
+        fifo_count_reg <= fifo_count_up;
+      end else if (!push && refill_fifo) begin
+        fifo_count_reg <= fifo_count_down;
+      end
       fill_pending_reg <= refill_fifo;
 
       if (refill_fresh) begin
@@ -136,20 +144,31 @@ module mst_rtx_free #(
 
   wire [COUNT_W-1:0] rsv_count = {{(COUNT_W - 2) {1'b0}}, ord_rsv_count};
   wire [COUNT_W-1:0] book_count = {{(COUNT_W - 4) {1'b0}}, dma_book_count};
+  wire [COUNT_W-1:0] unbook_count = {{(COUNT_W - 4) {1'b0}}, dma_unbook_count};
+  wire [COUNT_W-1:0] drop_count = {{(COUNT_W - 2) {1'b0}}, copy_drop ? copy_count : 2'd0};
   wire               rsv_grant = ord_rsv_req && rtb_rsv_ok;
   wire               book_grant = dma_book && dma_book_ok;
+  wire               copy_taken = pre_valid_reg && copy_take;
+  wire               dma_taken = pre_valid_reg && dma_take && !copy_take;
 
   // The reserve is a configuration value, so it is taken through a register that is loaded on
   // every edge, reset included. A write to it takes effect one cycle later.
   reg  [COUNT_W-1:0] reserve_reg;
 
   // Free blocks that no credit or booking holds. The count is summed from the registers, so
-  // the grants of a cycle, which come from unit inputs, end at the counters.
+  // the grants of a cycle, which come from unit inputs, end at the counters and room_reg.
   wire [COUNT_W-1:0] spare = free_reg + copy_held_reg - credit_reg - booked_reg;
 
-  assign rtb_rsv_ok  = spare >= rsv_count;
   // The DMA books only while more blocks than the reserve stay free after it.
   assign dma_book_ok = !ord_rsv_req && spare >= reserve_reg + book_count;
+
+  // DMA bookings
+  // A booking, a block taken by the DMA and a segment cut by rst_bus fall in different states
+  // of the DMA input, so at most one of them moves the count in a cycle. Each result is summed
+  // from registers, and the bus reset, which arrives as late as any input, only chooses one.
+  wire [COUNT_W-1:0] booked_more = booked_reg + book_count;
+  wire [COUNT_W-1:0] booked_less = booked_reg - 1'b1;
+  wire [COUNT_W-1:0] booked_cut = booked_reg - unbook_count;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -159,12 +178,10 @@ module mst_rtx_free #(
       free_reg      <= ALL_BLOCKS;
     end else begin : counts
       reg [COUNT_W-1:0] credit_base;
-      reg [COUNT_W-1:0] booked_base;
       reg [COUNT_W-1:0] held_next;
       reg [COUNT_W-1:0] free_next;
       free_next   = free_reg - {{(COUNT_W - 1) {1'b0}}, take} + {{(COUNT_W - 1) {1'b0}}, push};
       credit_base = credit_reg;
-      booked_base = booked_reg;
       held_next   = copy_held_reg;
       if (ord_rsv_release) begin
         credit_base = credit_base - {{(COUNT_W - 4) {1'b0}}, ord_rsv_release_count};
@@ -175,21 +192,92 @@ module mst_rtx_free #(
       if (credit_consume || copy_drop) begin
         held_next = held_next - {{(COUNT_W - 2) {1'b0}}, copy_count};
       end
-      if (take && copy_take) begin
+      if (copy_taken) begin
         held_next = held_next + 1'b1;
       end
-      if (take && !copy_take && dma_take) begin
-        booked_base = booked_base - 1'b1;
-      end
+
       if (dma_unbook) begin
-        booked_base = booked_base - {{(COUNT_W - 4) {1'b0}}, dma_unbook_count};
+        booked_reg <= booked_cut;
+      end else if (book_grant) begin
+        booked_reg <= booked_more;
+      end else if (dma_taken) begin
+        booked_reg <= booked_less;
       end
 
-      // grants last, as they depend on the spare count
+      // the grant last, as it depends on the spare count
       credit_reg    <= credit_base + (rsv_grant ? rsv_count : {COUNT_W{1'b0}});
-      booked_reg    <= booked_base + (book_grant ? book_count : {COUNT_W{1'b0}});
       copy_held_reg <= held_next;
       free_reg      <= free_next;
+    end
+  end
+
+  // ORDER CREDIT ANSWER
+  // rtb_rsv_ok leaves through a multiplexer only. Registers hold whether the spare count that
+  // the edge leaves covers 3, 2 and 1 blocks, once for a booking, once for a cut and once for
+  // neither, and flags of the booking and the cut pick one, so that rst_bus meets no adder. A
+  // take or a consumed credit moves two counters alike and is left out.
+  reg [2:0] room_kept_reg;
+  reg [2:0] room_cut_reg;
+  reg [2:0] room_booked_reg;
+  reg cut_seen_reg;
+  reg book_seen_reg;
+
+  wire [        2:0] room_now = cut_seen_reg ? room_cut_reg
+      : book_seen_reg ? room_booked_reg : room_kept_reg;
+  wire [3:0] room = {room_now, 1'b1};
+
+  // The order port's release r and grant g come late in the cycle. The spare count s + r - g is
+  // below n only where s + 16 lies in 16-(r-g) .. 16-(r-g)+n-1, a window inside 1 .. 21, so r
+  // and g meet the count in a compare of its low five bits and not in an adder.
+  wire [4:0] release_amount = ord_rsv_release ? {1'b0, ord_rsv_release_count} : 5'd0;
+  wire [4:0] grant_amount = rsv_grant ? {3'd0, ord_rsv_count} : 5'd0;
+  wire [4:0] credit_change = release_amount - grant_amount;
+  wire [COUNT_W-1:0] shifted_kept = spare + {{(COUNT_W - 1) {1'b0}}, push} - drop_count
+      + WINDOW_OFFSET;
+  wire [COUNT_W-1:0] shifted_cut = shifted_kept + unbook_count;
+  wire [COUNT_W-1:0] shifted_booked = shifted_kept - book_count;
+
+  function room_after;
+    input [COUNT_W-1:0] shifted;
+    input [4:0] change;
+    input [1:0] need;
+    reg [4:0] window_start;
+    reg [4:0] window_end;
+    begin
+      window_start = 5'd16 - change;
+      window_end = window_start + {3'd0, need};
+      room_after = shifted[COUNT_W-1:5] != {(COUNT_W - 5) {1'b0}} || shifted[4:0] < window_start
+          || shifted[4:0] >= window_end;
+    end
+  endfunction
+
+  function [2:0] rooms_after;
+    input [COUNT_W-1:0] shifted;
+    input [4:0] change;
+    begin
+      rooms_after = {
+        room_after(shifted, change, 2'd3),
+        room_after(shifted, change, 2'd2),
+        room_after(shifted, change, 2'd1)
+      };
+    end
+  endfunction
+
+  assign rtb_rsv_ok = room[ord_rsv_count];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      room_kept_reg   <= rooms_after(ALL_BLOCKS + WINDOW_OFFSET, 5'd0);
+      room_cut_reg    <= rooms_after(ALL_BLOCKS + WINDOW_OFFSET, 5'd0);
+      room_booked_reg <= rooms_after(ALL_BLOCKS + WINDOW_OFFSET, 5'd0);
+      cut_seen_reg    <= 1'b0;
+      book_seen_reg   <= 1'b0;
+    end else begin
+      room_kept_reg   <= rooms_after(shifted_kept, credit_change);
+      room_cut_reg    <= rooms_after(shifted_cut, credit_change);
+      room_booked_reg <= rooms_after(shifted_booked, credit_change);
+      cut_seen_reg    <= dma_unbook;
+      book_seen_reg   <= book_grant;
     end
   end
 

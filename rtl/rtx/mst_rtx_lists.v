@@ -124,23 +124,23 @@ module mst_rtx_lists #(
 
   // PER-SESSION LIST HEADS
   reg [SESSIONS-1:0] sent_valid_reg;
-  reg [ BLOCK_W-1:0] sent_head_reg                                        [0:SESSIONS-1];
-  reg [ BLOCK_W-1:0] sent_tail_reg                                        [0:SESSIONS-1];
-  reg [        31:0] sent_head_seq_reg                                    [0:SESSIONS-1];
-  reg [        10:0] sent_head_len_reg                                    [0:SESSIONS-1];
-  reg [         3:0] sent_head_count_reg                                  [0:SESSIONS-1];
-  reg [        31:0] una_reg                                              [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] sent_head_reg                                                   [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] sent_tail_reg                                                   [0:SESSIONS-1];
+  reg [        31:0] sent_head_seq_reg                                               [0:SESSIONS-1];
+  reg [        10:0] sent_head_len_reg                                               [0:SESSIONS-1];
+  reg [         3:0] sent_head_count_reg                                             [0:SESSIONS-1];
+  reg [        31:0] una_reg                                                         [0:SESSIONS-1];
   reg [SESSIONS-1:0] release_due_reg;  // head segment acknowledged
   reg [SESSIONS-1:0] una_known_reg;  // an update has arrived since reset
   reg [SESSIONS-1:0] pend_valid_reg;
   reg [SESSIONS-1:0] pend_loading_reg;
   reg [SESSIONS-1:0] flush_req_reg;  // reset seen, lists not yet detached
-  reg [ BLOCK_W-1:0] pend_head_reg                                        [0:SESSIONS-1];
-  reg [ BLOCK_W-1:0] pend_tail_reg                                        [0:SESSIONS-1];
-  reg [        10:0] pend_head_len_reg                                    [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] pend_head_reg                                                   [0:SESSIONS-1];
+  reg [ BLOCK_W-1:0] pend_tail_reg                                                   [0:SESSIONS-1];
+  reg [        10:0] pend_head_len_reg                                               [0:SESSIONS-1];
+  reg [SESSIONS-1:0] host_pending_reg;  // pending, not loading and not being flushed
 
-  assign rtb_host_pending = rst ? {SESSIONS{1'b0}}
-      : pend_valid_reg & ~pend_loading_reg & ~flush_req_reg;
+  assign rtb_host_pending  = rst ? {SESSIONS{1'b0}} : host_pending_reg;
   assign rtb_host_head_len = pend_head_len_reg[sch_host_session[SESSION_W-1:0]];
 
   // DETACHED LISTS
@@ -376,6 +376,37 @@ module mst_rtx_lists #(
     end
   end
 
+  // HOST PENDING FLAGS
+  // The pending, loading and flush bits are found before the edge, so that the scheduler's
+  // flags can be loaded into host_pending_reg on the same edge.
+  reg [SESSIONS-1:0] pend_valid_next;
+  reg [SESSIONS-1:0] pend_loading_next;
+  reg [SESSIONS-1:0] flush_req_next;
+
+  always @(*) begin
+    pend_valid_next   = pend_valid_reg;
+    pend_loading_next = pend_loading_reg;
+    flush_req_next    = flush_req_reg;
+    if (op_reg == OP_HOST_INFO) begin
+      pend_loading_next[op_session_reg] = 1'b0;
+    end
+    if (do_host) begin
+      if (pend_head_reg[host_s] == pend_tail_reg[host_s]) begin
+        pend_valid_next[host_s] = 1'b0;
+      end else begin
+        pend_loading_next[host_s] = 1'b1;
+      end
+    end else if (do_detach) begin
+      pend_valid_next[det_s] = 1'b0;
+      flush_req_next[det_s]  = 1'b0;
+    end else if (dma_append) begin
+      pend_valid_next[dma_session] = 1'b1;
+    end
+    if (eng_reset_stb) begin
+      flush_req_next[reset_session] = 1'b1;
+    end
+  end
+
   // List state
   integer s;
   always @(posedge clk) begin
@@ -385,6 +416,7 @@ module mst_rtx_lists #(
       sent_valid_reg   <= {SESSIONS{1'b0}};
       pend_valid_reg   <= {SESSIONS{1'b0}};
       pend_loading_reg <= {SESSIONS{1'b0}};
+      host_pending_reg <= {SESSIONS{1'b0}};
       popping_reg      <= {SESSIONS{1'b0}};
       release_due_reg  <= {SESSIONS{1'b0}};
       una_known_reg    <= {SESSIONS{1'b0}};
@@ -398,6 +430,11 @@ module mst_rtx_lists #(
         una_reg[s] <= 32'd0;
       end
     end else begin
+      pend_valid_reg   <= pend_valid_next;
+      pend_loading_reg <= pend_loading_next;
+      flush_req_reg    <= flush_req_next;
+      host_pending_reg <= pend_valid_next & ~pend_loading_next & ~flush_req_next;
+
       // acknowledgements
       if (una_in_valid_reg) begin
         una_reg[una_in_session_reg] <= una_in_reg;
@@ -414,7 +451,6 @@ module mst_rtx_lists #(
         end
         OP_HOST_INFO: begin
           pend_head_len_reg[op_session_reg] <= info_len_of_list;
-          pend_loading_reg[op_session_reg] <= 1'b0;
           op_reg <= OP_IDLE;
         end
         OP_SENT_LINK: begin
@@ -463,10 +499,7 @@ module mst_rtx_lists #(
                   una_now(host_s), host_seq, pend_head_len_reg[host_s]
               );
             end
-            if (pend_head_reg[host_s] == pend_tail_reg[host_s]) begin
-              pend_valid_reg[host_s] <= 1'b0;
-            end else begin
-              pend_loading_reg[host_s] <= 1'b1;
+            if (pend_head_reg[host_s] != pend_tail_reg[host_s]) begin
               op_session_reg <= host_s;
               op_reg <= OP_HOST_LINK;
             end
@@ -488,9 +521,7 @@ module mst_rtx_lists #(
             end
           end else if (do_detach) begin
             sent_valid_reg[det_s]  <= 1'b0;
-            pend_valid_reg[det_s]  <= 1'b0;
             release_due_reg[det_s] <= 1'b0;
-            flush_req_reg[det_s]   <= 1'b0;
             if (det_sent || det_pend) begin
               flush_tail_reg <= det_tail;
               if (!flush_valid_reg) begin
@@ -506,7 +537,6 @@ module mst_rtx_lists #(
           end else if (dma_append) begin
             pend_tail_reg[dma_session] <= dma_done_first;
             if (!pend_valid_reg[dma_session]) begin
-              pend_valid_reg[dma_session]    <= 1'b1;
               pend_head_reg[dma_session]     <= dma_done_first;
               pend_head_len_reg[dma_session] <= dma_done_len;
             end
@@ -527,7 +557,6 @@ module mst_rtx_lists #(
 
       // An update on the edge of the reset still belongs to the old connection.
       if (eng_reset_stb) begin
-        flush_req_reg[reset_session] <= 1'b1;
         una_known_reg[reset_session] <= 1'b0;
       end
     end
