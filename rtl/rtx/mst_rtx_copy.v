@@ -98,8 +98,10 @@ module mst_rtx_copy #(
   wire [8:0] left = start ? pt_payload_len : left_reg;
   wire in_frame = start || (active_reg && pt_valid && !pt_abort);
   wire at_start_word = in_frame && word == {2'd0, start_word};
-  wire past_start = in_frame && word > {2'd0, start_word};
-  wire emit_data = past_start && left != 9'd0;
+  // The first word of a frame is never past its start word, so these read registers only.
+  wire past_start = !start && active_reg && pt_valid && !pt_abort
+      && word_reg > {2'd0, start_word_reg};
+  wire emit_data = past_start && left_reg != 9'd0;
   wire emit_flush = flush_reg && left_reg != 9'd0;
   wire emit = emit_data || emit_flush;
   wire [127:0] window = emit_flush ? {64'd0, prev_reg} : {pt_data, prev_reg};
