@@ -237,10 +237,6 @@ Known limits and weaknesses
   returns it to idle. The driver now counts reset edges and drops the segment
   in progress on the first one, and a testbench monitor fails any beat
   offered with no segment open. The RTL was not changed.
-* ``pnr-mst_rtx_buf`` meets hold at BC by only 2.8 ps, below the 10 ps that
-  hold repair aims at, and 85,541 of its 156,908 cells after layout are hold
-  buffers. A layout run with another placement may miss hold by a few
-  picoseconds.
 * ``test-top-retx-ack-race`` and ``test-top-retx-ack-host`` also pass on the
   retransmit buffer as it was before each frame kept its own pin, so they do
   not show the lost-pin hazard at the top level. The retransmit buffer's unit
@@ -277,13 +273,18 @@ Unmet targets
   not in the project, because it was never seen to finish a run.
 
 * Layout with the virtual port clock (``pnr-<unit>``, physical design
-  note): the retransmit buffer misses setup at WC by 97.3 ps (``rst_bus``
-  through the free list's booking adders) and hold at BC by 156.5 ps (its
-  unregistered outputs ``rtb_rsv_ok``, ``rtb_host_pending`` and
-  ``rtb_host_head_len``), after one run. The template store misses hold at
+  note): the retransmit buffer misses hold at BC by 176.2 ps and setup at WC
+  by 25.7 ps on ``5d6972b``, its third run, at outputs only. Every path into
+  a register meets both. The misses are on paths from inputs to outputs that
+  the interface requires (``rst`` to every output that it gates, ``rst_bus``
+  to the DMA readies, ``ord_rsv_count`` to ``rtb_rsv_ok`` and
+  ``sch_host_session`` to ``rtb_host_head_len``). Under the unit's port clock
+  entry such a path needs 333 ps at BC and may take 621 ps at WC, which no
+  padding meets, so registered outputs cannot close them. They need a
+  narrower entry or an interface change. The template store misses hold at
   BC by 26.6 ps on its second run (35.3 ps on the first), on the read data
-  that reaches ``tpl_rd_data`` from the macros through the read multiplexer.
-  Both need their outputs registered in the RTL.
+  that reaches ``tpl_rd_data`` from the macros through the read multiplexer,
+  and needs its outputs registered in the RTL.
 
 Unrun checks
 ------------

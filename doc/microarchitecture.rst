@@ -332,12 +332,12 @@ Order blocks
 ------------
 
 The retransmit buffer grants order blocks by credit. ``ord_rsv_req`` with
-``ord_rsv_count`` (1 or 2) is answered in the same cycle by ``rtb_rsv_ok``
-(comb from registers). Both high on an edge takes the credit. A credit taken
-for an order that is aborted or rejected later is returned with
-``ord_rsv_release`` and ``ord_rsv_release_count``. A credit is consumed when
-the copied payload becomes a descriptor and comes back when the peer
-acknowledges the segment.
+``ord_rsv_count`` (1 or 2) is answered in the same cycle by ``rtb_rsv_ok``,
+which the count selects from registers. Both high on an edge takes the
+credit. A credit taken for an order that is aborted or rejected later is
+returned with ``ord_rsv_release`` and ``ord_rsv_release_count``. A credit is
+consumed when the copied payload becomes a descriptor and comes back when the
+peer acknowledges the segment.
 
 Segment lookup and pins
 -----------------------
@@ -393,7 +393,11 @@ it was:
   of ``ORDER_RESERVE`` reaches the DMA booking one cycle later.
 * The spare count is summed from the free, held, credit and booking
   counters, not kept in a register of its own, so an order request
-  (``ord_rsv_req``) ends at the credit count.
+  (``ord_rsv_req``) ends at the credit count and at the registers of
+  ``rtb_rsv_ok``.
+* ``rst_bus`` must act on the edge on which it is high, so it is not
+  registered. The free list sums each booking and FIFO count that the edge
+  can load from registers beforehand, and the bus reset only picks one.
 * An SND.UNA update (``eng_una_valid`` with its session and value) is applied
   one cycle after the port. An update on the edge of its session's reset is
   dropped, because the reset would clear what it sets. A release therefore
@@ -405,6 +409,12 @@ it was:
 * The order copy fills its rows in two 256-bit buffers that take turns. A
   full row waits for its write in the buffer where it was filled, with the
   same timing as before, and no row is copied from one register to another.
+
+``rtb_rsv_ok`` and ``rtb_host_pending`` come from registers loaded with the
+next-state values, and show the same value in every cycle as before. Only
+``rst``, and for ``rtb_rsv_ok`` the count, still reach them from an input.
+``rtb_host_head_len`` remains a read of the pending head lengths by
+``sch_host_session``, because that input selects it in the same cycle.
 
 The registers that take input data (the SND.UNA session and value, the
 session and SEQ of a host event, the masked DMA beat and the order reserve)

@@ -165,7 +165,7 @@ mst_seq_acct       108 to 218   114 to 226              102 to 237  108 to 223
 mst_rx_parser      101 to 205   118 to 232              95 to 245   103 to 212
 mst_tmpl_store     344 to 661   238 to 494              225 to 695  226 to 453
 mst_instr          182 to 369   118 to 244              112 to 388  167 to 324
-mst_rtx_buf        304 to 611   -                       289 to 642  244 to 491
+mst_rtx_buf        304 to 611   -                       289 to 642  195 to 387
 =================  ===========  ======================  ==========  ============
 
 The check of a layout compares its own tree with the latency it was timed
@@ -174,7 +174,9 @@ and output hold at WC are optimistic by the difference, and where it starts
 earlier at BC than the early value, input hold and output setup at BC are
 optimistic. A layout passes only if the slack of those checks covers the
 difference. The tree moved again in the final runs, mostly later at WC,
-because the wider entries raised the latency that it waits for.
+because the wider entries raised the latency that it waits for. The
+retransmit buffer's tree on ``5d6972b`` came out earlier instead, 94 ps
+before the early value at BC.
 
 Layout settings
 ---------------
@@ -266,16 +268,17 @@ mst_seq_acct       44,286  6,144      6,250.5    12          ``pnr-mst_seq_acct`
 mst_rx_parser      49,340  12,073     7,058.4    21          ``pnr-mst_rx_parser``
 mst_tmpl_store     15,981  1,345      68,094.6   1           ``pnr-mst_tmpl_store``
 mst_instr          32,203  8,168      28,113.2   65          ``pnr-mst_instr``
-mst_rtx_buf        59,794  12,053     123,309.5  27          ``pnr-mst_rtx_buf``
+mst_rtx_buf        60,038  12,128     123,333.6  15          ``pnr-mst_rtx_buf``
 =================  ======  =========  =========  ==========  =========================
 
 The timers unit sits inside the TCP engine and is also counted there. The
 rows were measured by the first step of the layout target, which runs the
 same synthesis, on the commit that the layout table gives. Every
-synthesized netlist above but those of the template store and the
-retransmit buffer, whose layouts missed, was proved equal to its RTL by the
-proof steps of its layout target. The macros that the RAM wrappers chose
-are listed below.
+synthesized netlist above but that of the template store, whose layout
+missed, was proved equal to its RTL by the proof steps of its layout target.
+For the retransmit buffer, whose layout missed as well, those steps were run
+on their own (see below). The macros that the RAM wrappers chose are listed
+below.
 
 =================  =========================================  ==========
 block              macros                                     macro area
@@ -329,8 +332,9 @@ settings each run used. Cells after layout count standard cells without
 fill and taps, as ``syn/figures.py`` prints them. The tree column gives how
 far the unit's own clock tree lies outside the port clock latency of its
 run, later at WC or earlier at BC, which the check holds against the slack.
-The RTL of every row is that of ``46a7216``. Of the units, only the
-transmit scheduler changed after ``8f05655``, and it was laid out again.
+The RTL of every row but the retransmit buffer's is that of ``46a7216``.
+Of those units, only the transmit scheduler changed after ``8f05655``, and it
+was laid out again.
 
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 block                    synthesized  after    setup WC  setup BC  hold WC  hold BC  unrouted  DRC  tree        equal    commit
@@ -351,14 +355,16 @@ mst_seq_acct             44,286       52,882   59.2      443.1     64.9     17.4
 mst_rx_parser            49,340       69,396   355.0     1,147.5   39.2     8.8      0         0    within      yes      ``8f05655``
 mst_tmpl_store           15,981       41,812   203.8     706.8     74.0     -26.6    0         0    within      not run  ``be9a860``
 mst_instr                32,203       45,860   47.8      757.2     49.3     10.0     0         0    within      yes      ``be9a860``
-mst_rtx_buf              59,794       89,668   -97.3     309.0     1.3      -156.5   0         0    45.0 early  not run  ``8f05655``
+mst_rtx_buf              60,038       88,742   -25.7     305.6     24.3     -176.2   0         0    93.8 early  yes      ``5d6972b``
 mst_order_ctrl (nospec)  10,091       12,952   109.9     510.0     38.7     14.6     0         0    1.2 late    yes      ``8f05655``
 mst_patcher (nospec)     28,758       35,220   52.6      460.7     27.1     11.5     0         0    12.2 late   yes      ``8f05655``
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 
 Every layout in the table routed all nets with no DRC violation. The check
-stops the target before the proofs where a layout misses, so the two misses
-have none. 15 of the 17 units meet every check. The retransmit buffer misses
+stops the target before the proofs where a layout misses. On the retransmit
+buffer's layout both proofs were then run by
+``make -i pnr-signoff-mst_rtx_buf``, which goes on past the check, and
+passed. 15 of the 17 units meet every check. The retransmit buffer misses
 setup at WC and hold at BC (see below), and the template store misses hold
 at BC. The TCP engine meets setup at WC by only 3.6 ps, from the session
 table's MSS input to the initial congestion window (``u_compare.syn_cwnd``),
@@ -414,7 +420,7 @@ mst_seq_acct       58,873        8,220         14.0 %  52,882       879         
 mst_rx_parser      78,758        25,335        32.2 %  69,396       15,915        22.9 %
 mst_tmpl_store     34,050        12,902        37.9 %  41,812       19,098        45.7 %
 mst_instr          57,260        21,440        37.4 %  45,860       9,780         21.3 %
-mst_rtx_buf        156,908       85,541        54.5 %  89,668       19,540        21.8 %
+mst_rtx_buf        156,908       85,541        54.5 %  88,742       17,467        19.7 %
 =================  ============  ============  ======  ===========  ============  ======
 
 Inputs now need padding only for the difference between the late and the
@@ -426,7 +432,7 @@ The session table has 2,472 output bits, and its hold buffers rose from
 14,461 to 23,796, of which 18,411 sit on paths to an output. The template
 store's rose from 12,902 to 19,098, mostly on its read data outputs, and its
 layout misses hold. In the retransmit buffer they fell from 85,541 to
-19,540, but that layout misses timing.
+17,467, but that layout misses timing.
 
 The frame builder takes the first header words of every session as vector
 inputs, which gives it 3,664 pins. At 24 % utilization the die edge had
@@ -475,8 +481,8 @@ Retransmit buffer
 ~~~~~~~~~~~~~~~~~
 
 The retransmit buffer closed on its fourth attempt (``f787115``), with the
-earlier constraints, and misses with the port clock (``8f05655``). Every run
-routed all nets with no DRC violation.
+earlier constraints, and misses with the port clock (``8f05655`` and the two
+runs after it). Every run routed all nets with no DRC violation.
 
 ===========  ========  ========  =======  =======  ==================  =====================
 RTL          setup WC  setup BC  hold WC  hold BC  cells after layout  worst setup path from
@@ -487,6 +493,8 @@ second       -70.4     n/a       n/a      n/a      n/a                 ``cfg_ord
 ``01c3dd9``  -48.2     520.3     15.4     4.5      118,546             ``ord_rsv_req``
 ``f787115``  31.0      529.6     66.3     2.8      156,908             met
 ``8f05655``  -97.3     309.0     1.3      -156.5   89,668              ``rst_bus``
+``674bfc2``  -27.9     308.3     10.6     -160.3   94,371              ``sch_host_session``
+``5d6972b``  -25.7     305.6     24.3     -176.2   88,742              ``sch_host_session``
 ===========  ========  ========  =======  =======  ==================  =====================
 
 Figures the earlier notes did not keep are marked n/a. Slacks are in
@@ -529,20 +537,64 @@ after clock tree synthesis that it could not keep that margin on every
 path.
 
 With the port clock (``8f05655``, the split RTL) the layout holds 89,668
-cells, 19,540 of them hold buffers, and misses on two kinds of path:
+cells, 19,540 of them hold buffers. It misses setup at WC by 97.3 ps from
+``rst_bus`` through the booking arithmetic of the free list (a chain of full
+adders) to ``u_free.booked_reg``, and hold at BC by 156.5 ps at
+``rtb_rsv_ok``. Synthesis sees no input delay on a reset, so it had placed
+``rst_bus`` at the head of those adders. The RTL was then changed twice,
+with the behaviour at the ports unchanged:
 
-* Setup at WC, by 97.3 ps, from ``rst_bus`` through the booking
-  arithmetic of the free list (a chain of full adders) to
-  ``u_free.booked_reg``. The input now arrives 768 ps after a port clock
-  that comes 642 ps after the edge at WC, and a path through a reset
-  merged into that logic no longer fits the cycle.
-* Hold at BC, by up to 156.5 ps, at the outputs ``rtb_rsv_ok``,
-  ``rtb_host_pending`` and ``rtb_host_head_len``. Their short paths need some
-  150 ps of buffers at BC, while their long paths miss setup at WC by up to
-  27.5 ps, so repair took the buffers back. Registered outputs would remove
-  the conflict.
+* ``674bfc2`` sums every booking and free-list FIFO count that an edge can
+  load from registers, so that ``rst_bus`` only picks one. The answers of
+  ``rtb_rsv_ok`` are registered for a booking, a cut segment and neither, and
+  ``rtb_host_pending`` is loaded from the list sequencer's next-state bits.
+  Every path from ``rst_bus`` meets setup. The layout missed setup at WC by
+  25.4 ps from ``pt_payload_len`` to ``u_copy.next_count_reg``, through hold
+  buffers at both ends, besides the outputs below.
+* ``5d6972b`` also takes the order copy's start test from registers. Every
+  path into a register now meets setup and hold at both corners, the latest
+  from ``rst_bus`` with 129.5 ps at WC. Both proofs pass on this layout
+  (``make -i pnr-signoff-mst_rtx_buf``, which goes on past the failed check).
 
-Both are in the RTL, so the layout was not run a second time.
+What still misses are paths from inputs to outputs, which no padding can
+meet under the unit's table entry. Such a path is launched by the port clock
+at its early latency and captured at its late one, so at BC it must take at
+least 642 - 289 - 20 = 333 ps. At WC it starts 768 ps after the late latency
+and must arrive 768 ps and the 50 ps of uncertainty before the early one of
+the next edge, so it may take at most 621 ps.
+The cells are about twice as slow at WC as at BC, so padding for hold at BC
+breaks setup at WC, and repair takes it back. The register paths to the same
+outputs are then left short as well, as from ``u_lists.pend_head_len_reg``
+to ``rtb_host_head_len`` (-176.2 ps at BC on ``5d6972b``). The buffer has
+such paths from:
+
+* ``rst`` to every output that it gates (``rtb_rsv_ok``,
+  ``rtb_host_pending``, ``dma_seg_ready``, ``dma_dat_ready``, ``rtb_seg_ack``
+  and ``rtb_pay_valid``), which are low in every cycle in which ``rst`` is
+  high,
+* ``rst_bus`` to ``dma_seg_ready`` and ``dma_dat_ready``, for the same
+  reason,
+* ``ord_rsv_count`` to ``rtb_rsv_ok``, which answers the count in the same
+  cycle,
+* ``sch_host_session`` to ``rtb_host_head_len``, which gives the head length
+  of the session selected in the same cycle.
+
+The interface requires each of these, so registered outputs cannot remove
+them. The worst hold path at BC of ``8f05655`` ran from ``rst`` to
+``rtb_rsv_ok`` (``6_port_paths.rpt``), not through the logic, and a timing
+report of the three final netlists, taken by hand with the flow's
+constraints and parasitics, shows every output of the list short at BC. The
+worst setup misses of ``674bfc2`` and ``5d6972b`` at WC are on the paths
+from ``sch_host_session``, where repair left part of its hold padding.
+Closing them needs a narrower port clock entry for the unit, or an interface
+that gives the unit the reset, the session and the count a cycle ahead of
+their use, so that these outputs can come from registers. Both lie outside
+this unit's RTL, so the layout was not run a third time.
+
+``make equiv-split-mst_rtx_buf SPLIT_BASE=4185f73``, run before the copy
+change, proved the old and the new netlist each equal to its RTL. Its third
+step, the old netlist against the new one from reset, gave no answer within
+its budget, because the new registers have no partner in the old netlist.
 
 Gate-level checks
 -----------------
@@ -578,8 +630,11 @@ What was not run
 * ``make synth-mst_toe`` and ``make gate`` with the port clock. The figures
   of the whole block below were taken with the earlier constraints.
 * The synthesis path reports above with the port clock.
-* A second layout of the retransmit buffer and a third of the template
-  store, whose misses are in the RTL, and the proofs of those two layouts.
+* A third layout of the template store, whose miss is in the RTL, and the
+  proofs of that layout.
+* A third layout of the retransmit buffer. Its remaining misses are on paths
+  from inputs to outputs that the constraints do not let any padding meet
+  (see the retransmit buffer section).
 * Table entries equal to each unit's final tree. Each entry spans earlier
   trees, and the check covers the difference where the final tree lies
   outside it.
