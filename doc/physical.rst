@@ -693,21 +693,27 @@ Whole block
 ``make synth-mst_toe`` synthesizes the whole top at full size with the
 libraries and constraints of the units and without any timing exception.
 The whole block has no entry in the latency table, so its ports stay at the
-ideal edge of ``clk_port``. On ``1543c49``, the current RTL, it meets the
-clock by synthesis's estimate of the layout.
+ideal edge of ``clk_port``. On ``e91e12b``, the final RTL with the
+scheduler's holdoff, the registered row port and the retransmit buffer's
+output changes, it meets the clock by synthesis's estimate of the layout.
+The column for ``1543c49`` gives the run described below it.
 
-=======================================  =============  =================
-figure                                   value          target
-=======================================  =============  =================
-cells                                    481,355        ``synth-mst_toe``
-registers                                97,310         ``synth-mst_toe``
-area, macros included                    282,483.0 um2  ``synth-mst_toe``
-macros                                   100            ``synth-mst_toe``
-slack by the layout estimate             36 ps          ``synth-mst_toe``
-worst path of the path report            -442.3 ps      ``synth-mst_toe``
-total negative slack of the path report  -420,469 ps    ``synth-mst_toe``
-gate-level checks                        passed         ``gate``
-=======================================  =============  =================
+=======================================  =============  =============  =================
+figure                                   ``e91e12b``    ``1543c49``    target
+=======================================  =============  =============  =================
+cells                                    481,266        481,355        ``synth-mst_toe``
+registers                                97,657         97,310         ``synth-mst_toe``
+area, macros included                    282,523.7 um2  282,483.0 um2  ``synth-mst_toe``
+macros                                   100            100            ``synth-mst_toe``
+slack by the layout estimate             28 ps          36 ps          ``synth-mst_toe``
+worst path of the path report            -460.1 ps      -442.3 ps      ``synth-mst_toe``
+total negative slack of the path report  -113,883 ps    -420,469 ps    ``synth-mst_toe``
+gate-level checks                        passed         passed         ``gate``
+=======================================  =============  =============  =================
+
+On ``e91e12b`` the worst path of the path report is the ISS hash round again
+(``u_iss_hash.step_reg`` to ``m_hash``), which the engine's own layout meets
+with 82.9 ps, and the gate-level checks passed as on ``1543c49``.
 
 ``make gate`` runs ``synth-mst_toe`` first, and the figures above come from
 that run, whose netlist the gate-level checks then took. Every control
