@@ -182,8 +182,17 @@ code                                   reason
 Results
 -------
 
-No single ``make coverage`` over the 110 test targets has completed yet. The
-machine was shared with other work throughout, so each run used three jobs.
+In ``.ci/run`` on ``8acd0cb``, ``make coverage`` built 40 models and ran the
+231 test targets in 3,047 s on 8 cores. 230 passed, and
+``test-top-campaign-short`` failed a reach check (see the known issues), so
+it wrote no coverage. The merged figures of ``rtl/``, after the 37
+exclusions, are 99.0% of lines (5,800 of 5,859) and 97.9% of branches (2,870
+of 2,932), with 82 of 82 cover points hit. The runs below were made on older
+RTL.
+
+Before that, no single ``make coverage`` over the 110 test targets of the
+time had completed. The machine was shared with other work throughout, so
+each run used three jobs.
 
 * The first run, over every test, was stopped after 45 minutes with 13 of its
   46 models built, to leave time for the rest. It gave the compile figures

@@ -17,7 +17,16 @@ Failing under Verilator only
 ``make coverage`` expects a test listed here to fail under Verilator, and
 ``make test`` does not.
 
-No test is listed at present.
+* ``test-top-campaign-short``: the slice draws the phase of each abort at
+  random and checks at the end that every phase was reached. Under Verilator
+  with seed 1, in the model of all top-level groups, none of its 236 aborts
+  fell on the decision edge, so that reach check fails after 831 s. Every
+  other check of the run passed (3,003 order frames, no checksum, length,
+  decimal or stream error, 278,390 received bytes in host memory, 85
+  retransmissions equal to the engine's counters). Verilator draws other
+  random numbers than the simulator, and they changed when the dispatchers
+  of the test groups got processes of their own. The slice needs an abort
+  placed on the decision edge on purpose.
 
 Simulator faults
 ----------------
@@ -272,12 +281,20 @@ Unmet targets
   2 cores (``taskset -c 0,1 bash .ci/run`` on ``8f3aaae``, the current flow
   on the RTL before the last retransmit buffer, template store and frame
   builder changes) lint took 54 s, elab 3 s, mutants 249 s and test 839 s,
-  and formal ended after 919 s beside them. ``make coverage`` had then
-  verilated its 40 models in 261 s and compiled 11 of them, and run none of
-  its tests, when the run was stopped at 120 minutes. Its C++ is about
-  0.5 GB, three quarters of it the test sequences, because Verilator copies
-  every task into each process that calls it (see the coverage note). The
-  model of every top-level group alone took 1,403 s of processor time. CI_8_CORES
+  and formal ended after 919 s beside them. When the run was stopped at 120
+  minutes, ``make coverage`` had verilated its 40 models in 261 s, compiled
+  all of them, and run 8 of its 233 tests. On 8 cores (``bash .ci/run`` on
+  ``8acd0cb``, with that 2-core run on two of the cores for its first 25
+  minutes) the whole run took 3,365 s (56 minutes): lint 31 s, elab 4 s,
+  mutants 104 s, test 179 s, coverage 3,047 s, and formal 442 s beside them.
+  Coverage is the cost. Its C++ is about 0.5 GB, three quarters of it the
+  test sequences, because Verilator copies every task into each process that
+  calls it (see the coverage note). The model of every top-level group alone
+  took 1,403 s of processor time to compile, and top-level tests ran for
+  30 s to 234 s each under Verilator on the two loaded cores, and the slice
+  of the campaign for 831 s on 8 cores, against 5 s to 27 s in ``make test``
+  of the 8-core run. The coverage tests start only once every model has
+  started to compile, and the longest test is not started first.
 
 * Layout with the virtual port clock (``pnr-<unit>``, physical design
   note): the retransmit buffer misses hold at BC by 176.2 ps and setup at WC

@@ -94,14 +94,15 @@ and layout run unit by unit from one configuration and constraint file
 well. `doc/physical.rst` has the details.
 
 This is not release 1.0, and release 1.0 is not reachable without further
-work. Every feature is built and every test passes in both simulators, but
-three checks of a release fail. The layouts of the retransmit buffer and the
+work. Every feature is built and every test passes in the simulator, but
+four checks of a release fail. The layouts of the retransmit buffer and the
 template store miss timing at their outputs after two attempts each, because
 their port clock latency entries leave no padding that meets both corners on
-paths from inputs or registers to outputs. CI exceeds its 120-minute limit on
-2 cores, almost all of it in `make coverage`. The TCP engine's split into
-modules also has no equivalence proof. These, the other unmet targets and
-the checks not yet run are listed in `doc/known_issues.rst`.
+paths from inputs or registers to outputs. CI exceeds its 120-minute limit
+on 2 cores, almost all of it in `make coverage`. The campaign's CI slice
+fails a reach check under Verilator, and the TCP engine's split into modules
+has no equivalence proof. These, the other unmet targets and the checks not
+yet run are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -116,16 +117,16 @@ Every figure names the make target that measured it.
 | the same beside queued host segments | `test-top-host-sustained` | 46.2 edges per order with `STARVE_LIMIT` 16 (45.5 with 0), 15.2 Gb/s of host payload, no arm lost | not specified |
 | order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700 | up to 625 cycles (specification) |
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
-| checksum, length, decimal and stream errors | `campaign` | measured on `6c6f18b`: 0 in 100,000 (seed 1) and 100,004 (seed 2) order frames, and 0 stream errors, in both directions: 16,865,325 and 17,706,446 committed bytes compared with the peer's stream, and 9,178,332 and 10,010,534 bytes from the peer reached host memory exactly once. Statuses with seed 1 (seed 2): `SENT` 99,873 (99,846), `ABORTED` 7,357 (7,366), `LATE_MISS` 477 (376), `RANGE` 7,601 (7,137), `REJ_WAITING` 6,593 (6,356), `PROTOCOL` 7,943 (7,188), none of the others. The engine's retransmit counters, 2,146 and 2,161, equal the data segments that tshark flags as retransmitted. CI runs the 3,000-frame slice `test-top-campaign-short`, which passes with seeds 1, 2 and 3, and under Verilator (`COVERAGE=1`) with seed 1 | 0 in 100,000 |
+| checksum, length, decimal and stream errors | `campaign` | measured on `6c6f18b`: 0 in 100,000 (seed 1) and 100,004 (seed 2) order frames, and 0 stream errors, in both directions: 16,865,325 and 17,706,446 committed bytes compared with the peer's stream, and 9,178,332 and 10,010,534 bytes from the peer reached host memory exactly once. Statuses with seed 1 (seed 2): `SENT` 99,873 (99,846), `ABORTED` 7,357 (7,366), `LATE_MISS` 477 (376), `RANGE` 7,601 (7,137), `REJ_WAITING` 6,593 (6,356), `PROTOCOL` 7,943 (7,188), none of the others. The engine's retransmit counters, 2,146 and 2,161, equal the data segments that tshark flags as retransmitted. CI runs the 3,000-frame slice `test-top-campaign-short`, which passes with seeds 1, 2 and 3 in the simulator; under Verilator (`COVERAGE=1`) it passed with seed 1 in a model of its own group and fails a reach check in the model of all groups (listed) | 0 in 100,000 |
 | RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign on `6c6f18b`, 47,532 of 48,705 predicted samples (seed 1) and 44,462 of 45,480 (seed 2) confirmed by SRTT and RTO reads, no read unmatched, and 6,421 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
-| tests | `test` | 231 tests (150 unit, 81 top-level), with every unit checker bound at the top level; all pass in the simulator and under Verilator in `.ci/run` on FINAL_COMMIT | all pass |
-| mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent | none surviving |
-| line and branch coverage | `coverage` | 97.8 % lines, 96.5 % branches with 80 of 80 cover points hit, measured on `149a9a6`, before the bus reset, split and scheduler changes; not rerun in full on the current RTL (listed) | 90 % over every test, every cover point hit |
+| tests | `test` | 231 tests (150 unit, 81 top-level), with every unit checker bound at the top level; all pass in the simulator in `.ci/run` on `8acd0cb`, and all but `test-top-campaign-short` under Verilator in its coverage run (listed) | all pass |
+| mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `8acd0cb` | none surviving |
+| line and branch coverage | `coverage` | 99.0 % lines, 97.9 % branches, 82 of 82 cover points hit, in `.ci/run` on `8acd0cb`, from every test that passed under Verilator | 90 % over every test, every cover point hit |
 | synthesis of the whole block, slow corner, ports on the virtual clock | `synth-mst_toe` | on `e91e12b`: 481,266 cells (97,657 registers), 282,523.7 um2, met with 28 ps to spare by the layout estimate, which decides; the path report before repair gives -460.1 ps on the ISS hash round, which the TCP engine's own layout meets with 82.9 ps (Physical design, Whole block) | meet 2.56 ns |
 | layout of every unit, WC and BC, ports on a virtual clock with each unit's tree latency | `pnr-<unit>`, `pnr-nospec-<unit>` | 15 of 17 units and both no-speculation builds routed with no DRC and no negative slack, each proved equal to its RTL, the units changed since the last full set (scheduler, frame builder, TCP engine) laid out again on their final RTL; the retransmit buffer misses setup at WC by 25.7 ps and hold at BC by 176.2 ps on paths to its outputs (third run, both proofs pass), and the template store hold at BC by 26.6 ps at best (31.5 ps on its final RTL), both listed; hold buffers fell in 15 of 17 units, from 54.5 % to 19.7 % of the retransmit buffer's cells | every unit |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `e91e12b`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
-| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, each passed when run on the current RTL of its unit; the RX FIFO's delivery checks are now proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
-| CI time | `bash .ci/run` | CI_TIME_ROW | 30 minutes on 8 cores, within 120 on 2 |
+| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, all passed in `.ci/run` on `8acd0cb`; the RX FIFO's delivery checks are now proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
+| CI time | `bash .ci/run` | 56 minutes on 8 cores on `8acd0cb` (3,365 s, 3,047 of them in `make coverage`), while another run held two of the cores for its first 25 minutes; on 2 cores (`taskset -c 0,1`, on `8f3aaae`) stopped at 120 minutes with 225 of 233 coverage tests still to run (listed) | 30 minutes on 8 cores, within 120 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
