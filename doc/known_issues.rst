@@ -287,10 +287,10 @@ Unmet targets
   ``8acd0cb``, with that 2-core run on two of the cores for its first 25
   minutes) the whole run took 3,365 s (56 minutes): lint 31 s, elab 4 s,
   mutants 104 s, test 179 s, coverage 3,047 s, and formal 442 s beside them.
-  Coverage is the cost. Its C++ is about 0.5 GB, three quarters of it the
-  test sequences, because Verilator copies every task into each process that
-  calls it (see the coverage note). The model of every top-level group alone
-  took 1,403 s of processor time to compile, and top-level tests ran for
+  Coverage is the cost. The model of every top-level group holds 149 MB of
+  C++, 111 MB of it in the files of the test sequences, because Verilator
+  copies every task into each process that calls it (see the coverage note),
+  and it took 1,403 s of processor time to compile. Top-level tests ran for
   30 s to 234 s each under Verilator on the two loaded cores, and the slice
   of the campaign for 831 s on 8 cores, against 5 s to 27 s in ``make test``
   of the 8-core run. The coverage tests start only once every model has
