@@ -29,6 +29,7 @@ module mst_axil_master_bfm (
   int accesses;
   int ready_delay = 0;   // edges before bready and rready rise
   bit busy;              // one access at a time when several processes share the bus
+  bit ended_by_reset;    // the last access was given up because rst was sampled high
 
   initial begin
     awvalid = 1'b0;
@@ -64,11 +65,23 @@ module mst_axil_master_bfm (
     busy = 1'b0;
   endtask
 
+  // The master is reset with the port, so an access that meets rst ends with no response.
+  task automatic give_up(output bit [1:0] resp);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    bready  <= 1'b0;
+    rready  <= 1'b0;
+    resp = 2'bxx;
+    ended_by_reset = 1'b1;
+  endtask
+
   task automatic write_access(input bit [19:0] addr, input bit [31:0] data, output bit [1:0] resp,
                               input bit [3:0] strb);
     bit aw_done, w_done;
     int waited;
     accesses++;
+    ended_by_reset = 1'b0;
     awaddr  <= addr;
     awvalid <= 1'b1;
     wdata   <= data;
@@ -79,6 +92,10 @@ module mst_axil_master_bfm (
     waited = 0;
     while (!(aw_done && w_done)) begin
       @(posedge clk);
+      if (rst === 1'b1) begin
+        give_up(resp);
+        return;
+      end
       if (awvalid && awready === 1'b1) begin
         aw_done = 1;
         awvalid <= 1'b0;
@@ -101,6 +118,10 @@ module mst_axil_master_bfm (
     waited = 0;
     do begin
       @(posedge clk);
+      if (rst === 1'b1) begin
+        give_up(resp);
+        return;
+      end
       if (++waited > timeout_edges) begin
         count_timeout();
         bready <= 1'b0;
@@ -116,11 +137,17 @@ module mst_axil_master_bfm (
   task automatic read_access(input bit [19:0] addr, output bit [31:0] data, output bit [1:0] resp);
     int waited;
     accesses++;
+    ended_by_reset = 1'b0;
     araddr  <= addr;
     arvalid <= 1'b1;
     waited = 0;
     do begin
       @(posedge clk);
+      if (rst === 1'b1) begin
+        give_up(resp);
+        data = 'x;
+        return;
+      end
       if (++waited > timeout_edges) begin
         count_timeout();
         arvalid <= 1'b0;
@@ -136,6 +163,11 @@ module mst_axil_master_bfm (
     waited = 0;
     do begin
       @(posedge clk);
+      if (rst === 1'b1) begin
+        give_up(resp);
+        data = 'x;
+        return;
+      end
       if (++waited > timeout_edges) begin
         count_timeout();
         rready <= 1'b0;
@@ -148,6 +180,55 @@ module mst_axil_master_bfm (
     data = rdata;
     resp = rresp;
     rready <= 1'b0;
+  endtask
+
+  // CHANNELS ONE AT A TIME
+  // A test that places a reset on an exact handshake drives each channel itself. An offered
+  // valid falls on the edge that takes it or that samples rst high.
+  bit offered_aw, offered_w, offered_ar;
+
+  always @(posedge clk) begin
+    if (offered_aw && (rst === 1'b1 || awready === 1'b1)) begin
+      awvalid <= 1'b0;
+      offered_aw = 1'b0;
+    end
+    if (offered_w && (rst === 1'b1 || wready === 1'b1)) begin
+      wvalid <= 1'b0;
+      offered_w = 1'b0;
+    end
+    if (offered_ar && (rst === 1'b1 || arready === 1'b1)) begin
+      arvalid <= 1'b0;
+      offered_ar = 1'b0;
+    end
+    if (rst === 1'b1 && !busy) begin
+      bready <= 1'b0;
+      rready <= 1'b0;
+    end
+  end
+
+  // Call these between edges.
+  task automatic offer_aw(bit [19:0] addr);
+    awaddr = addr;
+    awvalid = 1'b1;
+    offered_aw = 1'b1;
+  endtask
+
+  task automatic offer_w(bit [31:0] data, bit [3:0] strb = 4'hf);
+    wdata = data;
+    wstrb = strb;
+    wvalid = 1'b1;
+    offered_w = 1'b1;
+  endtask
+
+  task automatic offer_ar(bit [19:0] addr);
+    araddr = addr;
+    arvalid = 1'b1;
+    offered_ar = 1'b1;
+  endtask
+
+  task automatic take_responses(bit take);
+    bready = take;
+    rready = take;
   endtask
 
   // Write that must succeed

@@ -1243,4 +1243,451 @@ package mst_model_pkg;
     endfunction
   endclass
 
+  // REGISTER FILE
+
+  // A register whose reset value the interface does not give is known only after a write.
+  typedef struct {
+    bit [31:0] value;
+    bit [31:0] reset_value;
+    bit [31:0] mask;         // bits that hold data, the others read 0
+    bit [31:0] align;        // low bits that a write must leave clear, or SLVERR
+    bit        known;
+    bit        reset_known;
+    bit        readable;
+    bit        writable;
+    bit        bus_reset;    // returned to its reset value by rst_bus as well as rst
+  } reg_model_t;
+
+  localparam bit [19:0] REG_DMA_CONTROL_ADDR = MST_REG_DMA + 20'h000;
+
+  class mst_reg_file_model;
+    reg_model_t regs[bit [19:0]];
+
+    function void add(bit [19:0] addr, bit [31:0] reset_value, bit readable, bit writable, bit bus_reset,
+                      bit [31:0] mask = '1, bit [31:0] align = '0, bit reset_known = 1'b1);
+      reg_model_t r;
+      r.reset_value = reset_value & mask;
+      r.value = r.reset_value;
+      r.mask = mask;
+      r.align = align;
+      r.reset_known = reset_known;
+      r.known = reset_known;
+      r.readable = readable;
+      r.writable = writable;
+      r.bus_reset = bus_reset;
+      regs[addr] = r;
+    endfunction
+
+    function new();
+      // global
+      add(MST_REG_GLOBAL + 20'h000, 32'h4D53_5430, 1'b1, 1'b0, 1'b0);
+      add(MST_REG_GLOBAL + 20'h004, 32'h0001_0000, 1'b1, 1'b0, 1'b0);
+      add(MST_REG_GLOBAL + 20'h01C, 32'd391, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_GLOBAL + 20'h020, 32'd1000, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_GLOBAL + 20'h024, 32'd1_000_000, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_GLOBAL + 20'h028, 32'd1_000_000, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_GLOBAL + 20'h02C, 32'd60_000_000, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_GLOBAL + 20'h030, 32'd40_000, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_GLOBAL + 20'h040, 32'd16, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_GLOBAL + 20'h044, 32'd1024, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_GLOBAL + 20'h04C, 32'd0, 1'b1, 1'b1, 1'b0);
+      for (int k = 0; k < 4; k++) add(MST_REG_GLOBAL + 20'h058 + 20'(4 * k), 32'd0, 1'b0, 1'b1, 1'b0);
+
+      // ARP cache addresses, no reset value given
+      for (int e = 0; e < 8; e++) add(MST_REG_ARP + 20'(16 * e), 32'd0, 1'b1, 1'b1, 1'b0, '1, '0, 1'b0);
+
+      // receive limits
+      add(MST_REG_RX + 20'h000, 32'd10, 1'b1, 1'b1, 1'b0, 32'h0000_FFFF);
+      add(MST_REG_RX + 20'h004, 32'd5_000_000, 1'b1, 1'b1, 1'b0);
+      add(MST_REG_RX + 20'h008, 32'd200, 1'b1, 1'b1, 1'b0, 32'h0000_FFFF);
+      add(MST_REG_RX + 20'h00C, 32'd1_000_000, 1'b1, 1'b1, 1'b0);
+
+      // DMA rings
+      add(REG_DMA_CONTROL_ADDR, 32'd0, 1'b1, 1'b1, 1'b1, 32'h0000_0007);
+      add(MST_REG_DMA + 20'h010, 32'd0, 1'b1, 1'b1, 1'b1, '1, 32'h0000_000F);
+      add(MST_REG_DMA + 20'h014, 32'd0, 1'b1, 1'b1, 1'b1);
+      add(MST_REG_DMA + 20'h018, 32'd0, 1'b1, 1'b1, 1'b1, '1, '0, 1'b0);
+      add(MST_REG_DMA + 20'h050, 32'd0, 1'b1, 1'b1, 1'b1, '1, 32'h0000_001F);
+      add(MST_REG_DMA + 20'h054, 32'd0, 1'b1, 1'b1, 1'b1);
+    endfunction
+
+    // Addresses that no region decodes
+    function bit decode_error(bit [19:0] addr);
+      if (addr[19:12] <= 8'h02) return 1'b0;
+      if (addr[19:16] == 4'h0) return 1'b1;
+      return addr[19:16] == 4'h3 || addr[19:16] == 4'h5 || addr[19:16] >= 4'h9;
+    endfunction
+
+    // Offsets of the global region that no register holds
+    function bit undefined_offset(bit [19:0] addr);
+      return addr[19:12] == 8'h00 && addr[11:0] >= 12'h068;
+    endfunction
+
+    function bit modeled(bit [19:0] addr);
+      return regs.exists({addr[19:2], 2'b00}) || decode_error(addr) || undefined_offset(addr);
+    endfunction
+
+    // The ring whose base or size a register holds, or -1
+    function int base_ring(bit [19:0] word);
+      case (word)
+        MST_REG_DMA + 20'h010, MST_REG_DMA + 20'h014, MST_REG_DMA + 20'h018: return 0;
+        MST_REG_DMA + 20'h050, MST_REG_DMA + 20'h054: return 2;
+        default: return -1;
+      endcase
+    endfunction
+
+    // One served access. Returns 0 when the outcome depends on a value that the model does not know.
+    function bit access(bit write, bit [19:0] addr, bit [31:0] data, bit [3:0] strb, output bit [1:0] resp,
+                        output bit [31:0] rdata);
+      bit [19:0] word;
+      bit [31:0] merged;
+      word = {addr[19:2], 2'b00};
+      resp = MST_RESP_OKAY;
+      rdata = 32'd0;
+      if (decode_error(addr)) begin
+        resp = MST_RESP_DECERR;
+        return 1'b1;
+      end
+      if (!regs.exists(word)) begin
+        resp = MST_RESP_SLVERR;
+        return undefined_offset(addr);
+      end
+      if (!write) begin
+        rdata = regs[word].readable ? regs[word].value : 32'd0;
+        return regs[word].known || !regs[word].readable;
+      end
+      if (!regs[word].writable) begin
+        resp = MST_RESP_SLVERR;
+        return 1'b1;
+      end
+      if (base_ring(word) >= 0 && regs[REG_DMA_CONTROL_ADDR].value[base_ring(word)]) begin
+        resp = MST_RESP_SLVERR;
+        return 1'b1;
+      end
+      merged = regs[word].value;
+      for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+      if ((merged & regs[word].align) != 0) begin
+        resp = MST_RESP_SLVERR;
+        return regs[word].known || strb == 4'hF;
+      end
+      regs[word].value = merged & regs[word].mask;
+      regs[word].known = regs[word].known || strb == 4'hF;
+      return 1'b1;
+    endfunction
+
+    function void reset_core();
+      foreach (regs[a]) begin
+        regs[a].value = regs[a].reset_value;
+        regs[a].known = regs[a].reset_known;
+      end
+    endfunction
+
+    function void reset_bus();
+      foreach (regs[a])
+        if (regs[a].bus_reset) begin
+          regs[a].value = regs[a].reset_value;
+          regs[a].known = regs[a].reset_known;
+        end
+    endfunction
+  endclass
+
+  // REGISTER PORT ACROSS RST AND RST_BUS
+
+  // What the port showed in the cycle before one edge, and the resets sampled on that edge
+  typedef struct {
+    bit        rst;
+    bit        rst_bus;
+    bit        awvalid, awready, wvalid, wready, bvalid, bready;
+    bit        arvalid, arready, rvalid, rready;
+    bit [19:0] awaddr, araddr;
+    bit [31:0] wdata;
+    bit [3:0]  wstrb;
+    bit [1:0]  bresp, rresp;
+    bit [31:0] rdata;
+  } axil_edge_t;
+
+  class mst_reg_access;
+    bit        write;
+    bit [19:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+    longint    address_edge = -1;   // AW or AR taken
+    longint    data_edge = -1;      // W taken
+    longint    start_edge = -1;     // in service from this edge, -1 while not known
+    longint    valid_edge = -1;     // edge that raised the response valid
+    longint    answer_edge = -1;    // response taken by the host
+    longint    met_edge = -1;       // first edge on which rst met it
+    longint    ended_edge = -1;     // rst_bus edge that ended it
+    bit        carried_out;         // made before rst_bus ended it
+    bit        predicted;           // expected response known
+    bit [1:0]  resp;                // expected
+    bit [31:0] rdata;
+    bit [1:0]  seen_resp;
+    bit [31:0] seen_rdata;
+
+    function bit complete();
+      return address_edge >= 0 && (!write || data_edge >= 0);
+    endfunction
+
+    function longint taken_edge();
+      return (data_edge > address_edge) ? data_edge : address_edge;
+    endfunction
+
+    function string name();
+      return $sformatf("%s of %05h", write ? "write" : "read", addr);
+    endfunction
+  endclass
+
+  // The register port seen edge by edge. It serves one access at a time. An access starts on the
+  // first edge after both its last part and the previous response were taken. rst meets an
+  // access that has a part taken and no response valid, which then gets SLVERR with 0 and no
+  // effect. rst_bus ends every access the port holds, with no response, on both sides.
+  class mst_reg_port_model;
+    mst_reg_file_model regs;
+    mst_reg_access     writes[$];     // open at the port, oldest first
+    mst_reg_access     reads[$];
+    mst_reg_access     service;       // started, response not yet valid
+    mst_reg_access     finished[$];   // answered or ended, in the order they left
+    string             errors[$];
+    longint            last_edge = -1;
+    longint            last_answer_edge = -1;
+    bit                start_known = 1'b1;   // cleared while a region may still answer an ended access
+    bit [1:0]          held_bresp;
+    bit [1:0]          held_rresp;
+    bit [31:0]         held_rdata;
+    bit                held_b, held_r;
+    bit                stray_b, stray_r;     // a response with no access, reported once
+    bit                loud_reported;        // a ready high in reset, reported once a reset
+    int                unmodeled;            // accesses of registers outside the model, not judged
+    int                answered;
+    int                timed;                // responses whose edge was checked
+
+    function new();
+      regs = new();
+    endfunction
+
+    function void error(longint e, string what);
+      errors.push_back($sformatf("edge %0d: %s", e, what));
+    endfunction
+
+    function int open_count();
+      return writes.size() + reads.size();
+    endfunction
+
+    // After a lost response has been reported, so that later accesses are judged on their own
+    function void drop_open();
+      writes.delete();
+      reads.delete();
+      service = null;
+      held_b = 1'b0;
+      held_r = 1'b0;
+      start_known = 1'b0;
+    endfunction
+
+    // Edges from the start of an access to its response, where the interface gives them
+    function int latency(bit [19:0] addr);
+      if (addr[19:12] == 8'h00 || regs.decode_error(addr)) return 1;
+      if (addr[19:16] == 4'h8) return 2;
+      return -1;
+    endfunction
+
+    // The access's effect and expected response, from the register file as it stands
+    function void predict(mst_reg_access a, longint e);
+      bit [31:0] rdata;
+      bit [1:0] resp;
+      if (a.met_edge >= 0) begin
+        a.resp = MST_RESP_SLVERR;
+        a.rdata = 32'd0;
+        a.predicted = 1'b1;
+        return;
+      end
+      if (!regs.modeled(a.addr)) begin
+        unmodeled++;
+        return;
+      end
+      a.predicted = regs.access(a.write, a.addr, a.data, a.strb, resp, rdata);
+      a.resp = resp;
+      a.rdata = rdata;
+    endfunction
+
+    // Edge that must raise the response of an access, or -1 where the interface leaves it open
+    function longint due_edge(mst_reg_access a);
+      if (a.start_edge < 0) return -1;
+      if (a.met_edge >= 0) return (a.start_edge < a.met_edge) ? a.met_edge : a.start_edge + 1;
+      if (latency(a.addr) < 0) return -1;
+      return a.start_edge + latency(a.addr);
+    endfunction
+
+    function void check_answer(mst_reg_access a);
+      answered++;
+      if (!a.predicted) return;
+      if (a.seen_resp !== a.resp || (!a.write && a.seen_rdata !== a.rdata))
+        error(a.answer_edge, $sformatf("%s answered %b with %08h, %b with %08h expected%s", a.name(), a.seen_resp,
+                                       a.seen_rdata, a.resp, a.rdata, a.met_edge >= 0 ? " (met by rst)" : ""));
+    endfunction
+
+    function void end_all(longint e, ref mst_reg_access q[$]);
+      foreach (q[k]) begin
+        q[k].ended_edge = e;
+        // carried out when it started before this edge and rst had not met it
+        if (q[k].valid_edge < 0 && q[k].start_edge >= 0 && q[k].start_edge < e && q[k].met_edge < 0) begin
+          predict(q[k], e);
+          q[k].carried_out = 1'b1;
+        end
+        if (q[k].valid_edge < 0 && q[k].start_edge >= 0 && q[k].start_edge < e) start_known = 1'b0;
+        finished.push_back(q[k]);
+      end
+      q.delete();
+    endfunction
+
+    // The oldest complete access starts when the port is free
+    function void try_start(longint e);
+      mst_reg_access a;
+      if (service != null) return;
+      a = null;
+      if (writes.size() > 0 && writes[0].complete() && writes[0].start_edge < 0 && writes[0].valid_edge < 0) a = writes[0];
+      if (reads.size() > 0 && reads[0].start_edge < 0 && reads[0].valid_edge < 0 &&
+          (a == null || reads[0].address_edge < a.taken_edge()))
+        a = reads[0];
+      if (a == null) return;
+      if (held_b || held_r) return;
+      if (!start_known) return;
+      a.start_edge = ((a.taken_edge() > last_answer_edge) ? a.taken_edge() : last_answer_edge) + 1;
+      service = a;
+    endfunction
+
+    function void response_valid(mst_reg_access a, longint e);
+      longint due;
+      a.valid_edge = e - 1;
+      if (service == a) service = null;
+      predict(a, e);
+      due = due_edge(a);
+      if (due >= 0) begin
+        timed++;
+        if (a.valid_edge != due)
+          error(e, $sformatf("%s: response valid from edge %0d, edge %0d expected (taken on %0d, started on %0d%s)",
+                             a.name(), a.valid_edge, due, a.taken_edge(), a.start_edge,
+                             a.met_edge >= 0 ? $sformatf(", met by rst on %0d", a.met_edge) : ""));
+      end
+    endfunction
+
+    function void step(longint e, axil_edge_t p);
+      mst_reg_access a;
+      if (last_edge >= 0 && e != last_edge + 1) error(e, $sformatf("edge %0d skipped", last_edge + 1));
+      last_edge = e;
+
+      // no part is taken on an edge of either reset, and the readies follow the resets
+      if (!p.rst && !p.rst_bus) loud_reported = 1'b0;
+      if (!loud_reported && (p.rst || p.rst_bus) && (p.awready || p.wready || p.arready)) begin
+        error(e, $sformatf("a ready is high on an edge on which %s is high", p.rst_bus ? "rst_bus" : "rst"));
+        loud_reported = 1'b1;
+      end
+
+      // responses hold while they wait
+      if (held_b && (!p.bvalid || p.bresp !== held_bresp)) error(e, "BVALID or BRESP changed before the response was taken");
+      if (held_r && (!p.rvalid || p.rresp !== held_rresp || p.rdata !== held_rdata))
+        error(e, "RVALID, RRESP or RDATA changed before the response was taken");
+
+      // rst_bus ends both sides
+      if (p.rst_bus) begin
+        service = null;
+        end_all(e, writes);
+        end_all(e, reads);
+        regs.reset_bus();
+        if (p.rst) regs.reset_core();
+        held_b = 1'b0;
+        held_r = 1'b0;
+        return;
+      end
+
+      // a response valid before this edge belongs to the access in service
+      if (p.bvalid) begin
+        if (writes.size() == 0 || !writes[0].complete() || writes[0].taken_edge() >= e) begin
+          if (!stray_b) error(e, "BVALID with no write owed a response");
+          stray_b = 1'b1;
+        end else if (writes[0].valid_edge < 0) response_valid(writes[0], e);
+      end
+      if (p.rvalid) begin
+        if (reads.size() == 0 || reads[0].address_edge >= e) begin
+          if (!stray_r) error(e, "RVALID with no read owed a response");
+          stray_r = 1'b1;
+        end else if (reads[0].valid_edge < 0) response_valid(reads[0], e);
+      end
+      if (!p.bvalid) stray_b = 1'b0;
+      if (!p.rvalid) stray_r = 1'b0;
+      held_b = p.bvalid && !p.bready;
+      held_r = p.rvalid && !p.rready;
+      held_bresp = p.bresp;
+      held_rresp = p.rresp;
+      held_rdata = p.rdata;
+
+      // rst meets every access with a part taken and no response valid
+      if (p.rst) begin
+        foreach (writes[k])
+          if (writes[k].valid_edge < 0 && writes[k].met_edge < 0) writes[k].met_edge = e;
+        foreach (reads[k])
+          if (reads[k].valid_edge < 0 && reads[k].met_edge < 0) reads[k].met_edge = e;
+        regs.reset_core();
+      end
+
+      // responses taken
+      if (p.bvalid && p.bready && writes.size() > 0 && writes[0].valid_edge >= 0) begin
+        a = writes.pop_front();
+        a.answer_edge = e;
+        a.seen_resp = p.bresp;
+        check_answer(a);
+        finished.push_back(a);
+        last_answer_edge = e;
+        start_known = 1'b1;
+      end
+      if (p.rvalid && p.rready && reads.size() > 0 && reads[0].valid_edge >= 0) begin
+        a = reads.pop_front();
+        a.answer_edge = e;
+        a.seen_resp = p.rresp;
+        a.seen_rdata = p.rdata;
+        check_answer(a);
+        finished.push_back(a);
+        last_answer_edge = e;
+        start_known = 1'b1;
+      end
+
+      // parts taken on this edge
+      if ((p.rst || p.rst_bus) && ((p.awvalid && p.awready) || (p.wvalid && p.wready) || (p.arvalid && p.arready)))
+        error(e, "a part of an access was taken on an edge on which rst is high");
+      if (p.awvalid && p.awready) begin
+        a = null;
+        foreach (writes[k])
+          if (a == null && writes[k].address_edge < 0) a = writes[k];
+        if (a == null) begin
+          a = new();
+          a.write = 1'b1;
+          writes.push_back(a);
+        end
+        a.addr = p.awaddr;
+        a.address_edge = e;
+      end
+      if (p.wvalid && p.wready) begin
+        a = null;
+        foreach (writes[k])
+          if (a == null && writes[k].data_edge < 0) a = writes[k];
+        if (a == null) begin
+          a = new();
+          a.write = 1'b1;
+          writes.push_back(a);
+        end
+        a.data = p.wdata;
+        a.strb = p.wstrb;
+        a.data_edge = e;
+      end
+      if (p.arvalid && p.arready) begin
+        a = new();
+        a.write = 1'b0;
+        a.addr = p.araddr;
+        a.address_edge = e;
+        reads.push_back(a);
+      end
+      try_start(e);
+    endfunction
+  endclass
+
 endpackage

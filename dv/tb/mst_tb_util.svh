@@ -176,11 +176,56 @@ function automatic mst_template fix_template(int qty_width = 8, int price_width 
   return t;
 endfunction
 
+// REGISTER PORT MODEL
+// Tests of the register port across resets turn the model on. It then sees every edge and
+// judges every access, whichever task made it.
+mst_reg_port_model port_model = new();
+bit                port_model_on;
+int                port_errors_reported;
+
+always @(posedge clk)
+  if (port_model_on) begin
+    axil_edge_t p;
+    p.rst     = rst === 1'b1;
+    p.rst_bus = rst_bus === 1'b1;
+    p.awvalid = axil_awvalid === 1'b1;
+    p.awready = axil_awready === 1'b1;
+    p.wvalid  = axil_wvalid === 1'b1;
+    p.wready  = axil_wready === 1'b1;
+    p.bvalid  = axil_bvalid === 1'b1;
+    p.bready  = axil_bready === 1'b1;
+    p.arvalid = axil_arvalid === 1'b1;
+    p.arready = axil_arready === 1'b1;
+    p.rvalid  = axil_rvalid === 1'b1;
+    p.rready  = axil_rready === 1'b1;
+    p.awaddr  = axil_awaddr;
+    p.araddr  = axil_araddr;
+    p.wdata   = axil_wdata;
+    p.wstrb   = axil_wstrb;
+    p.bresp   = axil_bresp;
+    p.rresp   = axil_rresp;
+    p.rdata   = axil_rdata;
+    port_model.step(edge_count, p);
+  end
+
+// Model errors not yet counted, with the case that made them
+function automatic void port_model_report(string what);
+  while (port_errors_reported < port_model.errors.size()) begin
+    tb_error($sformatf("%s: %s", what, port_model.errors[port_errors_reported]));
+    port_errors_reported++;
+  end
+endfunction
+
 // END OF TEST
 
 task automatic finish_test();
   int errors;
   drain();
+  if (port_model_on) begin
+    port_model_report("end of test");
+    if (port_model.open_count() != 0)
+      tb_error($sformatf("%0d register accesses taken by the port were never answered", port_model.open_count()));
+  end
   sb.final_check(peer, check_streams);
   sb.report();
   pcs.close_pcaps();
