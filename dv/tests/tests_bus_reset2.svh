@@ -751,22 +751,24 @@ task automatic port_calibrate();
 endtask
 
 // rst_bus high for PORT_HOLD edges and one access aimed to be accepted 'at' edges after its
-// first edge. A DMA access accepted in the reset, or one that waits for the DMA when it rises,
-// must get SLVERR with read data 0, and a write so refused changes nothing. Any other access is
-// answered as usual.
-task automatic port_case(string what, bit write, int at, bit [19:0] addr, bit [31:0] data, bit [31:0] expected,
-                         bit dma_region);
+// first edge. The host's master is reset with the port, so an access offered in rst_bus is not
+// taken and is dropped, and the master offers it again after the reset. An access taken before
+// rst_bus and not answered is ended on both sides. The register port model gives every response,
+// whether an ended access was carried out, and the value read back.
+task automatic port_case(string what, bit write, int at, bit [19:0] addr, bit [31:0] data, bit dma_region);
   bit [1:0] resp;
-  bit [31:0] value, after;
+  bit [31:0] value;
   longint start, target, accepted, answered;
-  bit during, waited;
-  int delay, timeouts_before;
+  bit in_reset, ended;
+  int delay, timeouts_before, first_new;
+  mst_reg_access seen;
   if (dma_region) axil.write_ok(REG_TX_BASE_LO, 32'h0005_6780);
   wait_edges(10);
   @(posedge clk);
   start = edge_count;
   delay = write ? port_write_delay : port_read_delay;
   target = start + 5 + at;
+  first_new = port_model.finished.size();
   fork
     begin
       wait_until_edge(start + 4);
@@ -778,6 +780,7 @@ task automatic port_case(string what, bit write, int at, bit [19:0] addr, bit [3
       wait_until_edge(target - 1 - delay);
       timeouts_before = axil.timeouts;
       port_access(write, addr, data, resp, value, accepted, answered);
+      ended = axil.ended_by_reset;
     end
   join
   wait_edges(2);
@@ -785,61 +788,70 @@ task automatic port_case(string what, bit write, int at, bit [19:0] addr, bit [3
     tb_error($sformatf("%s: %s of %05h never answered", what, write ? "write" : "read", addr));
     return;
   end
+  in_reset = target >= port_reset_first && target <= port_reset_last;
+  seen = (port_model.finished.size() > first_new) ? port_model.finished[first_new] : null;
+  if (seen != null)
+    $display("%s: %s of %05h taken on edge %0d, %s, rst_bus high on edges %0d to %0d", what, write ? "write" : "read",
+             addr, seen.taken_edge(), seen.ended_edge >= 0 ?
+             $sformatf("ended, %s", seen.carried_out ? "carried out" : "not carried out") :
+             $sformatf("answered %b with %08h on edge %0d", seen.seen_resp, seen.seen_rdata, seen.answer_edge),
+             port_reset_first, port_reset_last);
+  else $display("%s: %s of %05h not taken, rst_bus high on edges %0d to %0d", what, write ? "write" : "read", addr,
+                port_reset_first, port_reset_last);
 
-  // the response is made on the edge before its handshake
-  during = accepted >= port_reset_first && accepted <= port_reset_last;
-  waited = accepted < port_reset_first && answered - 1 >= port_reset_first;
-  $display("%s: %s of %05h accepted on edge %0d, answered %b with %08h on edge %0d, rst_bus high on edges %0d to %0d", what,
-           write ? "write" : "read", addr, accepted, resp, value, answered, port_reset_first, port_reset_last);
-  if (accepted != target)
-    tb_error($sformatf("%s: accepted on edge %0d, aimed at edge %0d (rst_bus high from edge %0d)", what, accepted, target,
-                       port_reset_first));
-  if (dma_region && (during || waited)) begin
-    if (resp != MST_RESP_SLVERR || value != 32'd0)
-      tb_error($sformatf("%s: %s of DMA register %05h answered %b with %08h, SLVERR and 0 expected", what,
-                         write ? "write" : "read", addr, resp, value));
+  if (in_reset) begin
+    if (seen != null) tb_error($sformatf("%s: the port took a part of the access while rst_bus was high", what));
+    if (!ended) tb_error($sformatf("%s: the master's access offered in rst_bus was not dropped", what));
+    if (write) axil.write(addr, data, resp);
+    else axil.read(addr, value, resp);
+    if (axil.ended_by_reset || resp !== MST_RESP_OKAY)
+      tb_error($sformatf("%s: the access offered again after rst_bus answered %b", what, resp));
+  end else if (at < 0) begin
+    if (seen == null || seen.ended_edge != port_reset_first)
+      tb_error($sformatf("%s: the access taken before rst_bus was not ended on its first edge", what));
+    else if (!ended) tb_error($sformatf("%s: the master got a response to an access that rst_bus ended", what));
   end else begin
-    if (resp != MST_RESP_OKAY || (!write && value != expected))
-      tb_error($sformatf("%s: %s of %05h answered %b with %08h, OKAY%s expected", what, write ? "write" : "read", addr, resp,
-                         value, write ? "" : $sformatf(" and %08h", expected)));
-    if (at == -1 && dma_region && port_dma_latency[write] >= 2)
-      tb_error($sformatf("%s: answered before rst_bus rose, so the access did not wait for the DMA", what));
+    if (accepted != target)
+      tb_error($sformatf("%s: accepted on edge %0d, aimed at edge %0d (rst_bus high from edge %0d)", what, accepted,
+                         target, port_reset_first));
+    if (ended || seen == null || seen.answer_edge < 0) tb_error($sformatf("%s: not answered", what));
   end
 
-  // a refused write leaves the register as the reset left it
-  if (write && dma_region && (during || waited)) begin
-    axil.read_ok(addr, after);
-    if (after == data) tb_error($sformatf("%s: the refused write of %08h reached register %05h", what, data, addr));
-  end
+  // the write's register afterwards, as the model has it
+  if (write) axil.read(addr, value, resp);
+  wait_edges(2);
+  port_model_report(what);
 endtask
 
-// Accesses to the global and ARP regions in the middle of rst_bus and to the DMA region on the
-// first edge after it, then reads and writes of the DMA region one edge before rst_bus rises and
-// on its first, a middle and its last edge
+// Reads and writes of the DMA region one and two edges before rst_bus rises, offered on its first,
+// a middle and its last edge and on the first edge after it, and accesses to the global and ARP
+// regions in the middle of rst_bus and two edges before it
 task automatic test_dma_register_bus_reset();
   localparam bit [19:0] ARP_ENTRY7_IP = MST_REG_ARP + 20'h070;
   axil.max_timeouts = 64;
+  port_model_on = 1'b1;
   port_calibrate();
-  port_case("global read in the middle of rst_bus", 1'b0, 3, REG_ID, 32'd0, ID_VALUE, 1'b0);
-  port_case("ARP write in the middle of rst_bus", 1'b1, 3, ARP_ENTRY7_IP, 32'h0a0b_0c0d, 32'd0, 1'b0);
-  port_case("ARP read in the middle of rst_bus", 1'b0, 3, ARP_ENTRY7_IP, 32'd0, 32'h0a0b_0c0d, 1'b0);
-  port_case("read on the first edge after rst_bus", 1'b0, PORT_HOLD, REG_DMA_CONTROL, 32'd0, 32'd0, 1'b1);
-  port_case("write on the first edge after rst_bus", 1'b1, PORT_HOLD, REG_TX_SIZE, 32'd5, 32'd0, 1'b1);
-  begin
-    bit [31:0] value;
-    axil.read_ok(REG_TX_SIZE, value);
-    if (value != 32'd5) tb_error($sformatf("transmit ring size reads %0d after the write on the first edge after rst_bus", value));
-  end
-  port_case("read one edge before rst_bus", 1'b0, -1, REG_TX_BASE_LO, 32'd0, 32'h0005_6780, 1'b1);
-  port_case("write one edge before rst_bus", 1'b1, -1, REG_TX_BASE_LO, 32'h0009_abc0, 32'd0, 1'b1);
-  port_case("read on the first edge of rst_bus", 1'b0, 0, REG_TX_BASE_LO, 32'd0, 32'd0, 1'b1);
-  port_case("read in the middle of rst_bus", 1'b0, 3, REG_TX_BASE_LO, 32'd0, 32'd0, 1'b1);
-  port_case("read on the last edge of rst_bus", 1'b0, PORT_HOLD - 1, REG_TX_BASE_LO, 32'd0, 32'd0, 1'b1);
-  port_case("write on the first edge of rst_bus", 1'b1, 0, REG_TX_BASE_LO, 32'h0009_abc0, 32'd0, 1'b1);
-  port_case("write in the middle of rst_bus", 1'b1, 3, REG_TX_BASE_LO, 32'h0009_abc0, 32'd0, 1'b1);
-  port_case("write on the last edge of rst_bus", 1'b1, PORT_HOLD - 1, REG_TX_BASE_LO, 32'h0009_abc0, 32'd0, 1'b1);
+  port_case("global read in the middle of rst_bus", 1'b0, 3, REG_ID, 32'd0, 1'b0);
+  port_case("ARP write in the middle of rst_bus", 1'b1, 3, ARP_ENTRY7_IP, 32'h0a0b_0c0d, 1'b0);
+  port_case("ARP read in the middle of rst_bus", 1'b0, 3, ARP_ENTRY7_IP, 32'd0, 1'b0);
+  port_case("global write two edges before rst_bus", 1'b1, -2, REG_RTO_MIN, 32'h0004_0000, 1'b0);
+  port_case("ARP write one edge before rst_bus", 1'b1, -1, ARP_ENTRY7_IP, 32'h0102_0304, 1'b0);
+  port_case("read on the first edge after rst_bus", 1'b0, PORT_HOLD, REG_DMA_CONTROL, 32'd0, 1'b1);
+  port_case("write on the first edge after rst_bus", 1'b1, PORT_HOLD, REG_TX_SIZE, 32'd5, 1'b1);
+  port_case("read one edge before rst_bus", 1'b0, -1, REG_TX_BASE_LO, 32'd0, 1'b1);
+  port_case("write one edge before rst_bus", 1'b1, -1, REG_TX_BASE_LO, 32'h0009_abc0, 1'b1);
+  port_case("read two edges before rst_bus", 1'b0, -2, REG_TX_BASE_LO, 32'd0, 1'b1);
+  port_case("write two edges before rst_bus", 1'b1, -2, REG_TX_BASE_LO, 32'h0009_abc0, 1'b1);
+  port_case("read on the first edge of rst_bus", 1'b0, 0, REG_TX_BASE_LO, 32'd0, 1'b1);
+  port_case("read in the middle of rst_bus", 1'b0, 3, REG_TX_BASE_LO, 32'd0, 1'b1);
+  port_case("read on the last edge of rst_bus", 1'b0, PORT_HOLD - 1, REG_TX_BASE_LO, 32'd0, 1'b1);
+  port_case("write on the first edge of rst_bus", 1'b1, 0, REG_TX_BASE_LO, 32'h0009_abc0, 1'b1);
+  port_case("write in the middle of rst_bus", 1'b1, 3, REG_TX_BASE_LO, 32'h0009_abc0, 1'b1);
+  port_case("write on the last edge of rst_bus", 1'b1, PORT_HOLD - 1, REG_TX_BASE_LO, 32'h0009_abc0, 1'b1);
+  $display("measured: %0d register responses judged by the model, %0d of them on their edge, %0d accesses outside it",
+           port_model.answered, port_model.timed, port_model.unmodeled);
 
-  // the block still opens a session after the refused accesses
+  // the block still opens a session after the ended accesses
   host_init();
   session_setup(0, 1'b0, 1'b0, 1'b0);
   session_open(0, 32'h6c00_0000);

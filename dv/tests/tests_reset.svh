@@ -120,6 +120,298 @@ task automatic test_reset_bus();
   if (INSTR_EN != 0 && produced == 0) tb_error($sformatf("no order record reached the event ring"));
 endtask
 
+// REGISTER PORT ACROSS RST AND RST_BUS
+
+localparam int PORT_RESET_EDGES = 6;    // edges on which a case's reset is sampled high
+localparam int PORT_SWEEP_LIMIT = 12;   // reset offsets tried after a handshake
+
+typedef enum int {
+  PORT_ADDRESS,         // AR, or AW alone, taken
+  PORT_DATA,            // W alone taken
+  PORT_BOTH,            // AW and W taken
+  PORT_WAITING,         // response valid and not taken when the reset rises, taken in the reset
+  PORT_WAITING_AFTER,   // the same, taken after the reset
+  PORT_FIRST_EDGE       // offered in the reset and taken on the first edge after it
+} port_phase_t;
+
+int port_cases;
+int port_met;
+int port_ended;
+int port_held;
+int port_first_edge;
+int port_unreached;
+
+function automatic string port_phase_name(port_phase_t phase, int offset);
+  case (phase)
+    PORT_ADDRESS:       return $sformatf("address taken, reset %0d edges later", offset);
+    PORT_DATA:          return $sformatf("data alone taken, reset %0d edges later", offset);
+    PORT_BOTH:          return $sformatf("address and data taken, reset %0d edges later", offset);
+    PORT_WAITING:       return "response waiting, taken in the reset";
+    PORT_WAITING_AFTER: return "response waiting, taken after the reset";
+    default:            return "offered in the reset, taken on the first edge after it";
+  endcase
+endfunction
+
+task automatic port_reset_set(bit bus, bit value);
+  if (bus) rst_bus <= value;
+  else rst <= value;
+endtask
+
+task automatic port_offer(bit write, bit [19:0] addr, bit [31:0] data, bit address, bit with_data);
+  if (!write) axil.offer_ar(addr);
+  else begin
+    if (address) axil.offer_aw(addr);
+    if (with_data) axil.offer_w(data);
+  end
+endtask
+
+// Edge on which the last of the offered channels was taken, or -1
+task automatic port_wait_taken(bit write, bit address, bit with_data, output longint at, input int limit = 16);
+  bit aw, w, ar;
+  aw = !(write && address);
+  w = !(write && with_data);
+  ar = write;
+  at = -1;
+  repeat (limit) begin
+    @(posedge clk);
+    if (axil_awvalid === 1'b1 && axil_awready === 1'b1) aw = 1'b1;
+    if (axil_wvalid === 1'b1 && axil_wready === 1'b1) w = 1'b1;
+    if (axil_arvalid === 1'b1 && axil_arready === 1'b1) ar = 1'b1;
+    if (aw && w && ar) begin
+      at = edge_count;
+      return;
+    end
+  end
+endtask
+
+// Waits until the port owes nothing, and reports a lost response
+task automatic port_settle(string what);
+  repeat (64) begin
+    @(negedge clk);
+    if (port_model.open_count() == 0) break;
+  end
+  wait_edges(4);
+  port_model_report(what);
+  if (port_model.open_count() != 0 || axil.offered_aw || axil.offered_w || axil.offered_ar) begin
+    tb_error($sformatf("%s: %0d accesses taken by the port got no response, and %0d channels are still offered", what,
+                       port_model.open_count(), axil.offered_aw + axil.offered_w + axil.offered_ar));
+    port_recover();
+  end
+endtask
+
+// Both resets together clear the port and the master, so the next case starts clean after a
+// lost response
+task automatic port_recover();
+  @(posedge clk);
+  rst <= 1'b1;
+  rst_bus <= 1'b1;
+  wait_edges(4);
+  rst <= 1'b0;
+  rst_bus <= 1'b0;
+  forget_engine_state();
+  wait_edges(4);
+  port_model_report("recovery");
+endtask
+
+// One access with rst or rst_bus placed on one of its phases. 'reached' is 0 when the phase was
+// not found, because the response was already valid at the reset or the port took no W alone.
+task automatic port_reset_case(bit bus, bit write, port_phase_t phase, int offset, bit [19:0] addr, bit [31:0] data,
+                               output mst_reg_access seen, output bit reached);
+  longint taken, first_reset, fall;
+  int first_new;
+  bit address, with_data, waiting;
+  string what;
+  what = $sformatf("%s, %s of %05h, %s", bus ? "rst_bus" : "rst", write ? "write" : "read", addr,
+                   port_phase_name(phase, offset));
+  address = !(write && phase == PORT_DATA);
+  with_data = !(write && phase == PORT_ADDRESS);
+  waiting = phase == PORT_WAITING || phase == PORT_WAITING_AFTER;
+  seen = null;
+  reached = 1'b0;
+  port_cases++;
+  first_reset = -1;
+  fall = -1;
+  @(negedge clk);
+  first_new = port_model.finished.size();
+  axil.take_responses(!waiting);
+
+  if (phase == PORT_FIRST_EDGE) begin
+    @(posedge clk);
+    port_reset_set(bus, 1'b1);
+    first_reset = edge_count + 1;
+    repeat (PORT_RESET_EDGES) @(posedge clk);
+    port_reset_set(bus, 1'b0);
+    fall = edge_count + 1;
+    if (!bus) forget_engine_state();
+    @(negedge clk);
+    port_offer(write, addr, data, 1'b1, 1'b1);
+    port_wait_taken(write, 1'b1, 1'b1, taken);
+    if (taken != fall)
+      tb_error($sformatf("%s: taken on edge %0d, the first edge after the reset is %0d", what, taken, fall));
+    else port_first_edge++;
+  end else begin
+    port_offer(write, addr, data, address, with_data);
+    port_wait_taken(write, address, with_data, taken);
+    if (taken < 0) begin
+      $display("%s: the port took no W without its AW, so this phase does not exist", what);
+      port_unreached++;
+      @(negedge clk);
+      port_offer(write, addr, data, 1'b1, 1'b0);
+      port_settle(what);
+      return;
+    end
+
+    // reset first sampled 'offset' edges after the handshake, or on the edge after the response
+    // was seen valid
+    if (waiting) begin
+      do @(posedge clk); while ((write ? axil_bvalid : axil_rvalid) !== 1'b1 && edge_count < taken + 64);
+    end else repeat (offset - 1) @(posedge clk);
+    port_reset_set(bus, 1'b1);
+    first_reset = edge_count + 1;
+
+    // the missing part of a write waits in rst, and rst_bus resets the master with the port
+    @(negedge clk);
+    if (!bus && write && (phase == PORT_ADDRESS || phase == PORT_DATA)) port_offer(1'b1, addr, data, !address, !with_data);
+    @(posedge clk);
+    @(negedge clk);
+    if (!bus && phase == PORT_WAITING) axil.take_responses(1'b1);
+    repeat (PORT_RESET_EDGES - 1) @(posedge clk);
+    port_reset_set(bus, 1'b0);
+    fall = edge_count + 1;
+    if (!bus) forget_engine_state();
+    @(negedge clk);
+    axil.take_responses(1'b1);
+  end
+  port_settle(what);
+
+  // the model's view of the case's access
+  if (port_model.finished.size() > first_new) seen = port_model.finished[first_new];
+  if (seen == null) begin
+    tb_error($sformatf("%s: the model saw no access", what));
+    return;
+  end
+  if (!seen.predicted && seen.answer_edge >= 0) tb_error($sformatf("%s: the model could not predict the response", what));
+  $display("%s: taken on edges %0d and %0d, reset on edges %0d to %0d, started on %0d, response valid from %0d, %s", what,
+           seen.address_edge, seen.data_edge, first_reset, fall - 1, seen.start_edge, seen.valid_edge,
+           seen.ended_edge >= 0 ? $sformatf("ended on %0d", seen.ended_edge) :
+           $sformatf("answered %b with %08h on %0d", seen.seen_resp, seen.seen_rdata, seen.answer_edge));
+
+  case (phase)
+    PORT_FIRST_EDGE: begin
+      reached = seen.ended_edge < 0 && seen.met_edge < 0;
+      if (!reached) tb_error($sformatf("%s: the access met the reset", what));
+    end
+    PORT_WAITING, PORT_WAITING_AFTER: begin
+      reached = seen.valid_edge >= 0 && seen.valid_edge < first_reset;
+      if (!reached) tb_error($sformatf("%s: no response was valid when the reset rose", what));
+      else if (bus && seen.ended_edge != first_reset) tb_error($sformatf("%s: the waiting response was not ended", what));
+      else if (!bus && (seen.met_edge >= 0 || seen.answer_edge < 0))
+        tb_error($sformatf("%s: the waiting response was not kept", what));
+      else if (!bus) port_held++;
+      else port_ended++;
+    end
+    default: begin
+      // a response valid before the reset makes this the waiting phase
+      reached = seen.valid_edge < 0 || seen.valid_edge >= first_reset;
+      if (bus && seen.valid_edge < 0) reached = seen.ended_edge == first_reset;
+      if (reached && bus) port_ended++;
+      if (reached && !bus) begin
+        if (seen.met_edge != first_reset) tb_error($sformatf("%s: rst did not meet the access", what));
+        else if (seen.answer_edge >= 0) port_met++;
+      end
+      if (!reached && write && phase != PORT_BOTH)
+        tb_error($sformatf("%s: a response was valid before the whole write was taken", what));
+      if (!bus && phase == PORT_ADDRESS && write && seen.data_edge != fall)
+        tb_error($sformatf("%s: W taken on edge %0d, the first edge after rst is %0d", what, seen.data_edge, fall));
+      if (!bus && phase == PORT_DATA && seen.address_edge != fall)
+        tb_error($sformatf("%s: AW taken on edge %0d, the first edge after rst is %0d", what, seen.address_edge, fall));
+    end
+  endcase
+endtask
+
+// Read-back after a case, judged by the model, and no write that got SLVERR or was ended by
+// rst_bus before it started shows in the register
+task automatic port_read_back(bit [19:0] addr, mst_reg_access seen, bit [31:0] setup, string what);
+  bit [31:0] value;
+  bit [1:0] resp;
+  axil.read(addr, value, resp);
+  port_model_report({what, ", read-back"});
+  if (seen == null || !seen.write || value == setup) return;
+  if (seen.ended_edge < 0 && seen.seen_resp == MST_RESP_SLVERR && value == seen.data)
+    tb_error($sformatf("%s: the write answered SLVERR changed register %05h to %08h", what, addr, value));
+  if (seen.ended_edge >= 0 && !seen.carried_out && value == seen.data)
+    tb_error($sformatf("%s: the write ended by rst_bus before it started changed register %05h", what, addr));
+endtask
+
+task automatic port_register_cases(bit bus, string region, bit [19:0] addr, bit [31:0] setup, bit [31:0] data);
+  mst_reg_access seen;
+  bit reached;
+  string what;
+  bit [1:0] resp;
+  port_phase_t phases[$];
+  what = $sformatf("%s, %s region", bus ? "rst_bus" : "rst", region);
+
+  // writes with the reset on each part, then on every edge up to the response
+  phases = {PORT_ADDRESS, PORT_DATA, PORT_WAITING, PORT_WAITING_AFTER, PORT_FIRST_EDGE};
+  foreach (phases[k]) begin
+    if (bus && phases[k] == PORT_WAITING_AFTER) continue;
+    axil.write(addr, setup, resp);
+    port_reset_case(bus, 1'b1, phases[k], 1, addr, data, seen, reached);
+    port_read_back(addr, seen, setup, what);
+  end
+  for (int offset = 1; offset <= PORT_SWEEP_LIMIT; offset++) begin
+    axil.write(addr, setup, resp);
+    port_reset_case(bus, 1'b1, PORT_BOTH, offset, addr, data, seen, reached);
+    port_read_back(addr, seen, setup, what);
+    if (!reached) break;
+    if (offset == PORT_SWEEP_LIMIT) tb_error($sformatf("%s: write still unanswered %0d edges after it was taken", what, offset));
+  end
+
+  // reads
+  phases = {PORT_WAITING, PORT_WAITING_AFTER, PORT_FIRST_EDGE};
+  foreach (phases[k]) begin
+    if (bus && phases[k] == PORT_WAITING_AFTER) continue;
+    axil.write(addr, setup, resp);
+    port_reset_case(bus, 1'b0, phases[k], 1, addr, 32'd0, seen, reached);
+    port_read_back(addr, seen, setup, what);
+  end
+  for (int offset = 1; offset <= PORT_SWEEP_LIMIT; offset++) begin
+    axil.write(addr, setup, resp);
+    port_reset_case(bus, 1'b0, PORT_ADDRESS, offset, addr, 32'd0, seen, reached);
+    port_read_back(addr, seen, setup, what);
+    if (!reached) break;
+    if (offset == PORT_SWEEP_LIMIT) tb_error($sformatf("%s: read still unanswered %0d edges after it was taken", what, offset));
+  end
+endtask
+
+// rst or rst_bus on every phase of reads and writes of a global, a receive and a DMA register,
+// and of accesses that get DECERR or SLVERR without a reset
+task automatic test_regs_reset(bit bus);
+  mst_reg_access seen;
+  bit reached;
+  localparam bit [19:0] NO_REGION = 20'h03000;
+  localparam bit [19:0] CACK_LIMIT = MST_REG_RX + 20'h000;
+  localparam bit [19:0] TX_BASE_LO = MST_REG_DMA + 20'h010;
+  port_model_on = 1'b1;
+  wait_edges(4);
+  port_register_cases(bus, "global", REG_RTO_MIN, 32'h0002_0000, 32'h0003_0000);
+  port_register_cases(bus, "receive", CACK_LIMIT, 32'h0000_0123, 32'h0000_0456);
+  port_register_cases(bus, "DMA", TX_BASE_LO, 32'h0001_2340, 32'h000a_bc00);
+
+  // error responses
+  port_reset_case(bus, 1'b0, PORT_ADDRESS, 1, NO_REGION, 32'd0, seen, reached);
+  port_reset_case(bus, 1'b0, PORT_FIRST_EDGE, 1, NO_REGION, 32'd0, seen, reached);
+  port_reset_case(bus, 1'b1, PORT_BOTH, 1, REG_ID, 32'h1234_5678, seen, reached);
+  port_reset_case(bus, 1'b1, PORT_FIRST_EDGE, 1, REG_ID, 32'h1234_5678, seen, reached);
+  port_read_back(REG_ID, seen, ID_VALUE, "read-only ID");
+
+  port_model_report("end of cases");
+  $display("measured: %0d cases, %0d accesses met by rst and answered, %0d responses kept across rst, %0d accesses ended by rst_bus, %0d taken on the first edge after the reset, %0d phases that the port does not have, %0d responses judged by the model, %0d of them on their edge",
+           port_cases, port_met, port_held, port_ended, port_first_edge, port_unreached, port_model.answered,
+           port_model.timed);
+  if (port_model.unmodeled != 0) tb_error($sformatf("%0d accesses outside the register model", port_model.unmodeled));
+endtask
+
 // MEASURED TARGETS
 
 task automatic test_latency_targets();
@@ -200,6 +492,8 @@ task automatic run_reset(input string name, output bit found);
   case (name)
     "reset_core":      fork test_reset_core(); join
     "reset_bus":       fork test_reset_bus(); join
+    "regs_rst_core":   fork test_regs_reset(1'b0); join
+    "regs_rst_bus":    fork test_regs_reset(1'b1); join
     "latency_targets": fork test_latency_targets(); join
     "sustained_rate":  fork test_sustained_rate(); join
     default:           found = 1'b0;
