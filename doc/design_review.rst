@@ -491,7 +491,8 @@ passes. These collisions were worked through and found safe:
        AXI4-Lite master is idle or is reset with the block, or the register
        file answers a held access with ``SLVERR`` on the first edge after
        ``rst``.
-     - not fixed
+     - ``test-top-regs-rst-core`` (``rst`` on every phase of an access, the
+       open's hold not included)
    * - Software writes ``EVT_CONS`` and frees room in a full event ring, and
        a record arrives in the cycle after. The writer's full flag is
        registered, so the record is dropped and counted although the ring has
@@ -571,8 +572,12 @@ counts and the ring base alignment got the same review after it landed.
        answers, while ``rst_bus`` is high gets ``SLVERR`` and reads 0, and
        one taken by the port then never reaches the DMA. A checker assertion
        requires the answer on the next edge.
-     - ``test-dma``, ``test-axil_regs``,
-       ``test-top-dma-register-bus-reset``
+     - ``test-dma``, ``test-axil_regs``, ``test-top-regs-rst-bus``,
+       ``test-top-dma-register-bus-reset``. Since ``rst_bus`` resets the
+       register port's handshake, the last test expects an access taken
+       before ``rst_bus`` to end without a response, and one offered in it to
+       be dropped by the master's reset and served when offered again, where
+       it expected ``SLVERR`` for the DMA region and service for the others
    * - A receive header write gets an error response. The entry is released
        and covered by ``RX_PROD``, but its header may not be in host memory.
      - low

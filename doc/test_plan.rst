@@ -168,6 +168,24 @@ edge that sampled ``rst`` high. Only the bytes that a record type defines are
 compared. The specification gives no completion status codes, so a good
 completion must read 0 and a refused one anything else.
 
+The register port model follows the AXI4-Lite port edge by edge, with both
+resets as sampled on each edge, and keeps a register file model of the
+registers that the reset tests use: identification, the global timer
+settings, the receive limits, the ARP addresses and the DMA ring registers,
+each with its reset value and the resets that return it. From these it gives
+every response and its read data. Where the interface fixes the edge that
+raises a response, the model checks it: one edge after the access starts for
+the global region and for no region, two for the DMA region, and for an
+access that ``rst`` meets, the first edge of ``rst`` if the access had
+started or the edge after its start otherwise. Such an access must get
+``SLVERR`` with 0 and change no register. ``rst_bus`` ends every access the
+port holds. An ended write that had started is carried out, and one that had
+not is not. A waiting response must keep its value, and a response that no
+access is owed, a part taken on an edge of either reset and a ready high on
+such an edge are errors. The interface gives no reset value for the ARP
+addresses and the transmit ring size, so the model knows them only after a
+write. An access outside the model is counted and not judged.
+
 The host tasks keep what software knows: the descriptors submitted, the
 bytes the peer sent on each session and the ring indices. A host segment
 leaves the scoreboard's queue for its session when a frame of new data
@@ -294,6 +312,32 @@ reset-bus                       ``rst_bus`` alone while order records      AXI l
                                 reset values afterwards, the event ring
                                 is programmed again, and two more orders
                                 must reach it
+regs-rst-core                   ``rst`` placed on every phase of writes    access met by rst on each part   RST
+                                and reads of ``RTO_MIN`` (global),         and each edge to its response,
+                                ``CACK_LIMIT`` (receive) and the transmit  response kept across rst, first
+                                ring base (DMA): the address alone or the  edge after rst
+                                data alone taken, with the other part
+                                offered in ``rst`` and taken on the first
+                                edge after it, both parts taken and
+                                ``rst`` 1, 2 and more edges later until
+                                the response came first, a response
+                                waiting with ready low and taken in or
+                                after ``rst``, and an access offered in
+                                ``rst`` and taken on the first edge after
+                                it. A read of no region and a write of
+                                ``ID`` as well. The register port model
+                                gives every response, its data and its
+                                edge. Every accepted access must get
+                                exactly one response, and a read-back
+                                after each case must show that no access
+                                met by ``rst`` changed its register
+regs-rst-bus                    the same phases with ``rst_bus`` alone,    access ended by rst_bus on each  RST
+                                with the host's master reset with the      part and each edge to its
+                                port. Every access that the port holds     response, first edge after
+                                must end without a response, no response   rst_bus
+                                may follow, and the read-back must show
+                                the write of an ended access only where
+                                it had started
 latency-targets                 arm to start word and commit to start      worst case of 16 each            T
                                 word on an idle link, on a speculative
                                 and a conservative session set up before
@@ -546,16 +590,21 @@ host-descriptors-bus-reset      one descriptor of every completion         ``HOS
                                 and none of a failed one. The counts
                                 keep their values across rst_bus and an
                                 abort and clear at both opens
-dma-register-bus-reset          register reads and writes of the DMA       register port in rst_bus,        RST
-                                region accepted one edge before rst_bus    first edge after rst_bus
-                                rises and on its first, a middle and its
-                                last edge must get ``SLVERR`` with read
-                                data 0, and a refused write must not
-                                reach its register. Accesses to the
-                                global and ARP regions in the middle of
-                                rst_bus, and to the DMA region on the
-                                first edge after it, must be answered
-                                normally
+dma-register-bus-reset          register reads and writes of the DMA       register port in rst_bus, first  RST
+                                region taken one and two edges before      edge after rst_bus
+                                ``rst_bus`` rises must be ended without a
+                                response, and those offered on its first,
+                                a middle and its last edge are not taken,
+                                are dropped by the master's reset and are
+                                served when offered again. The same for
+                                the global and ARP regions in the middle
+                                of ``rst_bus``, and a global write and an
+                                ARP write taken two and one edges before
+                                it. Accesses to the DMA region on the
+                                first edge after ``rst_bus`` must be
+                                served. The register port model gives
+                                every response and the value read back
+                                after each write
 order-conservative-nospec       order-conservative in the build without    ``SPEC_EN`` = 0                  shipped builds
                                 speculation
 order-conservative-noinstr      the same without instrumentation           ``INSTR_EN`` = 0                 shipped builds
