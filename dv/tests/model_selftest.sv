@@ -417,6 +417,127 @@ module mst_model_selftest;
           syn_payload_taken(1'b0, 100, 8192) == 0, "payload of a SYN-ACK taken up to the window, of a SYN never");
   endtask
 
+  // REGISTER PORT ACROSS RESETS
+
+  // Edges from..to on which nothing moves at the port
+  function automatic void port_quiet(mst_reg_port_model m, longint from, longint to, bit rst = 1'b0, bit rst_bus = 1'b0);
+    axil_edge_t p;
+    for (longint e = from; e <= to; e++) begin
+      p = '{default: '0};
+      p.rst = rst;
+      p.rst_bus = rst_bus;
+      m.step(e, p);
+    end
+  endfunction
+
+  function automatic axil_edge_t port_write(bit [19:0] addr, bit [31:0] data, bit address, bit with_data);
+    axil_edge_t p;
+    p = '{default: '0};
+    p.awvalid = address;
+    p.awready = address;
+    p.awaddr = addr;
+    p.wvalid = with_data;
+    p.wready = with_data;
+    p.wdata = data;
+    p.wstrb = 4'hf;
+    return p;
+  endfunction
+
+  function automatic axil_edge_t port_response(bit write, bit ready, bit [1:0] resp, bit [31:0] data = 0);
+    axil_edge_t p;
+    p = '{default: '0};
+    p.bvalid = write;
+    p.bready = write && ready;
+    p.bresp = resp;
+    p.rvalid = !write;
+    p.rready = !write && ready;
+    p.rresp = resp;
+    p.rdata = data;
+    return p;
+  endfunction
+
+  task automatic register_port_rules();
+    localparam bit [19:0] RTO_MIN = MST_REG_GLOBAL + 20'h028;
+    localparam bit [19:0] TX_BASE = MST_REG_DMA + 20'h010;
+    mst_reg_port_model m;
+    axil_edge_t p;
+
+    // a global write starts on the edge after it is taken and answers one edge later
+    m = new();
+    port_quiet(m, 1, 9);
+    m.step(10, port_write(RTO_MIN, 32'h0003_0000, 1'b1, 1'b1));
+    port_quiet(m, 11, 12);
+    m.step(13, port_response(1'b1, 1'b1, MST_RESP_OKAY));
+    check(m.errors.size() == 0 && m.finished.size() == 1 && m.finished[0].start_edge == 11 &&
+          m.finished[0].valid_edge == 12 && m.regs.regs[RTO_MIN].value == 32'h0003_0000, "global write served");
+
+    // rst on the edge after the address: the data comes after rst and the write gets SLVERR
+    port_quiet(m, 14, 19);
+    m.step(20, port_write(RTO_MIN, 32'h0004_0000, 1'b1, 1'b0));
+    port_quiet(m, 21, 23, 1'b1);
+    m.step(24, port_write(RTO_MIN, 32'h0004_0000, 1'b0, 1'b1));
+    port_quiet(m, 25, 26);
+    m.step(27, port_response(1'b1, 1'b1, MST_RESP_SLVERR));
+    check(m.errors.size() == 0 && m.finished[1].met_edge == 21 && m.finished[1].valid_edge == 26 &&
+          m.regs.regs[RTO_MIN].value == 32'd1_000_000, "write met by rst answered SLVERR, register at its reset value");
+
+    // a read in service when rst rises answers on the first edge of rst, and OKAY there is wrong
+    port_quiet(m, 28, 29);
+    m.step(30, port_write(RTO_MIN, 32'h0005_0000, 1'b1, 1'b1));
+    port_quiet(m, 31, 32);
+    m.step(33, port_response(1'b1, 1'b1, MST_RESP_OKAY));
+    p = '{default: '0};
+    p.arvalid = 1'b1;
+    p.arready = 1'b1;
+    p.araddr = TX_BASE;
+    port_quiet(m, 34, 39);
+    m.step(40, p);
+    port_quiet(m, 41, 41);
+    port_quiet(m, 42, 42, 1'b1);
+    p = port_response(1'b0, 1'b1, MST_RESP_OKAY, 32'h0);
+    p.rst = 1'b1;
+    m.step(43, p);
+    check(m.errors.size() == 1 && m.finished[3].met_edge == 42 && m.finished[3].valid_edge == 42,
+          "a DMA read in service when rst rises is due on the first edge of rst and must get SLVERR");
+
+    // a response valid before rst keeps its value and is delivered after it
+    m = new();
+    p = '{default: '0};
+    p.arvalid = 1'b1;
+    p.arready = 1'b1;
+    p.araddr = RTO_MIN;
+    m.step(50, p);
+    port_quiet(m, 51, 52);
+    for (longint e = 53; e <= 57; e++) begin
+      p = port_response(1'b0, 1'b0, MST_RESP_OKAY, 32'd1_000_000);
+      p.rst = e >= 54 && e <= 56;
+      m.step(e, p);
+    end
+    m.step(58, port_response(1'b0, 1'b1, MST_RESP_OKAY, 32'd1_000_000));
+    check(m.errors.size() == 0 && m.finished.size() == 1 && m.finished[0].met_edge < 0, "response kept across rst");
+
+    // rst_bus ends a write that had started, which is made, and one that had not, which is not
+    m.step(59, '{default: '0});
+    m.step(60, port_write(RTO_MIN, 32'h0006_0000, 1'b1, 1'b1));
+    port_quiet(m, 61, 61);
+    port_quiet(m, 62, 64, 1'b0, 1'b1);
+    port_quiet(m, 65, 69);
+    m.step(70, port_write(RTO_MIN, 32'h0007_0000, 1'b1, 1'b1));
+    port_quiet(m, 71, 73, 1'b0, 1'b1);
+    check(m.errors.size() == 0 && m.open_count() == 0 && m.finished[1].carried_out && !m.finished[2].carried_out &&
+          m.regs.regs[RTO_MIN].value == 32'h0006_0000, "rst_bus ends both writes and only the started one is made");
+    m.step(74, port_response(1'b1, 1'b1, MST_RESP_OKAY));
+    check(m.errors.size() == 1, "a response after rst_bus ended its access is an error");
+
+    // rst_bus undoes a started DMA write
+    m = new();
+    m.step(80, port_write(TX_BASE, 32'h0000_1000, 1'b1, 1'b1));
+    port_quiet(m, 81, 82);
+    port_quiet(m, 83, 84, 1'b0, 1'b1);
+    check(m.errors.size() == 0 && m.finished[0].carried_out && m.regs.regs[TX_BASE].value == 32'd0,
+          "a DMA write carried out before rst_bus is undone by it");
+  endtask
+
   initial begin
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     arithmetic_vectors();
@@ -425,6 +546,7 @@ module mst_model_selftest;
     template_properties();
     outcome_rules();
     sequence_and_window_vectors();
+    register_port_rules();
     if (errors != 0) $fatal(1, "model selftest FAILED: %0d of %0d checks", errors, checks);
     $display("model selftest PASSED: %0d checks", checks);
     $finish;
