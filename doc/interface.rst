@@ -33,10 +33,11 @@ port                              dir     width  meaning
 ================================  ======  =====  ===================================================
 ``clk``                           in      1      clock
 ``rst``                           in      1      synchronous reset of the whole block but the AXI
-                                                 isolation stage
-``rst_bus``                       in      1      synchronous reset of the DMA, the AXI isolation stage
-                                                 and the AXI link. It is asserted with ``rst`` at
-                                                 power-on and whenever the host interconnect is reset
+                                                 isolation stage and the register port's handshake
+``rst_bus``                       in      1      synchronous reset of the DMA, the AXI isolation stage,
+                                                 the AXI link and the register port's handshake. It is
+                                                 asserted with ``rst`` at power-on and whenever the
+                                                 host interconnect is reset
 ``m_mii_tx_data``                 out     64     25GMII transmit data, lane 0 in bits 7:0
 ``m_mii_tx_ctrl``                 out     8      25GMII transmit control, one bit per lane
 ``s_mii_rx_data``                 in      64     25GMII receive data
@@ -63,14 +64,12 @@ port                              dir     width  meaning
 ================================  ======  =====  ===================================================
 
 From the first edge on which ``rst`` is sampled high until it falls,
-``s_strat_ready``, ``m_strat_status_valid``,
-``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-``s_axil_bvalid`` and ``s_axil_rvalid`` are low, and the transmit bus
+``s_strat_ready`` and ``m_strat_status_valid`` are low, and the transmit bus
 carries idle characters (``0x07`` in every lane with every control bit set).
-Every port accepts a transfer on the first edge after ``rst`` falls.
-``rst`` also drops an AXI4-Lite request that has been accepted but not
-answered, so software asserts ``rst`` only while no register access is
-outstanding. An open command's write waits about 20 cycles for its ISS hash.
+Every port accepts a transfer on the first edge after ``rst`` falls. The
+register port answers the accesses that ``rst`` meets, and its own rules
+for both resets are given under Registers (Register port across resets). An
+open command's write waits about 20 cycles for its ISS hash.
 
 25GMII transmit
 ---------------
@@ -217,9 +216,75 @@ base        region          contents
 0x80000     DMA             ring registers
 ==========  ==============  ===============================================
 
-The address's two low bits are ignored. When a read and a write wait
-together, the kind that did not go last goes first. A region answers every
-request exactly once.
+The address's two low bits are ignored. A region answers every request
+exactly once.
+
+Register port across resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port serves one access at a time. A read is ready once its address has
+been taken, and a write once both its address and its data have been taken,
+in either order. The port starts a ready access on the first edge that comes
+after the edge on which its last part was taken and after the edge on which
+the host took the response of the previous access, and the access is in
+service from that edge until the host takes its response. When a read and a
+write can start on the same edge, the kind that did not go last goes first,
+and after ``rst_bus`` that is the write. A response becomes valid on the edge
+that raises ``s_axil_bvalid`` or ``s_axil_rvalid``, so the host can take it
+on the next edge at the earliest. An access to the global region, to a
+region left out at build time or to no region has its response valid on the
+edge after it starts. Other regions answer later.
+
+``rst_bus`` resets the handshake of the port (the taken parts, the access in
+service and the response registers), and ``rst`` does not. The global
+registers are reset by ``rst`` alone. While ``rst`` or ``rst_bus`` is high,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low. They
+follow both resets without a register, so no part of an access is taken on
+an edge on which either reset is high, and one can be taken on the first
+edge after both are low.
+
+These rules hold for ``rst``:
+
+* An access meets ``rst`` on an edge R on which ``rst`` is high and
+  ``rst_bus`` is low when some part of it was taken on an edge before R and
+  its response had not become valid on an edge before R.
+* An access that meets ``rst`` is answered with ``SLVERR``. A read returns
+  0. A write leaves every register at the value that ``rst`` gives it. It is
+  not carried out after R, and a region that took it before R is reset on R.
+* Let R be the first edge on which the access meets ``rst``. If the access
+  started on an edge before R, its response becomes valid on R. Otherwise
+  it starts on edge E by the rule above, where E is R or later and may come
+  after ``rst`` falls, and its response becomes valid on edge E+1.
+* A write of which only the address or only the data was taken before R
+  waits for its other part, which the port takes after ``rst`` falls, and is
+  then answered as above.
+* A response that became valid before R keeps ``BRESP``, ``RRESP`` and
+  ``RDATA`` until the host takes it, while ``rst`` is high or after it falls.
+  Its write was made before R, and ``rst`` then returned that register to
+  its reset value.
+* An access whose parts are all taken after the last edge of ``rst`` is
+  served as usual.
+
+These rules hold for ``rst_bus``:
+
+* On an edge X on which ``rst_bus`` is high the port takes no beat on any
+  channel. It ends every access it holds without a response, whether parts
+  of it were taken, it is in service or its response is valid.
+  ``s_axil_bvalid`` and ``s_axil_rvalid`` are low after X until the port
+  answers an access taken after ``rst_bus`` falls. The host's master is
+  reset with the interconnect and drops the same accesses.
+* An ended access that started on an edge before the first edge of
+  ``rst_bus``, and that ``rst`` did not meet, was carried out. Its write was
+  made, and its read had any effect that a read has (a read of ``CYCLE_LO``
+  latches ``CYCLE_HI``). An ended access that had not started was not
+  carried out. A write to the DMA region is undone, because ``rst_bus``
+  resets the DMA's registers.
+* An access taken on the first edge after ``rst_bus`` falls is served as
+  usual. If a region had not answered an ended access by the first edge of
+  ``rst_bus``, the port first waits for that answer, and no access starts
+  before the edge after it. An edge on which ``rst`` is high ends that wait
+  as well.
+* On an edge on which both resets are high, the rules of ``rst_bus`` apply.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -604,13 +669,8 @@ offset  access  meaning
 0x060   RW      event consumer index (host)
 ======  ======  =====================================================================
 
-Every access to the region is answered on the edge after the DMA samples it.
-An access whose address, or for a write whose data, the port takes on an
-edge on which ``rst_bus`` is high never reaches the DMA and gets ``SLVERR``.
-So does an access that the DMA samples or answers while ``rst_bus`` is high.
-Such an access reads 0 and changes nothing, so the register port never
-waits on a DMA in reset. An access taken on the first edge after ``rst_bus``
-falls is served as usual.
+Every access to the region is answered on the edge after the DMA samples
+it, which is two edges after the access starts.
 
 Indices are free-running 16-bit counts, and entry i of a ring of 2^n entries
 is at index i modulo 2^n. A ring's base and size can be written only while

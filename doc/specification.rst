@@ -58,7 +58,8 @@ Reset
 -----
 
 There is one synchronous reset for the block, ``rst``, and one for the AXI
-isolation stage, ``rst_bus``. Both are active high and both act on the edge.
+isolation stage and the register port's handshake, ``rst_bus``. Both are
+active high and both act on the edge.
 
 * ``rst`` returns every control register of the block to its reset value:
   every session goes to CLOSED, order slots and the status FIFO are emptied,
@@ -72,8 +73,8 @@ isolation stage, ``rst_bus``. Both are active high and both act on the edge.
   completed with every strobe low, and the beats and responses of open reads
   and writes are taken and discarded. The DMA starts no transfer until the
   stage has finished.
-* ``rst_bus`` resets the DMA, the isolation stage and the AXI link outputs,
-  and nothing else. It is asserted together with ``rst`` at power-on, and on
+* ``rst_bus`` resets the DMA, the isolation stage, the AXI link outputs and
+  the handshake of the AXI4-Lite register port, and nothing else. It is asserted together with ``rst`` at power-on, and on
   its own whenever the host interconnect is reset. While it is high every AXI
   valid and ready output is low, and the DMA's ring registers return to their
   reset values, so software programs the rings again afterwards. Event
@@ -113,9 +114,18 @@ isolation stage, ``rst_bus``. Both are active high and both act on the edge.
   ``HOST_DESCRIPTORS`` minus ``HOST_SEGMENTS``, the record of a failed
   descriptor was lost, and software finds it from ``HOST_BYTES`` or resets
   the session.
-* A register access to the DMA region is answered on the edge after it is
-  sampled, also while ``rst_bus`` is high. The interface document gives the
-  answer.
+* ``rst`` leaves the handshake and response state of the register port, so
+  an access that the host started before ``rst`` rose is still answered and
+  the host's register bus never hangs. An access that ``rst`` meets before
+  its response is valid is answered with ``SLVERR``, reads 0 and leaves
+  every register at its reset value. A write of which only the address or
+  only the data was taken waits for its other part after ``rst`` falls. A
+  response that was valid before ``rst`` rose is kept and delivered.
+* ``rst_bus`` ends every access that the register port holds without a
+  response, as the host's master is reset with the interconnect. While
+  either reset is high the port takes no address or data. The interface
+  document, under Register port across resets, gives the edge of every
+  response and which ended accesses were carried out.
 * The cycle counter is 0 while ``rst`` is high. It counts the edges since
   ``rst`` fell, so it reads n in the cycle after the n-th edge, and the
   timestamp of an edge is the count that the edge loads.
