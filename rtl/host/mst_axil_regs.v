@@ -15,7 +15,7 @@ module mst_axil_regs #(
 ) (
     input  wire             clk,
     input  wire             rst,
-    input  wire             rst_bus,             // the DMA's reset, which refuses its region
+    input  wire             rst_bus,             // resets the handshake, with the host interconnect
     // AXI4-Lite slave
     input  wire [     19:0] s_axil_awaddr,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -178,6 +178,7 @@ module mst_axil_regs #(
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_ACCESS = 2'd1;
   localparam [1:0] ST_RESP = 2'd2;
+  localparam [1:0] ST_DRAIN = 2'd3;  // a region still answers an access that rst_bus ended
 
   // CHANNEL HOLDING REGISTERS
   reg               aw_held_reg;
@@ -187,6 +188,8 @@ module mst_axil_regs #(
   reg [        3:0] w_strb_reg;
   reg               ar_held_reg;
   reg [       19:0] ar_addr_reg;
+  reg               write_met_reg;  // the held write was met by rst
+  reg               read_met_reg;
 
   // TRANSACTION
   reg [        1:0] state_reg;
@@ -197,10 +200,7 @@ module mst_axil_regs #(
   reg               cur_decerr_reg;
   reg [REGIONS-1:0] cur_region_reg;
   reg               req_reg;
-  reg               cur_refused_reg;  // a DMA-region access taken during rst_bus
-  reg               aw_bus_reset_reg;
-  reg               w_bus_reset_reg;
-  reg               ar_bus_reset_reg;
+  reg               cur_refused_reg;  // met by rst, answered without a region
   reg               bvalid_reg;
   reg [        1:0] bresp_reg;
   reg               rvalid_reg;
@@ -232,17 +232,17 @@ module mst_axil_regs #(
   reg [       31:0] cycle_hi_latch_reg;
   reg               mac_staged_reg;  // a low MAC word waits for the high word
   reg [       31:0] mac_lo_staged_reg;
-  reg [       31:0] iss_key_reg                                                  [0:3];
+  reg [       31:0] iss_key_reg                                               [0:3];
 
   // ---------------------------------------------------------------------------
   // AXI CHANNELS
   // ---------------------------------------------------------------------------
 
-  // Readies are gated by rst itself, so nothing is taken in reset and the
-  // first edge after reset can already take an address.
-  assign s_axil_awready = !aw_held_reg && !rst;
-  assign s_axil_wready  = !w_held_reg && !rst;
-  assign s_axil_arready = !ar_held_reg && !rst;
+  // Readies are gated by both resets themselves, so nothing is taken in reset and the first
+  // edge after it can already take an address.
+  assign s_axil_awready = !aw_held_reg && !rst && !rst_bus;
+  assign s_axil_wready  = !w_held_reg && !rst && !rst_bus;
+  assign s_axil_arready = !ar_held_reg && !rst && !rst_bus;
 
   wire write_waiting = aw_held_reg && w_held_reg;
   wire read_waiting = ar_held_reg;
@@ -254,33 +254,54 @@ module mst_axil_regs #(
   wire write_done = bvalid_reg && s_axil_bready;
   wire read_done = rvalid_reg && s_axil_rready;
 
+  // The handshake is reset with the host's master by rst_bus. Across rst it is kept, so that
+  // every access taken before rst still gets its answer.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_bus) begin
       aw_held_reg <= 1'b0;
       w_held_reg  <= 1'b0;
       ar_held_reg <= 1'b0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
-        aw_held_reg      <= 1'b1;
-        aw_addr_reg      <= s_axil_awaddr;
-        aw_bus_reset_reg <= rst_bus;
+        aw_held_reg <= 1'b1;
+        aw_addr_reg <= s_axil_awaddr;
       end else if (write_done) begin
         aw_held_reg <= 1'b0;
       end
       if (s_axil_wvalid && s_axil_wready) begin
-        w_held_reg      <= 1'b1;
-        w_data_reg      <= s_axil_wdata;
-        w_strb_reg      <= s_axil_wstrb;
-        w_bus_reset_reg <= rst_bus;
+        w_held_reg <= 1'b1;
+        w_data_reg <= s_axil_wdata;
+        w_strb_reg <= s_axil_wstrb;
       end else if (write_done) begin
         w_held_reg <= 1'b0;
       end
       if (s_axil_arvalid && s_axil_arready) begin
-        ar_held_reg      <= 1'b1;
-        ar_addr_reg      <= s_axil_araddr;
-        ar_bus_reset_reg <= rst_bus;
+        ar_held_reg <= 1'b1;
+        ar_addr_reg <= s_axil_araddr;
       end else if (read_done) begin
         ar_held_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ACCESSES MET BY RST
+  // A part taken before an rst edge marks its access until the host takes its response. A write
+  // may still wait for its other part after rst falls. A response that was already valid keeps
+  // its payload, and the mark leaves with it.
+  always @(posedge clk) begin
+    if (rst_bus) begin
+      write_met_reg <= 1'b0;
+      read_met_reg  <= 1'b0;
+    end else begin
+      if (write_done) begin
+        write_met_reg <= 1'b0;
+      end else if (rst && (aw_held_reg || w_held_reg)) begin
+        write_met_reg <= 1'b1;
+      end
+      if (read_done) begin
+        read_met_reg <= 1'b0;
+      end else if (rst && ar_held_reg) begin
+        read_met_reg <= 1'b1;
       end
     end
   end
@@ -304,10 +325,8 @@ module mst_axil_regs #(
     start_region[R_RX]       = (start_addr & MASK_4K) == MST_REG_RX;
   end
 
-  // An access to the DMA region taken while rst_bus is high never reaches the DMA, because the
-  // DMA could sample it after rst_bus falls and act on it.
-  wire start_bus_reset = start_write ? (aw_bus_reset_reg || w_bus_reset_reg) : ar_bus_reset_reg;
-  wire start_refused = start_region[R_DMA] && PRESENT[R_DMA] && start_bus_reset;
+  // An access met by rst reaches no region, as the regions are in reset or have been.
+  wire start_refused = rst || (start_write ? write_met_reg : read_met_reg);
 
   // ---------------------------------------------------------------------------
   // REGION ANSWERS
@@ -541,21 +560,27 @@ module mst_axil_regs #(
   // TRANSACTION ENGINE
   // ---------------------------------------------------------------------------
 
+  // A region that took a request answers it even when rst_bus ends the access, so the port
+  // drains that answer before it starts another. rst resets the regions and ends the wait.
+  wire answer_owed = (state_reg == ST_ACCESS || state_reg == ST_DRAIN) && cur_external && !ext_ack;
+
   always @(posedge clk) begin
-    if (rst) begin
-      state_reg       <= ST_IDLE;
+    if (rst_bus) begin
+      state_reg       <= (answer_owed && !rst) ? ST_DRAIN : ST_IDLE;
       last_write_reg  <= 1'b0;
       cur_we_reg      <= 1'b0;
       cur_global_reg  <= 1'b0;
       cur_decerr_reg  <= 1'b0;
-      cur_region_reg  <= {REGIONS{1'b0}};
-      req_reg         <= 1'b0;
       cur_refused_reg <= 1'b0;
+      req_reg         <= 1'b0;
       bvalid_reg      <= 1'b0;
       bresp_reg       <= MST_RESP_OKAY;
       rvalid_reg      <= 1'b0;
       rresp_reg       <= MST_RESP_OKAY;
       rdata_reg       <= 32'd0;
+      if (!answer_owed || rst) begin
+        cur_region_reg <= {REGIONS{1'b0}};
+      end
     end else begin
       req_reg <= 1'b0;
       case (state_reg)
@@ -565,31 +590,33 @@ module mst_axil_regs #(
             last_write_reg  <= start_write;
             cur_we_reg      <= start_write;
             cur_addr_reg    <= start_addr;
-            cur_global_reg  <= start_global;
-            cur_decerr_reg  <= !start_global && start_region == {REGIONS{1'b0}};
-            cur_region_reg  <= start_region;
             cur_refused_reg <= start_refused;
+            cur_global_reg  <= start_global && !start_refused;
+            cur_decerr_reg  <= !start_global && start_region == {REGIONS{1'b0}};
+            cur_region_reg  <= start_refused ? {REGIONS{1'b0}} : start_region;
             req_reg         <= |(start_region & PRESENT) && !start_refused;
           end
         end
+
+        // rst answers an access in service at once, since its region is reset on this edge
         ST_ACCESS: begin
-          if (!cur_external || cur_refused_reg || ext_ack) begin
+          if (rst || !cur_external || ext_ack) begin
             state_reg  <= ST_RESP;
             bvalid_reg <= cur_we_reg;
             rvalid_reg <= !cur_we_reg;
             rdata_reg  <= 32'd0;
             bresp_reg  <= MST_RESP_OKAY;
             rresp_reg  <= MST_RESP_OKAY;
-            if (cur_decerr_reg) begin
+            if (rst || cur_refused_reg) begin
+              bresp_reg <= MST_RESP_SLVERR;
+              rresp_reg <= MST_RESP_SLVERR;
+            end else if (cur_decerr_reg) begin
               bresp_reg <= MST_RESP_DECERR;
               rresp_reg <= MST_RESP_DECERR;
             end else if (cur_global_reg) begin
               rdata_reg <= global_error ? 32'd0 : global_rdata;
               bresp_reg <= global_error ? MST_RESP_SLVERR : MST_RESP_OKAY;
               rresp_reg <= global_error ? MST_RESP_SLVERR : MST_RESP_OKAY;
-            end else if (cur_refused_reg) begin
-              bresp_reg <= MST_RESP_SLVERR;
-              rresp_reg <= MST_RESP_SLVERR;
             end else if (cur_external) begin
               rdata_reg <= ext_rdata;
               bresp_reg <= ext_err ? MST_RESP_SLVERR : MST_RESP_OKAY;
@@ -597,6 +624,13 @@ module mst_axil_regs #(
             end
           end
         end
+
+        ST_DRAIN: begin
+          if (rst || ext_ack) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+
         default: begin
           if (write_done || read_done) begin
             state_reg  <= ST_IDLE;

@@ -12,6 +12,7 @@ module tb_mst_axil_regs;
 
   reg clk = 1'b0;
   reg rst = 1'b1;
+  reg rst_bus = 1'b1;
   integer cycle = 0;
   integer checks = 0;
   integer order_checks = 0;
@@ -86,7 +87,7 @@ module tb_mst_axil_regs;
   ) u_dut (
       .clk               (clk),
       .rst               (rst),
-      .rst_bus           (1'b0),
+      .rst_bus           (rst_bus),
       .s_axil_awaddr     (awaddr),
       .s_axil_awprot     (3'b000),
       .s_axil_awvalid    (awvalid && target == 0),
@@ -175,7 +176,7 @@ module tb_mst_axil_regs;
   ) u_lean (
       .clk               (clk),
       .rst               (rst),
-      .rst_bus           (1'b0),
+      .rst_bus           (rst_bus),
       .s_axil_awaddr     (awaddr),
       .s_axil_awprot     (3'b000),
       .s_axil_awvalid    (awvalid && target == 1),
@@ -274,6 +275,7 @@ module tb_mst_axil_regs;
   request_t        region_pending      [2];
   bit              region_busy         [2];
   integer          region_max_wait = 6;
+  bit              region_hold         [2] = '{0, 0};  // a held region keeps its answer back
 
   function automatic bit [31:0] region_default(input integer region, input bit [19:0] addr);
     return {region[3:0], 8'h5a, addr} ^ 32'h13579bdf;
@@ -284,8 +286,10 @@ module tb_mst_axil_regs;
       region_ack[inst]   <= '0;
       region_err[inst]   <= 1'b0;
       region_rdata[inst] <= $urandom;
+      // rst returns every region to its reset values, and rst_bus leaves them
       if (rst) begin
         region_busy[inst] = 0;
+        for (int r = 0; r < REGIONS; r++) region_mem[inst][r].delete();
       end else if (reg_req[inst]) begin
         request_t request;
         if (region_busy[inst]) $error("request while one is open");
@@ -300,7 +304,7 @@ module tb_mst_axil_regs;
         region_busy[inst] = 1;
         region_wait[inst] = (request.region == 6) ? -1 : $urandom_range(0, region_max_wait - 1);
       end
-      if (!rst && region_busy[inst]) begin
+      if (!rst && region_busy[inst] && !region_hold[inst]) begin
         if (region_wait[inst] < 0 || (!reg_req[inst] && region_wait[inst] == 0)) begin
           automatic request_t request = region_pending[inst];
           automatic bit [19:0] word = {request.addr[19:2], 2'b00};
@@ -380,46 +384,48 @@ module tb_mst_axil_regs;
   // ---------------------------------------------------------------------------
 
   integer             backpressure = 0;  // percent of cycles with bready or rready low
-  integer             resets = 0;  // a transaction in flight is given up when this moves
+  integer             bus_resets = 0;  // the master drops its access when this moves
 
   task automatic axil_write(input bit [19:0] addr, input bit [31:0] data, input bit [3:0] strb,
                             output bit [1:0] resp, input integer w_delay = 0);
-    integer resets_at_start = resets;
+    integer resets_at_start = bus_resets;
     fork
       begin
         awaddr  <= addr;
         awvalid <= 1'b1;
-        do @(posedge clk); while (!awready[target] && resets == resets_at_start);
+        do @(posedge clk); while (!awready[target] && bus_resets == resets_at_start);
         awvalid <= 1'b0;
       end
       begin
         repeat (w_delay) @(posedge clk);
-        wdata  <= data;
-        wstrb  <= strb;
-        wvalid <= 1'b1;
-        do @(posedge clk); while (!wready[target] && resets == resets_at_start);
-        wvalid <= 1'b0;
+        if (bus_resets == resets_at_start) begin
+          wdata  <= data;
+          wstrb  <= strb;
+          wvalid <= 1'b1;
+          do @(posedge clk); while (!wready[target] && bus_resets == resets_at_start);
+          wvalid <= 1'b0;
+        end
       end
     join
     forever begin
       bready <= $urandom_range(0, 99) >= backpressure;
       @(posedge clk);
-      if (bvalid[target] && bready || resets != resets_at_start) break;
+      if (bvalid[target] && bready && !rst_bus || bus_resets != resets_at_start) break;
     end
     resp = bresp[target];
     bready <= 1'b0;
   endtask
 
   task automatic axil_read(input bit [19:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    integer resets_at_start = resets;
+    integer resets_at_start = bus_resets;
     araddr  <= addr;
     arvalid <= 1'b1;
-    do @(posedge clk); while (!arready[target] && resets == resets_at_start);
+    do @(posedge clk); while (!arready[target] && bus_resets == resets_at_start);
     arvalid <= 1'b0;
     forever begin
       rready <= $urandom_range(0, 99) >= backpressure;
       @(posedge clk);
-      if (rvalid[target] && rready || resets != resets_at_start) break;
+      if (rvalid[target] && rready && !rst_bus || bus_resets != resets_at_start) break;
     end
     data = rdata[target];
     resp = rresp[target];
@@ -594,18 +600,32 @@ module tb_mst_axil_regs;
     else check_read(addr);
   endtask
 
+  // The master keeps its access across rst, which the port answers.
   task automatic do_reset(input integer cycles);
-    resets++;
     rst <= 1'b1;
-    awvalid <= 1'b0;
-    wvalid <= 1'b0;
-    arvalid <= 1'b0;
-    bready <= 1'b0;
-    rready <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst <= 1'b0;
     global_reset();
     irq_model = '0;
+  endtask
+
+  // rst_bus resets the master with the port, so the access in flight is dropped.
+  task automatic do_bus_reset(input integer cycles, input bit with_rst = 0);
+    bus_resets++;
+    rst_bus <= 1'b1;
+    if (with_rst) rst <= 1'b1;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    bready  <= 1'b0;
+    rready  <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_bus <= 1'b0;
+    if (with_rst) begin
+      rst <= 1'b0;
+      global_reset();
+      irq_model = '0;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -674,6 +694,499 @@ module tb_mst_axil_regs;
   end
 
   // ---------------------------------------------------------------------------
+  // PORT MONITOR
+  // ---------------------------------------------------------------------------
+
+  // Edges are numbered by cycle as read on the edge. A response became valid on edge v when its
+  // valid is first seen on edge v+1.
+  integer aw_edges[$];  // edges on which each kind of part was taken
+  integer w_edges[$];
+  integer ar_edges[$];
+  integer b_edges[$];  // edge on which each write response became valid
+  bit [1:0] b_resps[$];
+  integer r_edges[$];
+  bit [1:0] r_resps[$];
+  bit [31:0] r_datas[$];
+  integer b_taken = -1;  // last edge on which the host took each kind of response
+  integer r_taken = -1;
+  integer region_answer_edge = -1;  // last edge on which region model 0 raised its answer
+  bit b_shown = 0;
+  bit r_shown = 0;
+
+  always @(posedge clk) begin
+    if (target == 0) begin
+      if (awvalid && awready[0]) aw_edges.push_back(cycle);
+      if (wvalid && wready[0]) w_edges.push_back(cycle);
+      if (arvalid && arready[0]) ar_edges.push_back(cycle);
+      if (bvalid[0] && !b_shown) begin
+        b_edges.push_back(cycle - 1);
+        b_resps.push_back(bresp[0]);
+      end
+      if (rvalid[0] && !r_shown) begin
+        r_edges.push_back(cycle - 1);
+        r_resps.push_back(rresp[0]);
+        r_datas.push_back(rdata[0]);
+      end
+      if (bvalid[0] && bready && !rst_bus) b_taken = cycle;
+      if (rvalid[0] && rready && !rst_bus) r_taken = cycle;
+      b_shown = bvalid[0] && !bready && !rst_bus;
+      r_shown = rvalid[0] && !rready && !rst_bus;
+      if (|region_ack[0]) region_answer_edge = cycle - 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESET CASES
+  // ---------------------------------------------------------------------------
+
+  localparam integer PH_ADDR = 0;  // the address alone taken
+  localparam integer PH_DATA = 1;  // the write data alone taken
+  localparam integer PH_TAKEN = 2;  // every part taken, not started
+  localparam integer PH_SERVICE = 3;  // started, with the global answer due or a region holding it
+  localparam integer PH_RESPONSE = 4;  // response valid, ready low
+  localparam bit [19:0] LOCAL_IP = 20'h00018;
+
+  integer reset_cases = 0;
+
+  integer now_edge = 0;  // the edge just passed, kept by step and to_edge
+
+  task automatic step();
+    @(posedge clk);
+    now_edge = cycle;
+  endtask
+
+  // Returns right after edge n, or at once when it has passed.
+  task automatic to_edge(input integer n);
+    while (now_edge < n) step();
+  endtask
+
+  function automatic bit [31:0] region_value(input bit [19:0] addr);
+    bit [19:0] word = {addr[19:2], 2'b00};
+    integer region = region_of(addr);
+    return region_mem[0][region].exists(word) ? region_mem[0][region][word] :
+        region_default(region, word);
+  endfunction
+
+  // Expected edge of the response of an access met by rst: the port is idle, so the access
+  // starts on the edge after its last part, or has started before R and is answered on R.
+  function automatic integer met_response_edge(input integer last_part, input integer first_reset);
+    integer start = last_part + 1;
+    return start < first_reset ? first_reset : start + 1;
+  endfunction
+
+  task automatic expect_response(input string name, input bit is_write, input integer first,
+                                 input integer edge_expected, input bit [1:0] resp_expected,
+                                 input bit [31:0] data_expected);
+    integer edges = is_write ? b_edges.size() : r_edges.size();
+    integer edge_seen = is_write ? b_edges[first] : r_edges[first];
+    bit [1:0] resp_seen = is_write ? b_resps[first] : r_resps[first];
+    if (edges != first + 1) begin
+      $error("%s: %0d responses, expected one", name, edges - first);
+    end else if (edge_seen != edge_expected || resp_seen !== resp_expected ||
+                 (!is_write && r_datas[first] !== data_expected)) begin
+      $error("%s: response on edge %0d resp %0d data %h, expected edge %0d resp %0d data %h",
+             name, edge_seen, resp_seen, is_write ? 32'd0 : r_datas[first], edge_expected,
+             resp_expected, data_expected);
+    end
+    checks++;
+  endtask
+
+  // One access to LOCAL_IP or a region, met by rst (or ended by rst_bus) in the given phase,
+  // then an access of the other kind offered in reset and taken on the first edge after it.
+  task automatic reset_case(input string name, input bit use_bus, input bit is_write,
+                            input integer phase_kind, input bit [19:0] addr,
+                            input integer length, input bit ready_in_reset = 0);
+    integer t, r, f, v;
+    integer first_b, first_r, logged;
+    integer last_part, fresh_first, fresh_start;
+    bit [31:0] value = $urandom;
+    bit [31:0] read_expected;
+    bit in_global = region_of(addr) == -1;
+    bit in_dma = region_of(addr) == 6;
+    bit started;
+    bit requested;  // the region took the request before the reset
+    bit fresh;
+    integer aw_expected[$];
+    integer w_expected[$];
+    integer ar_expected[$];
+
+    phase = name;
+    reset_cases++;
+    target = 0;
+    step();
+    aw_edges.delete();
+    w_edges.delete();
+    ar_edges.delete();
+    first_b = b_edges.size();
+    first_r = r_edges.size();
+    logged = region_log[0].size();
+    read_expected = in_global ? global_model[LOCAL_IP[11:0]].value : region_value(addr);
+    region_hold[0] = phase_kind == PH_SERVICE && !in_global && !in_dma;
+
+    // the first parts, all taken on edge t
+    awaddr <= addr;
+    araddr <= addr;
+    wdata <= value;
+    wstrb <= 4'hf;
+    if (is_write) begin
+      awvalid <= phase_kind != PH_DATA;
+      wvalid  <= phase_kind != PH_ADDR;
+    end else begin
+      arvalid <= 1'b1;
+    end
+    step();
+    t = now_edge;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+
+    // r is the first edge with the reset high
+    if (phase_kind == PH_RESPONSE) begin
+      while (is_write ? b_edges.size() == first_b : r_edges.size() == first_r) step();
+      v = is_write ? b_edges[first_b] : r_edges[first_r];
+      if (is_write && in_global) global_model[LOCAL_IP[11:0]].value = value;
+      r = v + 3;
+    end else if (phase_kind == PH_SERVICE) begin
+      r = in_global || in_dma ? t + 2 : t + 4;
+    end else begin
+      r = t + 1;
+    end
+    started = phase_kind == PH_SERVICE || phase_kind == PH_RESPONSE;
+    requested = started && !(in_dma && phase_kind == PH_SERVICE && !use_bus);
+    to_edge(r - 1);
+    if (use_bus) begin
+      bus_resets++;
+      rst_bus <= 1'b1;
+    end else begin
+      rst <= 1'b1;
+    end
+
+    // The master keeps offering the missing part of a write across rst, and is reset by rst_bus.
+    if (!use_bus && is_write && phase_kind == PH_ADDR) wvalid <= 1'b1;
+    if (!use_bus && is_write && phase_kind == PH_DATA) awvalid <= 1'b1;
+    if (!use_bus) begin
+      bready <= !is_write || phase_kind != PH_RESPONSE || ready_in_reset;
+      rready <= is_write || phase_kind != PH_RESPONSE || ready_in_reset;
+    end
+
+    // an access of the other kind, offered in reset, where the met access leaves its channel free
+    to_edge(r + length - 2);
+    fresh = use_bus || !is_write || phase_kind > PH_DATA;
+    if (fresh) begin
+      if (is_write || use_bus) begin
+        araddr  <= LOCAL_IP;
+        arvalid <= 1'b1;
+      end else begin
+        awaddr  <= LOCAL_IP;
+        wdata   <= value ^ 32'h5a5a_0000;
+        wstrb   <= 4'hf;
+        awvalid <= 1'b1;
+        wvalid  <= 1'b1;
+      end
+    end
+    to_edge(r + length - 1);
+    if (use_bus) rst_bus <= 1'b0;
+    else rst <= 1'b0;
+    f = r + length;
+    if (!use_bus) begin
+      global_reset();
+      irq_model = '0;
+    end else if (is_write && in_global && started) begin
+      global_model[LOCAL_IP[11:0]].value = value;
+    end
+    step();
+    if (now_edge != f) $error("%s: reset fell at edge %0d, expected %0d", name, now_edge, f);
+    wvalid  <= 1'b0;
+    awvalid <= 1'b0;
+    arvalid <= 1'b0;
+    if (phase_kind == PH_RESPONSE && !ready_in_reset) begin
+      repeat ($urandom_range(0, 3)) step();
+      bready <= 1'b1;
+      rready <= 1'b1;
+    end
+    // A region that still holds an ended access answers later, and the port waits for it. rst
+    // reset the region instead.
+    if (use_bus) begin
+      repeat (3) step();
+      bready <= 1'b1;
+      rready <= 1'b1;
+    end
+    region_hold[0] = 0;
+
+    // the response of the met access, or none after rst_bus
+    to_edge(f + 30);
+    bready <= 1'b0;
+    rready <= 1'b0;
+    last_part = (is_write && phase_kind <= PH_DATA) ? f : t;
+
+    // The parts: the first on edge t, a missing write part on edge f after rst, and the access
+    // of the other kind on edge f.
+    aw_expected = {};
+    w_expected = {};
+    ar_expected = {};
+    if (is_write) begin
+      if (phase_kind != PH_DATA) aw_expected.push_back(t);
+      else if (!use_bus) aw_expected.push_back(f);
+      if (phase_kind != PH_ADDR) w_expected.push_back(t);
+      else if (!use_bus) w_expected.push_back(f);
+    end else begin
+      ar_expected.push_back(t);
+    end
+    if (fresh && (is_write || use_bus)) ar_expected.push_back(f);
+    if (fresh && !(is_write || use_bus)) begin
+      aw_expected.push_back(f);
+      w_expected.push_back(f);
+    end
+    if (aw_edges != aw_expected || w_edges != w_expected || ar_edges != ar_expected)
+      $error("%s: parts taken on AW %p W %p AR %p, expected %p %p %p", name, aw_edges, w_edges,
+             ar_edges, aw_expected, w_expected, ar_expected);
+    checks++;
+    if (use_bus) begin
+      integer responses = is_write ? b_edges.size() - first_b : r_edges.size() - first_r - 1;
+      if (responses != (phase_kind == PH_RESPONSE))
+        $error("%s: %0d responses to an access that rst_bus ended", name, responses);
+      checks++;
+    end else if (phase_kind == PH_RESPONSE) begin
+      expect_response(name, is_write, is_write ? first_b : first_r, v,
+                      in_global || addr[11:2] != 10'h3ff ? OKAY : SLVERR, read_expected);
+      if ((is_write ? b_taken : r_taken) < r)
+        $error("%s: the response was taken before the reset", name);
+    end else begin
+      expect_response(name, is_write, is_write ? first_b : first_r,
+                      met_response_edge(last_part, r), SLVERR, 32'd0);
+    end
+
+    // A met or unstarted access reaches no region. A started one reached it, or the DMA samples it
+    // on the first edge of the reset, which rst_bus leaves to answer and rst drops.
+    if (!in_global && region_log[0].size() != logged + requested)
+      $error("%s: %0d region requests, expected %0d", name, region_log[0].size() - logged,
+             requested);
+
+    // the access of the other kind, taken on the first edge after the reset, served as usual
+    if (fresh) begin
+      if (is_write || use_bus) begin
+        fresh_first = r_edges.size() - 1;
+        fresh_start = f + 1;
+        if (!use_bus && b_taken >= fresh_start) fresh_start = b_taken + 1;
+        if (use_bus && phase_kind == PH_SERVICE && !in_global &&
+            region_answer_edge + 2 > fresh_start)
+          fresh_start = region_answer_edge + 2;
+        expect_response({name, ", read after the reset"}, 1'b0, fresh_first, fresh_start + 1, OKAY,
+                        global_model[LOCAL_IP[11:0]].value);
+      end else begin
+        fresh_first = b_edges.size() - 1;
+        fresh_start = f + 1;
+        if (r_taken >= fresh_start) fresh_start = r_taken + 1;
+        expect_response({name, ", write after the reset"}, 1'b1, fresh_first, fresh_start + 1,
+                        OKAY, 32'd0);
+        global_model[LOCAL_IP[11:0]].value = value ^ 32'h5a5a_0000;
+      end
+    end
+
+    // the write was made only where the rule says so
+    check_read(LOCAL_IP);
+    if (!in_global) check_read(addr);
+    check_config();
+  endtask
+
+  // A read and a write open together when the reset rises. With behind set, the first kind's
+  // response waits with its ready low while the other kind is taken behind it. Otherwise both
+  // are taken on one edge after a read, so the write goes first. After a write, rst_bus ends
+  // both, and a pair taken on the first edge after it starts with the write.
+  task automatic reset_pair_case(input string name, input bit use_bus, input bit first_write,
+                                 input bit behind, input integer length);
+    integer t, r, f, response_taken;
+    integer first_b, first_r;
+    integer write_edge, read_edge;
+    bit [31:0] value = $urandom;
+    bit [31:0] ip_before;
+
+    phase = name;
+    reset_cases++;
+    target = 0;
+    if (!behind) first_write = 1'b1;
+    if (!behind && use_bus) check_write(LOCAL_IP, $urandom, 4'hf);
+    else check_read(LOCAL_IP);
+    ip_before = global_model[LOCAL_IP[11:0]].value;
+    step();
+    first_b = b_edges.size();
+    first_r = r_edges.size();
+    awaddr <= LOCAL_IP;
+    wdata  <= value;
+    wstrb  <= 4'hf;
+    araddr <= LOCAL_IP;
+    bready <= 1'b0;
+    rready <= 1'b0;
+    if (first_write || !behind) begin
+      awvalid <= 1'b1;
+      wvalid  <= 1'b1;
+    end
+    if (!first_write || !behind) arvalid <= 1'b1;
+    step();
+    t = now_edge;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    if (behind) begin
+      // the other kind is taken on t+1 and waits behind the response that is valid on t+2
+      if (first_write) arvalid <= 1'b1;
+      else begin
+        awvalid <= 1'b1;
+        wvalid  <= 1'b1;
+      end
+      step();
+      awvalid <= 1'b0;
+      wvalid  <= 1'b0;
+      arvalid <= 1'b0;
+      r = t + 4;
+    end else begin
+      r = t + 1;
+    end
+    to_edge(r - 1);
+    if (use_bus) begin
+      bus_resets++;
+      rst_bus <= 1'b1;
+    end else begin
+      rst <= 1'b1;
+    end
+    to_edge(r + length - 1);
+    if (use_bus) rst_bus <= 1'b0;
+    else rst <= 1'b0;
+    f = r + length;
+    if (!use_bus) begin
+      global_reset();
+      irq_model = '0;
+    end else if (behind && first_write) begin
+      global_model[LOCAL_IP[11:0]].value = value;
+    end else if (!behind) begin
+      awvalid <= 1'b1;
+      wvalid  <= 1'b1;
+      arvalid <= 1'b1;
+      step();
+      awvalid <= 1'b0;
+      wvalid  <= 1'b0;
+      arvalid <= 1'b0;
+    end
+    to_edge(f + $urandom_range(0, 2));
+    response_taken = now_edge + 1;
+    bready <= 1'b1;
+    rready <= 1'b1;
+    to_edge(f + 20);
+    bready <= 1'b0;
+    rready <= 1'b0;
+
+    if (use_bus && !behind) begin
+      // the pair after rst_bus: the write first, then the read of its value
+      global_model[LOCAL_IP[11:0]].value = value;
+      expect_response({name, ", write after rst_bus"}, 1'b1, first_b, f + 2, OKAY, 32'd0);
+      expect_response({name, ", read after rst_bus"}, 1'b0, first_r,
+                      (b_taken > f + 2 ? b_taken : f + 2) + 2, OKAY, value);
+    end else if (use_bus) begin
+      if (b_edges.size() != first_b + (behind && first_write) ||
+          r_edges.size() != first_r + (behind && !first_write))
+        $error("%s: %0d write and %0d read responses, expected only the one valid before rst_bus",
+               name, b_edges.size() - first_b, r_edges.size() - first_r);
+      checks++;
+    end else if (behind) begin
+      // the first response is kept, and the access behind it was met by rst
+      write_edge = first_write ? t + 2 : response_taken + 2;
+      read_edge  = first_write ? response_taken + 2 : t + 2;
+      expect_response({name, ", write"}, 1'b1, first_b, write_edge, first_write ? OKAY : SLVERR,
+                      32'd0);
+      expect_response({name, ", read"}, 1'b0, first_r, read_edge, first_write ? SLVERR : OKAY,
+                      first_write ? 32'd0 : ip_before);
+    end else begin
+      // the write starts on R and the read on the edge after the write's response is taken
+      expect_response({name, ", write"}, 1'b1, first_b, r + 1, SLVERR, 32'd0);
+      expect_response({name, ", read"}, 1'b0, first_r, (b_taken > r + 1 ? b_taken : r + 1) + 2,
+                      SLVERR, 32'd0);
+    end
+    check_read(LOCAL_IP);
+    check_config();
+  endtask
+
+  // rst_bus ends a write that a region holds, and rst comes while the port waits for the region's
+  // answer. rst resets the region and ends the wait.
+  task automatic drain_reset_case(input integer bus_length, input integer length);
+    integer t, x, r, f;
+    integer first_b, first_r, logged;
+
+    phase = "rst while the port waits for a region after rst_bus";
+    reset_cases++;
+    target = 0;
+    step();
+    first_b = b_edges.size();
+    first_r = r_edges.size();
+    logged = region_log[0].size();
+    region_hold[0] = 1;
+    awaddr  <= 20'h20100;
+    wdata   <= $urandom;
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    step();
+    t = now_edge;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    x = t + 4;
+    to_edge(x - 1);
+    bus_resets++;
+    rst_bus <= 1'b1;
+    to_edge(x + bus_length - 1);
+    rst_bus <= 1'b0;
+    r = x + bus_length + 2;
+    to_edge(r - 1);
+    rst <= 1'b1;
+    araddr  <= LOCAL_IP;
+    arvalid <= 1'b1;
+    rready  <= 1'b1;
+    to_edge(r + length - 1);
+    rst <= 1'b0;
+    f = r + length;
+    global_reset();
+    irq_model = '0;
+    step();
+    arvalid <= 1'b0;
+    region_hold[0] = 0;
+    to_edge(f + 10);
+    rready <= 1'b0;
+
+    if (b_edges.size() != first_b) $error("%s: the ended write was answered", phase);
+    if (region_log[0].size() != logged + 1)
+      $error("%s: %0d region requests, expected 1", phase, region_log[0].size() - logged);
+    expect_response(phase, 1'b0, first_r, f + 2, OKAY, 32'd0);
+    check_read(20'h20100);
+    check_config();
+  endtask
+
+  // every phase of a read and of a write, with rst and with rst_bus
+  task automatic reset_phases(input bit use_bus, input bit [19:0] addr);
+    string reset_name = use_bus ? "rst_bus" : "rst";
+    string where = region_of(addr) == -1 ? "LOCAL_IP" : $sformatf("region address %h", addr);
+    integer length = $urandom_range(1, 4);
+    reset_case({reset_name, " on a write with its address alone taken, ", where}, use_bus, 1'b1,
+               PH_ADDR, addr, length);
+    reset_case({reset_name, " on a write with its data alone taken, ", where}, use_bus, 1'b1,
+               PH_DATA, addr, length);
+    reset_case({reset_name, " on a write with both parts taken, ", where}, use_bus, 1'b1, PH_TAKEN,
+               addr, length);
+    reset_case({reset_name, " on a write in service, ", where}, use_bus, 1'b1, PH_SERVICE, addr,
+               length);
+    reset_case({reset_name, " on a write response waiting, ready in reset, ", where}, use_bus, 1'b1,
+               PH_RESPONSE, addr, length, 1'b1);
+    reset_case({reset_name, " on a write response waiting, ready after reset, ", where}, use_bus,
+               1'b1, PH_RESPONSE, addr, length, 1'b0);
+    reset_case({reset_name, " on a read with its address taken, ", where}, use_bus, 1'b0, PH_TAKEN,
+               addr, length);
+    reset_case({reset_name, " on a read in service, ", where}, use_bus, 1'b0, PH_SERVICE, addr,
+               length);
+    reset_case({reset_name, " on a read response waiting, ready in reset, ", where}, use_bus, 1'b0,
+               PH_RESPONSE, addr, length, 1'b1);
+    reset_case({reset_name, " on a read response waiting, ready after reset, ", where}, use_bus,
+               1'b0, PH_RESPONSE, addr, length, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
 
@@ -704,6 +1217,7 @@ module tb_mst_axil_regs;
         @(posedge clk);
         if (awready[0] || wready[0] || arready[0]) $error("ready in reset");
         rst <= 1'b0;
+        rst_bus <= 1'b0;
       end
     join
     check_config();
@@ -883,23 +1397,87 @@ module tb_mst_axil_regs;
       order_checks++;
     end
 
-    // reset in mid-transaction, then an access on the first edge after it
-    phase = "reset in mid-transaction";
+    // rst and rst_bus on every phase of a read and of a write
+    reset_phases(1'b0, LOCAL_IP);
+    reset_phases(1'b0, 20'h20100);
+    reset_phases(1'b0, 20'h80010);
+    reset_phases(1'b1, LOCAL_IP);
+    reset_phases(1'b1, 20'h20100);
+    reset_phases(1'b1, 20'h80010);
     region_max_wait = 12;
-    repeat (30) begin
-      // the master gives the transaction up when it sees the reset
+    repeat (4) begin
+      reset_phases(1'b0, 20'h10040);
+      reset_phases(1'b1, 20'h10040);
+    end
+    for (int use_bus = 0; use_bus < 2; use_bus++) begin
+      for (int length = 1; length < 4; length++) begin
+        reset_pair_case("read behind a write response at reset", use_bus, 1'b1, 1'b1, length);
+        reset_pair_case("write behind a read response at reset", use_bus, 1'b0, 1'b1, length);
+        reset_pair_case("read and write taken together before reset", use_bus, 1'b1, 1'b0, length);
+      end
+    end
+    for (int length = 1; length < 4; length++) drain_reset_case(4 - length, length);
+
+    // rst, rst_bus or both in mid-traffic
+    phase = "resets in mid-traffic";
+    repeat (90) begin
+      automatic integer kind = $urandom_range(0, 2);
+      automatic integer length = $urandom_range(1, 3);
+      automatic bit is_write = $urandom_range(0, 1);
+      automatic bit [19:0] addr = $urandom_range(0, 1) ? LOCAL_IP : 20'h20100;
+      automatic bit in_global = addr == LOCAL_IP;
+      automatic bit [31:0] value = $urandom;
+      automatic bit [31:0] data;
+      automatic bit [31:0] value_before = in_global ? global_model[LOCAL_IP[11:0]].value : region_value(addr);
+      automatic bit [1:0] resp;
+      automatic integer first_b;
+      automatic integer first_r;
+      automatic integer first_reset;
+      automatic integer first_part;
+      automatic integer last_part;
+      automatic integer response;
+      step();
+      first_b = b_edges.size();
+      first_r = r_edges.size();
+      aw_edges.delete();
+      w_edges.delete();
+      ar_edges.delete();
       fork
+        if (is_write) axil_write(addr, value, 4'hf, resp, $urandom_range(0, 2));
+        else axil_read(addr, data, resp);
         begin
-          if ($urandom_range(0, 1)) axil_write(20'h20100, $urandom, 4'hf, resp);
-          else axil_read(20'h40100, data, resp);
-        end
-        begin
-          repeat ($urandom_range(1, 8)) @(posedge clk);
-          do_reset($urandom_range(1, 3));
+          repeat ($urandom_range(1, 10)) step();
+          first_reset = now_edge + 1;
+          case (kind)
+            0: do_reset(length);
+            1: do_bus_reset(length);
+            default: do_bus_reset(length, 1'b1);
+          endcase
         end
       join
-      check_write(20'h00010, $urandom, 4'hf);
-      check_read(20'h00010);
+      if (kind == 0) begin
+        // every access gets its one response; one that rst met is refused
+        first_part = is_write ? (aw_edges[0] < w_edges[0] ? aw_edges[0] : w_edges[0]) : ar_edges[0];
+        last_part = is_write ? (aw_edges[0] > w_edges[0] ? aw_edges[0] : w_edges[0]) : ar_edges[0];
+        response = is_write ? b_edges[first_b] : r_edges[first_r];
+        if (first_part < first_reset && response >= first_reset) begin
+          expect_response("an access met by rst in mid-traffic", is_write,
+                          is_write ? first_b : first_r, met_response_edge(last_part, first_reset),
+                          SLVERR, 32'd0);
+        end else begin
+          if (resp !== OKAY || (!is_write && data !== (response < first_reset ? value_before :
+              in_global ? global_model[LOCAL_IP[11:0]].value : region_value(addr))))
+            $error("an access around rst in mid-traffic: resp %0d data %h", resp, data);
+          if (is_write && in_global && response >= first_reset)
+            global_model[LOCAL_IP[11:0]].value = value;
+          checks++;
+        end
+      end else begin
+        // whether a write ended by rst_bus was made depends on its start, so LOCAL_IP is written again
+        check_write(LOCAL_IP, $urandom, 4'hf);
+      end
+      region_hold[0] = 0;
+      check_read(LOCAL_IP);
       check_read(20'h20100);
       check_config();
     end
@@ -920,8 +1498,8 @@ module tb_mst_axil_regs;
     target = 0;
 
     if (mac_commits < 50) $error("only %0d LOCAL_MAC commits seen", mac_commits);
-    $display("PASS tb_mst_axil_regs checks=%0d order_checks=%0d mac_commits=%0d", checks,
-             order_checks, mac_commits);
+    $display("PASS tb_mst_axil_regs checks=%0d order_checks=%0d mac_commits=%0d reset_cases=%0d",
+             checks, order_checks, mac_commits, reset_cases, " cycles=%0d", cycle);
     $finish;
   end
 
