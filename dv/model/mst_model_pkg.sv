@@ -1530,8 +1530,8 @@ package mst_model_pkg;
       foreach (q[k]) begin
         q[k].ended_edge = e;
         // carried out when it started before this edge and rst had not met it
-        if (q[k].valid_edge < 0 && q[k].start_edge >= 0 && q[k].start_edge < e && q[k].met_edge < 0) begin
-          predict(q[k], e);
+        if (q[k].start_edge >= 0 && q[k].start_edge < e && q[k].met_edge < 0) begin
+          if (q[k].valid_edge < 0) predict(q[k], e);
           q[k].carried_out = 1'b1;
         end
         if (q[k].valid_edge < 0 && q[k].start_edge >= 0 && q[k].start_edge < e) start_known = 1'b0;

@@ -244,6 +244,7 @@ task automatic port_reset_case(bit bus, bit write, port_phase_t phase, int offse
     fall = edge_count + 1;
     if (!bus) forget_engine_state();
     @(negedge clk);
+    axil.take_responses(1'b1);
     port_offer(write, addr, data, 1'b1, 1'b1);
     port_wait_taken(write, 1'b1, 1'b1, taken);
     if (taken != fall)
@@ -331,15 +332,15 @@ endtask
 
 // Read-back after a case, judged by the model, and no write that got SLVERR or was ended by
 // rst_bus before it started shows in the register
-task automatic port_read_back(bit [19:0] addr, mst_reg_access seen, bit [31:0] setup, string what);
+task automatic port_read_back(bit [19:0] addr, mst_reg_access seen, bit [31:0] setup, bit [31:0] data, string what);
   bit [31:0] value;
   bit [1:0] resp;
   axil.read(addr, value, resp);
   port_model_report({what, ", read-back"});
-  if (seen == null || !seen.write || value == setup) return;
-  if (seen.ended_edge < 0 && seen.seen_resp == MST_RESP_SLVERR && value == seen.data)
+  if (seen == null || !seen.write || value == setup || value != data) return;
+  if (seen.ended_edge < 0 && seen.seen_resp == MST_RESP_SLVERR)
     tb_error($sformatf("%s: the write answered SLVERR changed register %05h to %08h", what, addr, value));
-  if (seen.ended_edge >= 0 && !seen.carried_out && value == seen.data)
+  if (seen.ended_edge >= 0 && !seen.carried_out)
     tb_error($sformatf("%s: the write ended by rst_bus before it started changed register %05h", what, addr));
 endtask
 
@@ -357,12 +358,12 @@ task automatic port_register_cases(bit bus, string region, bit [19:0] addr, bit 
     if (bus && phases[k] == PORT_WAITING_AFTER) continue;
     axil.write(addr, setup, resp);
     port_reset_case(bus, 1'b1, phases[k], 1, addr, data, seen, reached);
-    port_read_back(addr, seen, setup, what);
+    port_read_back(addr, seen, setup, data, what);
   end
   for (int offset = 1; offset <= PORT_SWEEP_LIMIT; offset++) begin
     axil.write(addr, setup, resp);
     port_reset_case(bus, 1'b1, PORT_BOTH, offset, addr, data, seen, reached);
-    port_read_back(addr, seen, setup, what);
+    port_read_back(addr, seen, setup, data, what);
     if (!reached) break;
     if (offset == PORT_SWEEP_LIMIT) tb_error($sformatf("%s: write still unanswered %0d edges after it was taken", what, offset));
   end
@@ -373,12 +374,12 @@ task automatic port_register_cases(bit bus, string region, bit [19:0] addr, bit 
     if (bus && phases[k] == PORT_WAITING_AFTER) continue;
     axil.write(addr, setup, resp);
     port_reset_case(bus, 1'b0, phases[k], 1, addr, 32'd0, seen, reached);
-    port_read_back(addr, seen, setup, what);
+    port_read_back(addr, seen, setup, data, what);
   end
   for (int offset = 1; offset <= PORT_SWEEP_LIMIT; offset++) begin
     axil.write(addr, setup, resp);
     port_reset_case(bus, 1'b0, PORT_ADDRESS, offset, addr, 32'd0, seen, reached);
-    port_read_back(addr, seen, setup, what);
+    port_read_back(addr, seen, setup, data, what);
     if (!reached) break;
     if (offset == PORT_SWEEP_LIMIT) tb_error($sformatf("%s: read still unanswered %0d edges after it was taken", what, offset));
   end
@@ -403,7 +404,7 @@ task automatic test_regs_reset(bit bus);
   port_reset_case(bus, 1'b0, PORT_FIRST_EDGE, 1, NO_REGION, 32'd0, seen, reached);
   port_reset_case(bus, 1'b1, PORT_BOTH, 1, REG_ID, 32'h1234_5678, seen, reached);
   port_reset_case(bus, 1'b1, PORT_FIRST_EDGE, 1, REG_ID, 32'h1234_5678, seen, reached);
-  port_read_back(REG_ID, seen, ID_VALUE, "read-only ID");
+  port_read_back(REG_ID, seen, ID_VALUE, 32'h1234_5678, "read-only ID");
 
   port_model_report("end of cases");
   $display("measured: %0d cases, %0d accesses met by rst and answered, %0d responses kept across rst, %0d accesses ended by rst_bus, %0d taken on the first edge after the reset, %0d phases that the port does not have, %0d responses judged by the model, %0d of them on their edge",
