@@ -386,9 +386,10 @@ task automatic port_register_cases(bit bus, string region, bit [19:0] addr, bit 
 endtask
 
 // rst or rst_bus on every phase of reads and writes of a global, a receive and a DMA register,
-// and of accesses that get DECERR or SLVERR without a reset
+// and of accesses that get DECERR or SLVERR without a reset, then orders on two sessions
 task automatic test_regs_reset(bit bus);
   mst_reg_access seen;
+  mst_strat_beat last;
   bit reached;
   localparam bit [19:0] NO_REGION = 20'h03000;
   localparam bit [19:0] CACK_LIMIT = MST_REG_RX + 20'h000;
@@ -411,6 +412,13 @@ task automatic test_regs_reset(bit bus);
            port_cases, port_met, port_held, port_ended, port_first_edge, port_unreached, port_model.answered,
            port_model.timed);
   if (port_model.unmodeled != 0) tb_error($sformatf("%0d accesses outside the register model", port_model.unmodeled));
+
+  // the engine opens sessions and sends orders after the resets
+  setup_sessions(2, 1'b1, 32'h8300_0000, 1'b0);
+  for (int k = 0; k < 4; k++) begin
+    wait_tag_free(2'(k % 4));
+    send_order(2'(k % 4), k % 2, TMPL_BIN_BAL, last);
+  end
 endtask
 
 // MEASURED TARGETS
