@@ -491,8 +491,8 @@ passes. These collisions were worked through and found safe:
        AXI4-Lite master is idle or is reset with the block, or the register
        file answers a held access with ``SLVERR`` on the first edge after
        ``rst``.
-     - ``test-top-regs-rst-core`` (``rst`` on every phase of an access, the
-       open's hold not included)
+     - ``test-top-regs-rst-core`` (``rst`` five edges into an active open's
+       hold, and on every phase of other accesses)
    * - Software writes ``EVT_CONS`` and frees room in a full event ring, and
        a record arrives in the cycle after. The writer's full flag is
        registered, so the record is dropped and counted although the ring has

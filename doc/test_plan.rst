@@ -324,13 +324,16 @@ regs-rst-core                   ``rst`` placed on every phase of writes    acces
                                 waiting with ready low and taken in or
                                 after ``rst``, and an access offered in
                                 ``rst`` and taken on the first edge after
-                                it. A read of no region and a write of
-                                ``ID`` as well. The register port model
-                                gives every response, its data and its
-                                edge. Every accepted access must get
-                                exactly one response, and a read-back
-                                after each case must show that no access
-                                met by ``rst`` changed its register
+                                it. A read of no region, a write of
+                                ``ID`` and an active open that ``rst``
+                                meets while its ISS is hashed as well.
+                                The register port model gives every
+                                response, its data and its edge. Every
+                                accepted access must get exactly one
+                                response, and a read-back after each case
+                                must show that no access met by ``rst``
+                                changed its register. Four orders on two
+                                sessions follow
 regs-rst-bus                    the same phases with ``rst_bus`` alone,    access ended by rst_bus on each  RST
                                 with the host's master reset with the      part and each edge to its
                                 port. Every access that the port holds     response, first edge after

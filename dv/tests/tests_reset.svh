@@ -407,6 +407,13 @@ task automatic test_regs_reset(bit bus);
   port_reset_case(bus, 1'b1, PORT_FIRST_EDGE, 1, REG_ID, 32'h1234_5678, seen, reached);
   port_read_back(REG_ID, seen, ID_VALUE, 32'h1234_5678, "read-only ID");
 
+  // an active open of session 5 is held while its ISS is hashed, and rst meets it in service
+  if (!bus) begin
+    port_reset_case(bus, 1'b1, PORT_BOTH, 5, REG_CMD, {16'd0, 8'd5, 5'd0, MST_CMD_OPEN}, seen, reached);
+    if (seen == null || seen.met_edge < 0 || seen.start_edge >= seen.met_edge)
+      tb_error("the open command was not in service when rst rose");
+  end
+
   port_model_report("end of cases");
   $display("measured: %0d cases, %0d accesses met by rst and answered, %0d responses kept across rst, %0d accesses ended by rst_bus, %0d taken on the first edge after the reset, %0d phases that the port does not have, %0d responses judged by the model, %0d of them on their edge",
            port_cases, port_met, port_held, port_ended, port_first_edge, port_unreached, port_model.answered,
