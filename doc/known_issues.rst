@@ -270,9 +270,15 @@ Known limits and weaknesses
 * The specification does not say whether a ``PROTOCOL`` status is a trace
   entry. The RTL writes reject entries for them and the model leaves them out,
   so ``test-top-order-event-flood`` sends ARM beats only.
-* An AXI4-Lite access accepted before ``rst`` rises is never answered. The
-  interface asks software to assert ``rst`` only with no register access
-  outstanding.
+* The interface gives the edge of a register response for the global and
+  DMA regions, for no region and for an access that ``rst`` meets. For the
+  other regions the register port model checks the response and its data but
+  not its edge, unless ``rst`` met the access.
+* The top-level register port tests make one access at a time. A read and a
+  write open together across ``rst`` or ``rst_bus``, and the port's wait for
+  a region's answer to an access that ``rst_bus`` ended, are tested only by
+  ``test-axil_regs``. The model does not check the edges of the responses
+  after such a wait.
 
 Unmet targets
 -------------
