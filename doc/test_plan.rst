@@ -1393,3 +1393,33 @@ checks:
   was never answered, and the register port took no access after it.
   Accesses to the global and ARP regions in rst_bus and to the DMA region on
   the first edge after it were answered normally.
+
+``test-top-regs-rst-core`` and ``test-top-regs-rst-bus`` were added, and
+``test-top-dma-register-bus-reset`` was changed, for the register port rules
+across ``rst`` and ``rst_bus`` in the interface document (Register port
+across resets). The DMA register test expected ``SLVERR`` for a DMA access
+taken in or just before ``rst_bus`` and service for the other regions in
+``rst_bus``. It now expects the port to take nothing in ``rst_bus``, an
+access taken before it to end without a response, and one offered in it to
+be dropped by the master's reset and served when offered again. We ran the
+three with seed 1 on the RTL before the rule was built, and each fails:
+
+* With ``rst``, none of the 25 accesses that ``rst`` met got a response (a
+  write whose other part came after ``rst`` included), and each of the 12
+  responses that were valid when ``rst`` rose was dropped.
+  ``test-top-regs-rst-core`` counted 61 errors.
+* With ``rst_bus``, the port kept its readies high in the reset, answered
+  accesses that the master had dropped, and made writes that had not
+  started. ``test-top-regs-rst-bus`` counted 89 errors.
+* In the DMA register test, a global read offered in ``rst_bus`` was taken
+  and answered after the master had dropped it, and the port took no access
+  after that response. The run stopped after 64 register timeouts.
+
+On the RTL with the rule, all three pass (``test-top-regs-rst-core`` in
+13.5 s, with 104 of its 144 responses checked for their edge,
+``test-top-regs-rst-bus`` in 13.0 s, 64 of 106). The response edge of the
+receive region is not given by the interface, so the others are checked for
+their value only. ``make test`` on that RTL passed 230 of 233 targets. The
+three seeds of ``test-hdr_write`` failed because their testbench never
+asserted ``rst_bus``, which now resets the port's handshake. With
+``rst_bus`` asserted at power-on they pass.
