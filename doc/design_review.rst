@@ -490,8 +490,9 @@ passes. These collisions were worked through and found safe:
      - The specification states that ``rst`` is asserted only while the
        AXI4-Lite master is idle or is reset with the block, or the register
        file answers a held access with ``SLVERR`` on the first edge after
-       ``rst``.
-     - not fixed
+       ``rst``. Fixed later with the second choice, under Register port
+       across resets below.
+     - ``test-axil_regs``
    * - Software writes ``EVT_CONS`` and frees room in a full event ring, and
        a record arrives in the cycle after. The writer's full flag is
        registered, so the record is dropped and counted although the ring has
@@ -567,12 +568,14 @@ counts and the ring base alignment got the same review after it landed.
        port hung until ``rst``.
      - high
      - The DMA answers on the edge after every access, reset only by
-       ``rst``. An access that the port takes, or the DMA samples or
-       answers, while ``rst_bus`` is high gets ``SLVERR`` and reads 0, and
-       one taken by the port then never reaches the DMA. A checker assertion
-       requires the answer on the next edge.
+       ``rst``. A checker assertion requires the answer on the next edge.
+       The port first refused the DMA region while ``rst_bus`` was high.
+       Now it takes no access then, ends the open ones, and waits for the
+       DMA's answer to a request that it had already issued (Register port
+       across resets).
      - ``test-dma``, ``test-axil_regs``,
-       ``test-top-dma-register-bus-reset``
+       ``test-top-dma-register-bus-reset`` (rule of the refused region, to
+       be rewritten)
    * - A receive header write gets an error response. The entry is released
        and covered by ``RX_PROD``, but its header may not be in host memory.
      - low
@@ -588,3 +591,41 @@ counts and the ring base alignment got the same review after it landed.
        directed case of ``rst_bus`` held for one edge while answered entries
        are released and an entry waits at the read position.
      - ``test-rx_fifo``, ``test-rx_fifo-seed2``
+
+Register port across resets
+---------------------------
+
+The row below was left open by the review of the ISS changes and listed in
+the known issues. Its fix changes the register port's rules for both resets
+and has had no review of its own yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The host issues a register access and ``rst`` rises before the answer
+       (an open command held for its ISS hash, a region that has not
+       answered, or only the address of a write taken). ``rst`` reset the
+       port's handshake, so the access was never answered and the host's
+       register bus hung until the interconnect was reset. ``rst`` is a port
+       of the block, and the host cannot always hold off its accesses.
+     - high
+     - ``rst_bus`` resets the handshake with the host's master, and ``rst``
+       does not. Every access that ``rst`` meets before its response is
+       valid gets ``SLVERR`` and reads 0, on the reset edge if it had
+       started and on the edge after it starts otherwise, and reaches no
+       region after that edge. A response already valid is kept. ``rst_bus``
+       ends every open access, and the port waits for a region's answer to a
+       request it had issued. The checker asserts the readies in reset, the
+       payload held across ``rst``, ``SLVERR`` and 0 for a met access, one
+       response per access, and an answer within two edges once a met access
+       can start.
+     - ``test-axil_regs``, ``test-axil_regs-seed2``,
+       ``test-axil_regs-seed3`` (each phase of a read and of a write under
+       both resets, a read and a write open together, ``rst`` while the
+       port waits for a region after ``rst_bus``, an access on the first
+       edge after each reset, and 90 resets in mid-traffic)

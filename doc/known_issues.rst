@@ -270,9 +270,13 @@ Known limits and weaknesses
 * The specification does not say whether a ``PROTOCOL`` status is a trace
   entry. The RTL writes reject entries for them and the model leaves them out,
   so ``test-top-order-event-flood`` sends ARM beats only.
-* An AXI4-Lite access accepted before ``rst`` rises is never answered. The
-  interface asks software to assert ``rst`` only with no register access
-  outstanding.
+* The DMA still answers an access that it samples or answers while
+  ``rst_bus`` is high with ``SLVERR`` and read data 0. The register port now
+  ends every access on ``rst_bus`` and drops that answer, so the logic has
+  no effect at the ports and could be removed from the DMA.
+* The register port's rules across ``rst`` and ``rst_bus`` are checked
+  exactly only in ``test-axil_regs``, against a region model of the
+  testbench. No top-level test checks them yet.
 
 Unmet targets
 -------------

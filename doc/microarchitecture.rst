@@ -821,6 +821,23 @@ signal              dir         width  meaning
 
 A region answers every request that selects it exactly once.
 
+The AXI4-Lite side holds at most one address, one write data and one read
+address, and serves one access at a time. Its holding registers, state and
+response registers are reset by ``rst_bus``, and ``rst`` leaves them:
+
+* A part taken before an edge with ``rst`` high marks its access. A marked
+  access, or one that starts on an ``rst`` edge, is answered with
+  ``SLVERR`` on the edge after it starts and never reaches a region. An
+  access in service is answered with ``SLVERR`` on the ``rst`` edge itself,
+  because its region is reset on that edge.
+* ``rst_bus`` clears the holding registers, the marks and the response. If a
+  region has taken the request of the access in service and not answered,
+  the port goes to a drain state and starts nothing until that answer, or
+  an ``rst`` edge, arrives. The request pulse is a register, so a region
+  may take it on the first edge of ``rst_bus``.
+* The readies are the only outputs that follow ``rst`` and ``rst_bus``
+  directly.
+
 DMA write path
 --------------
 

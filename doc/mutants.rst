@@ -123,3 +123,9 @@ that of M22 to ``mst_rtx_events.v``, and the lines of M02 and M24 moved within
 unchanged, and no line of these units was lost. The five rows were run again
 on the split RTL (``dv/mutants/run.sh M02 M03 M22 M24 M25``) with the results
 in the table above.
+
+The register port's handshake is now reset by ``rst_bus`` instead of
+``rst``. The line of M27 moved with it and its text appears twice in the
+file, so the row's line number was updated to the same statement, the reset
+of ``aw_held_reg``. The row was run again alone (``dv/mutants/run.sh M27``)
+and ``test-axil_regs`` kills it.

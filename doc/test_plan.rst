@@ -1065,7 +1065,15 @@ test-axil_regs          ``LOCAL_MAC`` low words staged and committed with the hi
                         random strobes, reads of the MAC in force, a high word alone, the
                         ``ISS_KEY`` registers written under strobes, read as 0 with ``OKAY`` and
                         seen on ``cfg_iss_key``, and a monitor that lets ``cfg_local_mac``
-                        change only on the edge of a high-word write's response
+                        change only on the edge of a high-word write's response. ``rst`` and
+                        ``rst_bus`` on every phase of a read and of a write (address or data
+                        alone taken, both taken, in service at a region or due from the global
+                        region, response waiting with its ready low), to the global, command,
+                        DMA and session regions, with the response edge, answer and register
+                        outcome that Interface (Register port across resets) gives. A read and
+                        a write open together, ``rst`` while the port waits for a region after
+                        ``rst_bus``, the access of the other kind taken on the first edge after
+                        each reset, and 90 resets of either kind or both in mid-traffic
 test-hdr_write          a low MAC word written alone leaves the first words of a frame unchanged,
                         and the high-word write brings both words (or the low word in force
                         with the high word alone) from the edge that the interface gives, for
