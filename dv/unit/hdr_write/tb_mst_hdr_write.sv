@@ -11,7 +11,7 @@ module tb_mst_hdr_write;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
-  logic rst_bus = 1'b0;
+  logic rst_bus = 1'b1;
   always #1.28 clk = ~clk;
 
   int errors = 0;
@@ -555,6 +555,7 @@ module tb_mst_hdr_write;
     int global_delay;
     repeat (4) @(negedge clk);
     rst <= 1'b0;
+    rst_bus <= 1'b0;
     repeat (4) @(negedge clk);
 
     // peer on the local link, resolved by entry 2; entry 3 holds a router
