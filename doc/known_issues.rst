@@ -9,7 +9,14 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass. No test is listed at present.
+and reports it if one starts to pass.
+
+* ``test-top-dma-register-bus-reset`` checks the rule that the register port
+  replaced: it expects accesses to be taken while ``rst_bus`` is high and
+  answered ``SLVERR`` in the DMA region, and an access taken one edge before
+  ``rst_bus`` to be answered. The port now takes no access in ``rst_bus``
+  and ends the open ones without a response, so 13 checks fail. The test is
+  to be rewritten to the rules of Interface, Register port across resets.
 
 Failing under Verilator only
 ----------------------------
