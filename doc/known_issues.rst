@@ -270,6 +270,10 @@ Known limits and weaknesses
 * The specification does not say whether a ``PROTOCOL`` status is a trace
   entry. The RTL writes reject entries for them and the model leaves them out,
   so ``test-top-order-event-flood`` sends ARM beats only.
+* The DMA still answers an access that it samples or answers while
+  ``rst_bus`` is high with ``SLVERR`` and read data 0. The register port now
+  ends every access on ``rst_bus`` and drops that answer, so the logic has
+  no effect at the ports and could be removed from the DMA.
 * The interface gives the edge of a register response for the global and
   DMA regions, for no region and for an access that ``rst`` meets. For the
   other regions the register port model checks the response and its data but

@@ -11,7 +11,7 @@ module tb_mst_hdr_write;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
-  logic rst_bus = 1'b1;   // asserted with rst at power-on
+  logic rst_bus = 1'b1;
   always #1.28 clk = ~clk;
 
   int errors = 0;
