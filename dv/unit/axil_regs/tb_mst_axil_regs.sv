@@ -1455,6 +1455,8 @@ module tb_mst_axil_regs;
           endcase
         end
       join
+      // the monitor may see the last edge after the access task does
+      step();
       if (kind == 0) begin
         // every access gets its one response; one that rst met is refused
         first_part = is_write ? (aw_edges[0] < w_edges[0] ? aw_edges[0] : w_edges[0]) : ar_edges[0];
@@ -1467,7 +1469,9 @@ module tb_mst_axil_regs;
         end else begin
           if (resp !== OKAY || (!is_write && data !== (response < first_reset ? value_before :
               in_global ? global_model[LOCAL_IP[11:0]].value : region_value(addr))))
-            $error("an access around rst in mid-traffic: resp %0d data %h", resp, data);
+            $error("%s access around rst in mid-traffic: resp %0d data %h, parts on %0d to %0d, response on %0d, rst from edge %0d",
+                   is_write ? "write" : "read", resp, data, first_part, last_part, response,
+                   first_reset);
           if (is_write && in_global && response >= first_reset)
             global_model[LOCAL_IP[11:0]].value = value;
           checks++;
