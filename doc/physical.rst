@@ -151,7 +151,7 @@ block              ``149a9a6``  earlier runs            table       final layout
 =================  ===========  ======================  ==========  ============
 mst_mac_tx         34 to 72     43 to 92                32 to 97    36 to 74
 mst_mac_rx         38 to 81     39 to 81                35 to 87    37 to 81
-mst_axil_regs      46 to 93     47 to 95                42 to 100   46 to 95
+mst_axil_regs      46 to 93     47 to 95                42 to 100   46 to 94
 mst_dma            69 to 140    75 to 152               65 to 160   78 to 166
 mst_tx_sched       48 to 97     67 to 141               44 to 149   65 to 139
 mst_frame_builder  72 to 143    -                       68 to 151   76 to 159
@@ -254,7 +254,7 @@ block              cells   registers  area       slack (ps)  target
 =================  ======  =========  =========  ==========  =========================
 mst_mac_tx         1,929   239        258.4      3           ``pnr-mst_mac_tx``
 mst_mac_rx         2,196   378        311.4      21          ``pnr-mst_mac_rx``
-mst_axil_regs      3,298   774        453.4      953         ``pnr-mst_axil_regs``
+mst_axil_regs      3,316   774        455.5      1,166       ``pnr-mst_axil_regs``
 mst_dma            14,086  3,613      2,025.8    32          ``pnr-mst_dma``
 mst_tx_sched       7,960   878        935.6      33          ``pnr-mst_tx_sched``
 mst_frame_builder  12,308  2,286      1,704.3    10          ``pnr-mst_frame_builder``
@@ -335,7 +335,8 @@ The RTL of every other row is that of ``46a7216``. The transmit scheduler
 was laid out again on ``83e932c`` after its holdoff change, and the template
 store and the frame builder on the registered row port (``9be0169`` and
 ``35d4ee1``, whose store differs only in a comment). The retransmit buffer was laid
-out again on ``5d6972b`` after its free list and output changes. The RTO clamp of the
+out again on ``5d6972b`` after its free list and output changes, and the
+register front end on ``b0ae03f`` after it kept its handshake across ``rst``. The RTO clamp of the
 engine's RTT estimator changed on ``1543c49``, and the engine was laid out
 again on ``a8815d1``, whose engine RTL, constraints and layout settings are
 those of ``1543c49``.
@@ -345,7 +346,7 @@ block                    synthesized  after    setup WC  setup BC  hold WC  hold
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
 mst_mac_tx               1,929        2,349    224.3     1,261.3   24.6     16.2     0         0    within      yes      ``8f05655``
 mst_mac_rx               2,196        2,583    220.6     1,303.1   21.1     11.9     0         0    within      yes      ``8f05655``
-mst_axil_regs            3,298        5,166    715.6     806.5     36.2     18.9     0         0    within      yes      ``8f05655``
+mst_axil_regs            3,316        5,172    754.8     840.3     36.3     16.0     0         0    within      yes      ``b0ae03f``
 mst_dma                  14,086       19,842   85.9      550.3     41.3     10.5     0         0    6.5 late    yes      ``8f05655``
 mst_tx_sched             7,960        10,450   63.1      483.7     29.0     17.8     0         0    within      yes      ``83e932c``
 mst_frame_builder        12,308       19,988   39.2      470.3     20.7     14.3     0         0    8.2 late    yes      ``35d4ee1``
@@ -453,7 +454,7 @@ block              cells before  hold buffers  share   cells after  hold buffers
 =================  ============  ============  ======  ===========  ============  ======
 mst_mac_tx         2,677         556           20.8 %  2,349        228           9.7 %
 mst_mac_rx         3,289         886           26.9 %  2,583        197           7.6 %
-mst_axil_regs      5,896         1,477         25.1 %  5,166        744           14.4 %
+mst_axil_regs      5,896         1,477         25.1 %  5,172        719           13.9 %
 mst_dma            24,364        8,793         36.1 %  19,842       4,229         21.3 %
 mst_tx_sched       13,363        4,313         32.3 %  10,450       1,415         13.5 %
 mst_frame_builder  29,031        12,304        42.4 %  19,988       3,268         16.3 %
