@@ -94,10 +94,8 @@ and layout run unit by unit from one configuration and constraint file
 well. `doc/physical.rst` has the details.
 
 This is not release 1.0, and release 1.0 is not reachable without further
-work. Every feature is built and every test but one passes in the
-simulator. `test-top-dma-register-bus-reset` checks a rule of the register
-port under `rst_bus` that has since been replaced, and fails (listed). Four
-checks of a release fail. The layouts of the retransmit buffer and the
+work. Every feature is built and every test passes in the simulator, but
+four checks of a release fail. The layouts of the retransmit buffer and the
 template store miss timing at their outputs after two attempts each, because
 their port clock latency entries leave no padding that meets both corners on
 paths from inputs or registers to outputs. CI exceeds its 120-minute limit
