@@ -162,6 +162,9 @@ module mst_axil_regs_chk (
   assert property (@(posedge clk) disable iff ($sampled(rst)) !reg_req |-> sel == 8'd0);
   a_one_request :
   assert property (@(posedge clk) disable iff ($sampled(rst)) reg_req |-> outstanding == 8'd0);
+  // rst_bus leaves a request out, so an answer after it must still be owed to that region.
+  a_answer_requested :
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (ack & ~outstanding) == 8'd0);
   // The DMA is reset by rst_bus alone as well, and still answers, because a request it takes on
   // the first edge of rst_bus is drained by the port after that reset.
   a_dma_answers_next_edge :

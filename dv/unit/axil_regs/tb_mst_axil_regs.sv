@@ -710,6 +710,9 @@ module tb_mst_axil_regs;
   integer b_taken = -1;  // last edge on which the host took each kind of response
   integer r_taken = -1;
   integer region_answer_edge = -1;  // last edge on which region model 0 raised its answer
+  integer request_edges[$];  // edges on which the port raised a request to region model 0
+  integer answer_edges[$];  // edges on which region model 0 raised an answer
+  integer r_taken_bus_reset = -1;  // last edge of rst_bus on which the host took a read response
   bit b_shown = 0;
   bit r_shown = 0;
 
@@ -731,7 +734,10 @@ module tb_mst_axil_regs;
       if (rvalid[0] && rready && !rst_bus) r_taken = cycle;
       b_shown = bvalid[0] && !bready && !rst_bus;
       r_shown = rvalid[0] && !rready && !rst_bus;
+      if (rvalid[0] && rready && rst_bus) r_taken_bus_reset = cycle;
       if (|region_ack[0]) region_answer_edge = cycle - 1;
+      if (reg_req[0]) request_edges.push_back(cycle - 1);
+      if (|region_ack[0]) answer_edges.push_back(cycle - 1);
     end
   end
 
@@ -1159,6 +1165,186 @@ module tb_mst_axil_regs;
     check_config();
   endtask
 
+  // An active open waits for its hash while rst_bus is pulsed twice, and a credit return is taken
+  // after the second pulse. The port must wait for the open's answer through both pulses, so the
+  // credit return reaches the region only after it and gets its own answer.
+  task automatic bus_reset_twice_case();
+    integer t, s, first_b, first_request, first_answer, logged;
+    integer open_answer, credit_start, credit_answer;
+    integer aw_expected[$];
+    bit [31:0] open_word = 32'h0000_0301;
+    bit [31:0] credit_word = 32'h0000_0305;
+
+    phase = "two rst_bus pulses while an open waits for its hash";
+    reset_cases++;
+    target = 0;
+    step();
+    aw_edges.delete();
+    w_edges.delete();
+    ar_edges.delete();
+    first_b = b_edges.size();
+    first_request = request_edges.size();
+    first_answer = answer_edges.size();
+    logged = region_log[0].size();
+    region_hold[0] = 1;
+    awaddr  <= 20'h20000;
+    wdata   <= open_word;
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    step();
+    t = now_edge;
+    s = t + 1;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+
+    // rst_bus high on s+2 and s+5
+    to_edge(s + 1);
+    bus_resets++;
+    rst_bus <= 1'b1;
+    to_edge(s + 2);
+    rst_bus <= 1'b0;
+    to_edge(s + 4);
+    bus_resets++;
+    rst_bus <= 1'b1;
+    to_edge(s + 5);
+    rst_bus <= 1'b0;
+
+    // the credit return, both parts taken on s+6
+    wdata   <= credit_word;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    step();
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+
+    // the hash ends near s+20
+    to_edge(s + 17);
+    region_hold[0] = 0;
+    to_edge(s + 60);
+    bready <= 1'b0;
+
+    aw_expected = {t, s + 6};
+    if (aw_edges != aw_expected || w_edges != aw_expected)
+      $error("%s: parts taken on AW %p W %p, expected %p", phase, aw_edges, w_edges, aw_expected);
+    checks++;
+    if (region_log[0].size() != logged + 2 || request_edges.size() != first_request + 2 ||
+        answer_edges.size() != first_answer + 2) begin
+      $error("%s: %0d region requests on %p and %0d answers, expected 2 each", phase,
+             region_log[0].size() - logged, request_edges[first_request:$],
+             answer_edges.size() - first_answer);
+    end else begin
+      open_answer = answer_edges[first_answer];
+      credit_start = request_edges[first_request+1];
+      credit_answer = answer_edges[first_answer+1];
+      if (request_edges[first_request] != s || open_answer < s + 17)
+        $error("%s: open started on %0d and answered on %0d, expected %0d and %0d or later",
+               phase, request_edges[first_request], open_answer, s, s + 17);
+      if (credit_start != open_answer + 2)
+        $error("%s: credit return started on %0d, expected %0d, after the open's answer", phase,
+               credit_start, open_answer + 2);
+      if (region_log[0][logged+1].wdata !== credit_word)
+        $error("%s: second request carries %h", phase, region_log[0][logged+1].wdata);
+      expect_response(phase, 1'b1, first_b, credit_answer + 1, OKAY, 32'd0);
+    end
+    checks++;
+    check_config();
+  endtask
+
+  // rst_bus ends a write that a region holds, a read is taken behind it while the port waits,
+  // and rst on one edge ends the wait. The read is met by that rst, so it starts on the edge
+  // after and is refused on the next.
+  task automatic wait_ended_by_rst_case();
+    integer t, x, r, first_b, first_r, logged;
+    integer ar_expected[$];
+
+    phase = "rst ends the wait for a region with a read taken behind it";
+    reset_cases++;
+    target = 0;
+    step();
+    ar_edges.delete();
+    first_b = b_edges.size();
+    first_r = r_edges.size();
+    logged = region_log[0].size();
+    region_hold[0] = 1;
+    awaddr  <= 20'h20100;
+    wdata   <= $urandom;
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    step();
+    t = now_edge;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    x = t + 3;
+    to_edge(x - 1);
+    bus_resets++;
+    rst_bus <= 1'b1;
+    to_edge(x);
+    rst_bus <= 1'b0;
+    araddr  <= LOCAL_IP;
+    arvalid <= 1'b1;
+    rready  <= 1'b1;
+    step();
+    arvalid <= 1'b0;
+    r = x + 3;
+    to_edge(r - 1);
+    rst <= 1'b1;
+    to_edge(r);
+    rst <= 1'b0;
+    global_reset();
+    irq_model = '0;
+    region_hold[0] = 0;
+    to_edge(r + 12);
+    rready <= 1'b0;
+
+    ar_expected = {x + 1};
+    if (ar_edges != ar_expected)
+      $error("%s: read taken on %p, expected %p", phase, ar_edges, ar_expected);
+    if (b_edges.size() != first_b) $error("%s: the ended write was answered", phase);
+    if (region_log[0].size() != logged + 1)
+      $error("%s: %0d region requests, expected 1", phase, region_log[0].size() - logged);
+    expect_response(phase, 1'b0, first_r, r + 2, SLVERR, 32'd0);
+    check_read(20'h20100);
+    check_config();
+  endtask
+
+  // A global read whose response is valid with its ready high on the first edge of rst_bus is
+  // taken there, with its data.
+  task automatic taken_on_bus_reset_case();
+    integer t, first_r;
+    bit [31:0] expected = global_model[LOCAL_IP[11:0]].value;
+
+    phase = "a read response taken on the first edge of rst_bus";
+    reset_cases++;
+    target = 0;
+    step();
+    first_r = r_edges.size();
+    araddr  <= LOCAL_IP;
+    arvalid <= 1'b1;
+    rready  <= 1'b1;
+    step();
+    t = now_edge;
+    arvalid <= 1'b0;
+
+    // started on t+1, valid on t+2, taken on t+3 with rst_bus high
+    to_edge(t + 2);
+    bus_resets++;
+    rst_bus <= 1'b1;
+    to_edge(t + 3);
+    rst_bus <= 1'b0;
+    rready  <= 1'b0;
+    to_edge(t + 8);
+
+    expect_response(phase, 1'b0, first_r, t + 2, OKAY, expected);
+    if (r_taken_bus_reset != t + 3)
+      $error("%s: taken on edge %0d of rst_bus, expected %0d", phase, r_taken_bus_reset, t + 3);
+    if (rvalid[0]) $error("%s: the response is still valid after rst_bus", phase);
+    checks++;
+    check_config();
+  endtask
+
   // every phase of a read and of a write, with rst and with rst_bus
   task automatic reset_phases(input bit use_bus, input bit [19:0] addr);
     string reset_name = use_bus ? "rst_bus" : "rst";
@@ -1417,6 +1603,9 @@ module tb_mst_axil_regs;
       end
     end
     for (int length = 1; length < 4; length++) drain_reset_case(4 - length, length);
+    repeat (3) bus_reset_twice_case();
+    wait_ended_by_rst_case();
+    taken_on_bus_reset_case();
 
     // rst, rst_bus or both in mid-traffic
     phase = "resets in mid-traffic";
