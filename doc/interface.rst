@@ -66,10 +66,11 @@ port                              dir     width  meaning
 From the first edge on which ``rst`` is sampled high until it falls,
 ``s_strat_ready`` and ``m_strat_status_valid`` are low, and the transmit bus
 carries idle characters (``0x07`` in every lane with every control bit set).
-Every port accepts a transfer on the first edge after ``rst`` falls. The
-register port answers the accesses that ``rst`` meets, and its own rules
-for both resets are given under Registers (Register port across resets). An
-open command's write waits about 20 cycles for its ISS hash.
+Every port that ``rst_bus`` does not cover accepts a transfer on the first
+edge after ``rst`` falls. The register port answers the accesses that
+``rst`` meets, and its rules for both resets are given under Registers
+(Register port across resets). An open command's write waits about 20
+cycles for its ISS hash.
 
 25GMII transmit
 ---------------
@@ -222,26 +223,36 @@ exactly once.
 Register port across resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The port holds at most one write address, one write data beat and one read
+address. A part is held from the edge that takes it until the edge on which
+the host takes the response of its access, or until ``rst_bus`` ends it. On
+an edge on which neither reset is high, ``s_axil_awready`` is high when no
+write address is held, ``s_axil_wready`` when no write data is held and
+``s_axil_arready`` when no read address is held. A part of a kind can
+therefore be taken on the edge after the host takes the response that freed
+the previous one.
+
 The port serves one access at a time. A read is ready once its address has
 been taken, and a write once both its address and its data have been taken,
 in either order. The port starts a ready access on the first edge that comes
-after the edge on which its last part was taken and after the edge on which
-the host took the response of the previous access, and the access is in
-service from that edge until the host takes its response. When a read and a
-write can start on the same edge, the kind that did not go last goes first,
-and after ``rst_bus`` that is the write. A response becomes valid on the edge
-that raises ``s_axil_bvalid`` or ``s_axil_rvalid``, so the host can take it
-on the next edge at the earliest. An access to the global region, to a
-region left out at build time or to no region has its response valid on the
-edge after it starts. Other regions answer later.
+after the edge on which its last part was taken, after the edge on which the
+host took the response of the previous access, and after the edge that ends
+a wait for a region's answer (below). The access is in service from its
+start until the host takes its response. When a read and a write can start
+on the same edge, the kind that did not go last goes first, and after
+``rst_bus`` that is the write. A response becomes valid on the edge that
+raises ``s_axil_bvalid`` or ``s_axil_rvalid``, so the host can take it on
+the next edge at the earliest. An access to the global region, to a region
+left out at build time or to no region has its response valid on the edge
+after it starts, and a DMA access two edges after it starts. The other
+regions answer later, after a latency that this document does not bound.
 
-``rst_bus`` resets the handshake of the port (the taken parts, the access in
+``rst_bus`` resets the handshake of the port (the held parts, the access in
 service and the response registers), and ``rst`` does not. The global
 registers are reset by ``rst`` alone. While ``rst`` or ``rst_bus`` is high,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low. They
 follow both resets without a register, so no part of an access is taken on
-an edge on which either reset is high, and one can be taken on the first
-edge after both are low.
+an edge on which either reset is high.
 
 These rules hold for ``rst``:
 
@@ -251,10 +262,14 @@ These rules hold for ``rst``:
 * An access that meets ``rst`` is answered with ``SLVERR``. A read returns
   0. A write leaves every register at the value that ``rst`` gives it. It is
   not carried out after R, and a region that took it before R is reset on R.
+  A template payload write may have reached the payload memory before R
+  (Template window).
 * Let R be the first edge on which the access meets ``rst``. If the access
   started on an edge before R, its response becomes valid on R. Otherwise
-  it starts on edge E by the rule above, where E is R or later and may come
-  after ``rst`` falls, and its response becomes valid on edge E+1.
+  it starts on edge E by the start rule and its response becomes valid on
+  edge E+1. E is R if the port is idle on R, the edge after R if R ends a
+  wait for a region's answer, and later if a part or the previous response
+  is still outstanding, which may be after ``rst`` falls.
 * A write of which only the address or only the data was taken before R
   waits for its other part, which the port takes after ``rst`` falls, and is
   then answered as above.
@@ -265,26 +280,44 @@ These rules hold for ``rst``:
 * An access whose parts are all taken after the last edge of ``rst`` is
   served as usual.
 
-These rules hold for ``rst_bus``:
+These rules hold for ``rst_bus``, where X is the first edge of a pulse:
 
-* On an edge X on which ``rst_bus`` is high the port takes no beat on any
-  channel. It ends every access it holds without a response, whether parts
-  of it were taken, it is in service or its response is valid.
+* On an edge on which ``rst_bus`` is high the port takes no beat on any
+  channel. On X it ends every access that it holds without a response,
+  whether parts of it were taken, it is in service or its response is
+  valid. The one exception is a response whose valid and ready are both
+  high on X. The host takes it on X, and it is delivered.
   ``s_axil_bvalid`` and ``s_axil_rvalid`` are low after X until the port
-  answers an access taken after ``rst_bus`` falls. The host's master is
-  reset with the interconnect and drops the same accesses.
-* An ended access that started on an edge before the first edge of
-  ``rst_bus``, and that ``rst`` did not meet, was carried out. Its write was
-  made, and its read had any effect that a read has (a read of ``CYCLE_LO``
-  latches ``CYCLE_HI``). An ended access that had not started was not
-  carried out. A write to the DMA region is undone, because ``rst_bus``
-  resets the DMA's registers.
-* An access taken on the first edge after ``rst_bus`` falls is served as
-  usual. If a region had not answered an ended access by the first edge of
-  ``rst_bus``, the port first waits for that answer, and no access starts
-  before the edge after it. An edge on which ``rst`` is high ends that wait
-  as well.
+  answers an access taken after ``rst_bus`` falls.
+* An ended access that started on an edge before X, and that ``rst`` did
+  not meet, was carried out, with the outcome that its region gave it. A
+  write that its region accepts was made, and one that it refuses with
+  ``SLVERR`` changed only what the refusal sets (``STATUS`` bit 8 of a held
+  template). A read had any effect that a read has (a read of ``CYCLE_LO``
+  latches ``CYCLE_HI``). Such an ``ISS_KEY`` write takes effect for the
+  open commands taken after X. An ended access that had not started
+  was not carried out.
+* On X the DMA's registers return to their reset values, and what the DMA
+  did before that edge stands. The specification (Reset) gives the outcome
+  for host segments and receive entries. The DMA applies a write on the
+  edge on which it samples it, the edge after the access starts. A DMA
+  access that started on the edge before X is therefore sampled on X, is
+  answered ``SLVERR`` (DMA) and changes nothing.
+* If a region had not answered an ended access on or before X, the port
+  waits for that answer. The answer arrives on the edge that would have
+  raised the access's response. The wait is kept through every later pulse
+  of ``rst_bus`` and ends only on the edge on which the answer arrives or on
+  an edge with ``rst`` high. No access starts before the edge after the one
+  that ends the wait.
 * On an edge on which both resets are high, the rules of ``rst_bus`` apply.
+
+Because the port drops its responses on X without a handshake, ``rst_bus``
+must be high on exactly the edges on which the host's master is in reset.
+A master that leaves reset before ``rst_bus`` rises can take an old
+response as the answer to a new access, and a master that is not reset
+waits forever for a dropped response. At power-on ``rst_bus`` is asserted
+with ``rst``, and the two may fall on different edges. A part can first be
+taken on the first edge after both are low.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -549,7 +582,18 @@ offset        access      meaning
 Payload writes, invalidate and commit clear the valid bit on the edge they
 are accepted. Every write to a template that an open or queued order holds
 gets ``SLVERR`` and sets ``STATUS`` bit 8. A failed commit gets ``SLVERR`` and
-leaves the template invalid. Commit codes:
+leaves the template invalid.
+
+``rst`` invalidates every template but does not clear the payload memory,
+and a payload read returns the memory as it stands, valid or not. The
+template store writes a payload word, and a commit its FIX BodyLength
+digits, before it answers. A payload write or commit that ``rst`` meets may
+therefore have reached the memory. A later read of such a word returns
+either the word before the access or the word that the access gave it
+(under the write's strobes). Software writes the payload again before it
+commits the template after ``rst``.
+
+Commit codes:
 
 ====  ============================================================================
 code  rule broken
@@ -670,7 +714,10 @@ offset  access  meaning
 ======  ======  =====================================================================
 
 Every access to the region is answered on the edge after the DMA samples
-it, which is two edges after the access starts.
+it, which is two edges after the access starts. The DMA samples and answers
+a request on an edge with ``rst_bus`` high as well. An access that it
+samples, or whose answer arrives, on such an edge is answered ``SLVERR``
+with read data 0. Only ``rst`` resets its answer.
 
 Indices are free-running 16-bit counts, and entry i of a ring of 2^n entries
 is at index i modulo 2^n. A ring's base and size can be written only while

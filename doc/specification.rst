@@ -65,8 +65,9 @@ active high and both act on the edge.
   every session goes to CLOSED, order slots and the status FIFO are emptied,
   templates are invalid, the retransmit buffer is empty, counters and the
   trace buffer are cleared, and the register file takes its default values.
-  Memory contents are not cleared, but nothing reads a location before
-  writing it after reset. While ``rst`` is high the transmit bus carries
+  Memory contents are not cleared, and no engine reads a location before
+  writing it after reset. A host read of template payload returns the
+  memory as it stands (Interface, Template window). While ``rst`` is high the transmit bus carries
   idles and no port accepts a transfer.
 * ``rst`` alone does not reset the AXI isolation stage. If a burst is open on
   the AXI link when ``rst`` rises, the stage finishes it: write bursts are
@@ -122,15 +123,21 @@ active high and both act on the edge.
   only the data was taken waits for its other part after ``rst`` falls. A
   response that was valid before ``rst`` rose is kept and delivered.
 * ``rst_bus`` ends every access that the register port holds without a
-  response, as the host's master is reset with the interconnect. While
-  either reset is high the port takes no address or data. The interface
-  document, under Register port across resets, gives the edge of every
-  response and which ended accesses were carried out.
+  response, except a response that the host takes on its first edge. The
+  host's master must therefore be reset on the same edges as ``rst_bus``.
+  While either reset is high the port takes no address or data. The
+  interface document, under Register port across resets, gives which ended
+  accesses were carried out, and the edge of the response of a global, DMA
+  or unmapped access and of every access that a reset meets. The other
+  regions answer after a latency that depends on the unit and that the
+  interface does not bound.
 * The cycle counter is 0 while ``rst`` is high. It counts the edges since
   ``rst`` fell, so it reads n in the cycle after the n-th edge, and the
   timestamp of an edge is the count that the edge loads.
-* Every port accepts a transfer on the first edge after the reset that covers
-  it falls.
+* Every other port accepts a transfer on the first edge after the reset that
+  covers it falls. The register port takes an address or data beat on the
+  first edge after both resets are low on which it holds no part of that
+  kind.
 
 Transmit frames
 ---------------

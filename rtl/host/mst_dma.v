@@ -330,7 +330,7 @@ module mst_dma #(
   // The register port is answered on the edge after every access, also while rst_bus holds the
   // rings in reset, because the register file waits for the answer and only rst ends that wait.
   // An access sampled while rst_bus is high, or answered while it is high, gets SLVERR and reads
-  // 0. A write answered so was undone by the reset.
+  // 0. The reset returns the registers to their reset values either way.
   always @(posedge clk) begin
     if (rst) begin
       ack_reg   <= 1'b0;
