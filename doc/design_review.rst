@@ -600,8 +600,8 @@ Register port across resets
 ---------------------------
 
 The row below was left open by the review of the ISS changes and listed in
-the known issues. Its fix changes the register port's rules for both resets
-and has had no review of its own yet.
+the known issues. Its fix changes the register port's rules for both resets,
+which were then reviewed in turn (next section).
 
 .. list-table::
    :header-rows: 1
@@ -637,3 +637,135 @@ and has had no review of its own yet.
        of a read and of a write to a global, a receive and a DMA register
        under each reset at the top level, an open held for its hash under
        ``rst``, and a read-back after each case)
+
+Review of the register port rules across resets
+-----------------------------------------------
+
+The written rules of the register port across ``rst`` and ``rst_bus`` were
+reviewed from the documents alone, by a reviewer who had no part in them. We
+checked each row against the RTL as it stands. The RTL already behaved as the
+fixed rules say in every row, so every fix is a change of the text, with
+tests and one checker assertion added. Edges are named as in the interface:
+S is the start of an access, R an edge with ``rst`` high and X the first edge
+of a ``rst_bus`` pulse.
+
+These cases were worked through and held: both resets on one edge and in
+either order, ``rst`` on every phase of a read and of a write, a global
+response that would have become valid on R anyway, a read and a write held
+together under ``rst``, ``rst`` pulses back to back, a DMA access met by
+``rst`` one or two edges after its start, ``rst_bus`` over every phase, and
+the readies gated by both resets without a register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An active open is held for its hash, and ``rst_bus`` is high on S+2
+       and again on S+5. A port that works out the wait for the open's
+       answer again on S+5 starts a credit return taken on S+6 at once and
+       takes the open's answer as its own. Also, the wait was for an answer
+       not given "by" X, which could be read as before X.
+     - medium
+     - No change in the design. The port keeps the wait through every later
+       pulse of ``rst_bus`` and ends it only on the region's answer or on an
+       edge with ``rst`` high. The interface says so and counts an answer on
+       X as given. A checker assertion requires every region answer to be
+       owed to that region.
+     - ``test-axil_regs`` (two ``rst_bus`` pulses inside one open's hold,
+       three times), ``a_answer_requested`` and ``a_one_request`` in every
+       test that binds the checker
+   * - When the readies are high outside reset was not stated. "Every port
+       accepts a transfer on the first edge after ``rst`` falls" fails for
+       the register port when ``rst_bus`` falls later, or while the port
+       holds a read address whose response is waiting.
+     - medium
+     - No change in the design. The interface gives the readies rule (one
+       part of each kind held, until the host takes its response) and the
+       Ports sentence and the specification now exclude the register port,
+       which takes a part on the first edge after both resets are low on
+       which it holds no part of that kind. The two resets may fall on
+       different edges at power-on.
+     - ``test-axil_regs`` (the access of the other kind on the first edge
+       after each reset), ``test-top-regs-rst-core``,
+       ``test-top-regs-rst-bus``
+   * - A doorbell write's response waits with its ready low, and ``rst_bus``
+       ends it after the DMA has sent the segment. The interface said the
+       write "is undone", so software submits the descriptor again and the
+       payload is sent twice.
+     - medium
+     - No change in the design. On X the DMA's registers return to their
+       reset values, and what the DMA did before that edge stands, as the
+       specification says for host segments and receive entries.
+     - ``test-top-dma-register-bus-reset``,
+       ``test-top-host-descriptors-bus-reset``
+   * - ``rst_bus`` on X ends an open held for its hash, a read is taken on
+       X+1, and ``rst`` on X+3 ends the wait. The response edge of the read
+       could be read as X+4 or X+5.
+     - low
+     - No change in the design. The edge that ends the wait is one before
+       which no access starts, so the read starts on X+4 and its ``SLVERR``
+       is valid on X+5. The start rule names that edge.
+     - ``test-axil_regs`` (``rst`` ends the wait with a read taken)
+   * - A DMA read starts on S and ``rst_bus`` is high on S+1. A model whose
+       DMA ignores the request in reset gets no answer, and the port waits
+       until the next ``rst``.
+     - low
+     - No change in the design. The DMA section says that the DMA samples
+       and answers a request on an edge with ``rst_bus`` high, with
+       ``SLVERR`` and data 0, and that only ``rst`` resets its answer.
+     - ``test-axil_regs`` (the DMA region under both resets),
+       ``a_dma_answers_next_edge``, ``test-top-dma-register-bus-reset``
+   * - A read response is valid on X-1 with its ready high, so the host
+       takes it on X, while the rule said that ``rst_bus`` ends every
+       access whose response is valid.
+     - low
+     - No change in the design. A response whose valid and ready are both
+       high on X is delivered, and only the others end without one.
+     - ``test-axil_regs`` (a read response taken on the first edge of
+       ``rst_bus``)
+   * - An ended write that started before X "was made", even one that its
+       region refuses (a session configuration write in ESTABLISHED, a
+       misaligned ring base, a held template, a read-only register). An
+       ``ISS_KEY`` write ended by X has no response for the key to follow.
+     - low
+     - No change in the design. An ended access that started before X has
+       the outcome that its region gave it, so a write refused with
+       ``SLVERR`` changes only what the refusal sets. A DMA access that
+       started on X-1 is sampled on X and changes nothing. An ended key
+       write takes effect for the open commands taken after X.
+     - ``test-axil_regs`` and ``test-top-regs-rst-bus`` (global and region
+       writes ended after their start, read back). Refused writes ended by
+       ``rst_bus`` are not tested
+   * - A template payload write is met by ``rst`` after the template store
+       wrote its memory and before it answered. The host gets ``SLVERR``,
+       and what a later read of the word returns was not stated.
+     - low
+     - No change in the design, because the store writes the row before it
+       answers and holding the write back would change the template store.
+       The interface (Template window) says that a met payload write or
+       commit may have reached the memory, and that a read returns the word
+       before it or the word it wrote. The specification's "nothing reads a
+       location before writing it" now covers the engines only.
+     - not tested, listed in the known issues
+   * - The specification said that the interface gives the edge of every
+       register response, but the session, command, template, counter,
+       trace, ARP and receive regions have no stated latency, so a slow
+       answer cannot be told from a hang.
+     - low
+     - No change in the design. The interface's own figures bound only the
+       global, unmapped and DMA accesses and the accesses that a reset
+       meets, so the specification's claim is reduced to those cases.
+     - listed in the known issues
+   * - The master is reset two edges before ``rst_bus`` rises and issues a
+       read that takes an older read's data, or ``rst_bus`` rises while the
+       master is not reset and the master waits for a dropped response.
+     - low
+     - No change in the design. The interface states the integration rule:
+       ``rst_bus`` is high on exactly the edges on which the host's master
+       is in reset.
+     - not tested, a rule for the integrator. Every testbench master
+       follows it

@@ -272,17 +272,30 @@ Known limits and weaknesses
   so ``test-top-order-event-flood`` sends ARM beats only.
 * The DMA still answers an access that it samples or answers while
   ``rst_bus`` is high with ``SLVERR`` and read data 0. The register port now
-  ends every access on ``rst_bus`` and drops that answer, so the logic has
-  no effect at the ports and could be removed from the DMA.
+  ends every access on ``rst_bus`` and drops that answer, so only the answer
+  itself, which ends the port's wait, has an effect at the ports.
 * The interface gives the edge of a register response for the global and
-  DMA regions, for no region and for an access that ``rst`` meets. For the
-  other regions the register port model checks the response and its data but
-  not its edge, unless ``rst`` met the access.
+  DMA regions, for no region and for an access that a reset meets. It gives
+  no latency bound for the other regions, so a slow answer there cannot be
+  told from a hang except by a test's watchdog. For those regions the
+  register port model checks the response and its data but not its edge,
+  unless ``rst`` met the access.
 * The top-level register port tests make one access at a time. A read and a
   write open together across ``rst`` or ``rst_bus``, and the port's wait for
-  a region's answer to an access that ``rst_bus`` ended, are tested only by
-  ``test-axil_regs``. The model does not check the edges of the responses
-  after such a wait.
+  a region's answer to an access that ``rst_bus`` ended (with two pulses of
+  ``rst_bus`` in one wait, and ``rst`` ending a wait with a read taken), are
+  tested only by ``test-axil_regs`` against region models. The model does
+  not check the edges of the responses after such a wait.
+* No test reads back a template payload word after a payload write or
+  commit that ``rst`` met. The interface (Template window) allows the word
+  before the access or the word that it wrote, from the order in which the
+  template store writes and answers.
+* No test ends with ``rst_bus`` a write that its region refuses (a session
+  configuration write outside CLOSED, a held template), so the rule that
+  such a write changes only what its refusal sets is not tested.
+* The rule that ``rst_bus`` is high on exactly the edges on which the host's
+  master is in reset is one for the integrator. The testbench masters follow
+  it, and no test breaks it.
 
 Unmet targets
 -------------

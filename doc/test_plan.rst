@@ -1125,7 +1125,13 @@ test-axil_regs          ``LOCAL_MAC`` low words staged and committed with the hi
                         outcome that Interface (Register port across resets) gives. A read and
                         a write open together, ``rst`` while the port waits for a region after
                         ``rst_bus``, the access of the other kind taken on the first edge after
-                        each reset, and 90 resets of either kind or both in mid-traffic
+                        each reset, and 90 resets of either kind or both in mid-traffic. Two
+                        ``rst_bus`` pulses inside one open's hold, with a credit return that
+                        must reach the region on the second edge after the open's answer and
+                        get its own answer, ``rst`` ending that wait with a read taken (refused
+                        on the second edge after ``rst``), and a read response taken on the
+                        first edge of ``rst_bus``. The checker requires every region answer to
+                        be owed to that region
 test-hdr_write          a low MAC word written alone leaves the first words of a frame unchanged,
                         and the high-word write brings both words (or the low word in force
                         with the high word alone) from the edge that the interface gives, for
