@@ -38,6 +38,4 @@ export HOLD_SLACK_MARGIN ?= 10
 # HOOKS
 export PRE_CTS_TCL     = $(dir $(DESIGN_CONFIG))reset_delays.tcl
 export POST_CTS_TCL    = $(dir $(DESIGN_CONFIG))hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL  = $(dir $(DESIGN_CONFIG))output_margin.tcl
-export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))output_margin_end.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

@@ -11,9 +11,6 @@ build = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
 columns = ["block", "cells", "hold bufs", "hold %", "macros", "die um2", "setup WC", "setup BC",
            "hold WC", "hold BC", "unrouted", "drc", "lat early", "lat late", "port early", "port late"]
 
-# The port clock's latency as the layout's final constraints hold it
-PORT_LATENCY = re.compile(r"set_clock_latency -source -(early|late) (\S+) \[get_clocks \{?clk_port\}?\]")
-
 
 def print_row(values):
     print("  ".join(f"{value:>20}" if index == 0 else f"{value:>9}" for index, value in enumerate(values)))
@@ -32,7 +29,6 @@ for block_dir in block_dirs:
     report = base / "logs" / "asap7" / block / "base" / "6_report.json"
     signoff = base / "reports" / "asap7" / block / "base" / "signoff.txt"
     netlist = base / "results" / "asap7" / block / "base" / "6_final.v"
-    constraints = base / "results" / "asap7" / block / "base" / "6_final.sdc"
     if not report.is_file() or not signoff.is_file() or not netlist.is_file():
         print(f"{label:>20}  no finished layout")
         status = 1
@@ -54,10 +50,7 @@ for block_dir in block_dirs:
     row += [str(int(figures["unrouted"])), str(int(figures["drc"]))]
 
     # Layouts made before signoff.tcl measured the clock latency have no such lines.
-    for key in ["latency_early", "latency_late"]:
+    for key in ["latency_early", "latency_late", "port_latency_early", "port_latency_late"]:
         row.append(f"{figures[key]:.1f}" if key in figures else "-")
-    port_latency = dict(PORT_LATENCY.findall(constraints.read_text())) if constraints.is_file() else {}
-    for key in ["early", "late"]:
-        row.append(f"{float(port_latency[key]):.1f}" if key in port_latency else "-")
     print_row(row)
 sys.exit(status)

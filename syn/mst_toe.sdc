@@ -2,28 +2,31 @@ set clock_period 2560
 set port_delay_max [expr {0.30 * $clock_period}]
 set port_delay_min 20
 
-# Clock latency at the registers per unit, in ps: the earliest at BC and the latest at WC
-# Each pair spans the trees measured on two layouts of the unit, as the physical design note gives,
-# with 5 % more on either side, because clock tree synthesis moves the tree with this latency. A design
-# without an entry (the whole block) keeps its ports at the ideal edge of the port clock.
-set register_latency {
-  mst_mac_tx         {32 97}
-  mst_mac_rx         {35 87}
-  mst_axil_regs      {42 100}
-  mst_dma            {65 160}
-  mst_tx_sched       {44 149}
-  mst_frame_builder  {68 151}
-  mst_tcp_engine     {121 389}
-  mst_session_table  {117 280}
-  mst_timers         {30 77}
-  mst_order_ctrl     {57 149}
-  mst_rx_fifo        {116 285}
-  mst_patcher        {76 196}
-  mst_seq_acct       {102 237}
-  mst_rx_parser      {95 245}
-  mst_tmpl_store     {225 695}
-  mst_instr          {112 388}
-  mst_rtx_buf        {289 642}
+# Reference registers
+# In the block a unit's inputs are launched and its outputs captured by registers on the same
+# clock tree as its own, so a unit times its ports from the clock at one of its own registers,
+# at the corner being checked. Each is bit 0 of a register that drives an output of the unit
+# directly (the sequence table of mst_seq_acct, which has none), is kept in every build and
+# has no clock gate or special load, so its clock pin is a plain leaf of the unit's tree.
+# A design without an entry (the whole block) keeps its ports at the ideal edge of clk_port.
+set reference_register {
+  mst_mac_tx         {tx_data_reg[0]}
+  mst_mac_rx         {out_data_reg[0]}
+  mst_axil_regs      {rdata_reg[0]}
+  mst_dma            {u_h2c.len_reg[0]}
+  mst_tx_sched       {prep_session_reg[0]}
+  mst_frame_builder  {out_tcp_sum_reg[0]}
+  mst_tcp_engine     {u_results.eng_rsp_seq[0]}
+  mst_session_table  {stb_peer_ip[0]}
+  mst_timers         {tmr_now[0]}
+  mst_order_ctrl     {u_report.u_status.out_data_reg[0]}
+  mst_rx_fifo        {out_data_reg[0]}
+  mst_patcher        {payload_sum_reg[0]}
+  mst_seq_acct       {snd_nxt_reg[0][0]}
+  mst_rx_parser      {u_verdict.v_ack_reg[0]}
+  mst_tmpl_store     {bld_row_reg[0]}
+  mst_instr          {rec_out_reg[0]}
+  mst_rtx_buf        {u_lookup.rtb_seg_seq[0]}
 }
 
 # Design name
@@ -34,21 +37,20 @@ if {![catch {get_name $design} name]} {
 }
 
 create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk_port -period $clock_period
 
 # Port clock
-# The unit ports are timed against a virtual clock, because in the block they are driven and
-# read by registers on the same clock tree. Its source latency spans the unit's own tree, and
-# one constraint file serves both corners, so each check takes the end that is safe at both:
-# inputs launch late (WC) for setup and early (BC) for hold, outputs capture early for setup
-# and late for hold. A network latency would be lost once the clocks are propagated.
-create_clock -name clk_port -period $clock_period
-if {[dict exists $register_latency $design]} {
-  lassign [dict get $register_latency $design] latency_early latency_late
-  set_clock_latency -source -early $latency_early [get_clocks clk_port]
-  set_clock_latency -source -late $latency_late [get_clocks clk_port]
-
-  # Until the tree is built, the registers are timed as if it reached them at its latest.
-  set_clock_latency $latency_late [get_clocks clk]
+# Synthesis keeps its clocks ideal and does not take -reference_pin, so it gets the same delays
+# on clk_port, whose edge it places at the registers. The layout reads the reference pin, which
+# fails the run if the register is missing.
+set port_clock [list -clock clk_port]
+if {[dict exists $reference_register $design] && [llength [info commands ::ord::get_db_block]] > 0} {
+  set reference_pattern [string map {[ \\[ ] \\]} [dict get $reference_register $design]]
+  set reference [get_pins -quiet "$reference_pattern*/CLK"]
+  if {[llength $reference] != 1} {
+    error "reference register [dict get $reference_register $design] of $design not found"
+  }
+  set port_clock [list -clock clk -reference_pin $reference]
 }
 
 # Uncertainty
@@ -61,8 +63,8 @@ set_clock_uncertainty -hold 20 [get_clocks {clk clk_port}]
 # The reset inputs get their delays from reset_delays.tcl once placement has buffered their nets.
 set reset_ports [get_ports -quiet {rst rst_bus}]
 set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_ports]
-set_input_delay -clock clk_port -max $port_delay_max $data_inputs
-set_input_delay -clock clk_port -min $port_delay_min $data_inputs
-set_output_delay -clock clk_port -max $port_delay_max [all_outputs]
-set_output_delay -clock clk_port -min $port_delay_min [all_outputs]
+set_input_delay {*}$port_clock -max $port_delay_max $data_inputs
+set_input_delay {*}$port_clock -min $port_delay_min $data_inputs
+set_output_delay {*}$port_clock -max $port_delay_max [all_outputs]
+set_output_delay {*}$port_clock -min $port_delay_min [all_outputs]
 set_load 2 [all_outputs]

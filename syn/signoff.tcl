@@ -36,7 +36,7 @@ close $drc_report
 puts $signoff "drc $drc_count"
 
 # Clock latency at the registers
-# The earliest arrival is taken at BC and the latest at WC, as the port clock of mst_toe.sdc uses them.
+# The earliest arrival is taken at BC and the latest at WC.
 set latency_early ""
 set latency_late ""
 foreach pin [get_pins -hierarchical -filter "is_clock" *] {
@@ -55,19 +55,38 @@ foreach pin [get_pins -hierarchical -filter "is_clock" *] {
 puts $signoff "latency_early $latency_early"
 puts $signoff "latency_late $latency_late"
 
-# Port clock latency
-# The check requires the tree above to lie within the latency that the ports were timed against.
+# Port clock
+# A unit times every port from the clock at its reference register, and the whole block from the
+# ideal edge of clk_port. The check requires every port delay of a unit to name the reference.
+set port_delays 0
+set referenced_delays 0
+set reference ""
 set constraints [open $::env(RESULTS_DIR)/6_1_fill.sdc]
 foreach line [split [read $constraints] "\n"] {
-  if {[regexp {set_clock_latency -source -(early|late) (\S+) \[get_clocks \{?clk_port\}?\]} $line -> edge value]} {
-    puts $signoff "port_latency_$edge $value"
+  if {![regexp {^set_(input|output)_delay } $line]} {
+    continue
+  }
+  incr port_delays
+  if {[regexp {\-reference_pin \[get_pins \{(\S+)\}\]} $line -> pin]} {
+    incr referenced_delays
+    set reference $pin
   }
 }
 close $constraints
+puts $signoff "port_delays $port_delays"
+puts $signoff "port_delays_referenced $referenced_delays"
+if {$reference eq ""} {
+  puts $signoff "port_latency_early 0"
+  puts $signoff "port_latency_late 0"
+} else {
+  set reference_pin [get_pins $reference]
+  puts $signoff "port_latency_early [get_property $reference_pin arrival_min_rise]"
+  puts $signoff "port_latency_late [get_property $reference_pin arrival_max_rise]"
+}
 close $signoff
 
 # Port paths
-# These show the latency of the port clock as the final timing applies it.
+# These show the clock at the reference register as the final timing applies it.
 set port_paths $::env(REPORTS_DIR)/6_port_paths.rpt
 foreach corner $::env(CORNERS) {
   report_checks -path_delay min -from [all_inputs -no_clocks] -format full_clock -corner $corner >> $port_paths

@@ -80,17 +80,13 @@ pnr-signoff-nospec-%:
 pnr-signoff-%:
 	$(call pnr_signoff,$*,$(PNR_DIR)/$*)
 
-# $(call pnr_check,SIGNOFF): no negative slack at any corner, every net routed, no router violation, and a
-# port clock latency that leaves every check met as if it equalled the unit's own tree. A late value below
-# the tree's latest arrival at WC makes input setup and output hold at WC optimistic by the difference,
-# and an early value above the earliest arrival at BC makes input hold and output setup at BC optimistic.
-pnr_check = cat $(1) && awk '/_slack/ {count++; slack[$$1 "_" $$2] = $$3; if ($$3 < 0) bad = 1} \
-	/^unrouted|^drc/ {count++; if ($$2 > 0) bad = 1} /^latency_|^port_latency_/ {count++; value[$$1] = $$2} \
-	END {late = value["latency_late"] - value["port_latency_late"]; \
-	early = value["port_latency_early"] - value["latency_early"]; \
-	if (late > slack["setup_slack_WC"] || late > slack["hold_slack_WC"]) bad = 1; \
-	if (early > slack["setup_slack_BC"] || early > slack["hold_slack_BC"]) bad = 1; \
-	exit bad || count != 10}' $(1)
+# $(call pnr_check,SIGNOFF): no negative slack at any corner, every net routed, no router violation, port
+# delays present and either all or none from a reference register, and every figure reported
+pnr_check = cat $(1) && awk '/_slack/ {count++; if ($$3 < 0) bad = 1} /^unrouted|^drc/ {count++; if ($$2 > 0) bad = 1} \
+	/^port_delays/ {count++; value[$$1] = $$2} /^latency_|^port_latency_/ {count++} \
+	END {if (value["port_delays"] == 0) bad = 1; \
+	if (value["port_delays_referenced"] != 0 && value["port_delays_referenced"] != value["port_delays"]) bad = 1; \
+	exit bad || count != 12}' $(1)
 
 # EQUIVALENCE
 equiv: $(addprefix equiv-,$(EQUIV_BLOCKS))
