@@ -274,6 +274,16 @@ Known limits and weaknesses
   interface asks software to assert ``rst`` only with no register access
   outstanding.
 
+* Synthesis does not take ``-reference_pin``, so the constraint file gives
+  it the unit port delays on a virtual clock and gives the reference pin to
+  the router alone, telling the two apart by the router's design database.
+  A constraint line that synthesis cannot run is only a warning there, and
+  ``make synth`` does not fail on it. No run of ``pnr-<unit>`` on
+  ``064ac1f`` logged one.
+* ``syn/signoff.tcl`` records the earliest register clock arrival at BC and
+  the latest at WC, not the spread of each corner, so the physical design
+  note cannot show where each reference register lies within one corner.
+
 Unmet targets
 -------------
 
@@ -296,25 +306,6 @@ Unmet targets
   of the 8-core run. The coverage tests start only once every model has
   started to compile, and the longest test is not started first.
 
-* Layout with the virtual port clock (``pnr-<unit>``, physical design
-  note): the retransmit buffer misses hold at BC by 176.2 ps and setup at WC
-  by 25.7 ps on ``5d6972b``, its third run, at outputs only. Every path into
-  a register meets both. The misses are on paths from inputs to outputs that
-  the interface requires (``rst`` to every output that it gates, ``rst_bus``
-  to the DMA readies, ``ord_rsv_count`` to ``rtb_rsv_ok`` and
-  ``sch_host_session`` to ``rtb_host_head_len``). Under the unit's port clock
-  entry such a path needs 333 ps at BC and may take 621 ps at WC, which no
-  padding meets, so registered outputs cannot close them. They need a
-  narrower entry or an interface change.
-* The template store misses hold at BC by 31.5 ps at ``tpl_rd_data``
-  (``pnr-mst_tmpl_store`` on ``9be0169``), with its row port now driven by a
-  register. Its metadata outputs miss by up to 20.3 ps and the registered
-  ``template_reg_rdata`` by up to 16.6 ps. Every output needs about 400 ps
-  of hold buffers at BC to meet the 695 ps late value of the store's port
-  clock latency entry, whose tree now ends at 486 ps at WC, and the extracted
-  layout finds those chains faster than repair estimated. The two earlier
-  runs, with the row port driven by the macros, missed by 35.3 and 26.6 ps.
-
 Unrun checks
 ------------
 
@@ -335,6 +326,9 @@ Unrun checks
   VLAN drop, the challenge ACK limit and the return to LISTEN on a few
   segments each, with no random traffic. Only ``rst`` with resets queued is
   tried, not ``rst`` in the middle of a reset frame.
+* The AXI4-Lite registers were laid out (``pnr-mst_axil_regs`` on
+  ``064ac1f``) on the RTL before their register port change, and need a
+  layout on the new RTL.
 * Formal proofs: order control's owed-count, final-beat latency and tracked-id
   properties are bounded at depth 13, with an argument for the bound in the
   formal note.

@@ -55,128 +55,123 @@ Constraints
 -----------
 
 One constraint file, ``syn/mst_toe.sdc``, serves synthesis and layout. In
-the block, a unit's inputs are driven and its outputs are read by registers
-on the same clock tree as its own. The unit ports are therefore timed
-against a virtual clock (``clk_port``) of the same period, whose source
-latency is the latency of the unit's clock tree at its registers. The
-values come from a table in the constraint file, keyed by the design name.
-A design without an entry (the whole block) keeps its ports at the ideal
-edge of ``clk_port``.
+the block, a unit's inputs are launched and its outputs are captured by
+registers on the same clock tree as its own. The layout therefore times
+the ports of each unit from the clock at one of the unit's own registers,
+its reference register, given as the ``-reference_pin`` of every input and
+output delay. The timing engine takes the clock's arrival at that pin at
+the corner being checked, so a WC check times the ports against the WC
+tree and a BC check against the BC tree. The whole block has no reference
+register and keeps its ports at the ideal edge of a virtual clock
+(``clk_port``).
 
-=========================  ==============================  ==============================
+=========================  ==============================  ===========================
 item                       value                           applies to
-=========================  ==============================  ==============================
+=========================  ==============================  ===========================
 clock period               2560 ps                         ``clk`` and ``clk_port``
 clock uncertainty, setup   50 ps                           both clocks
 clock uncertainty, hold    20 ps                           both clocks
-port clock latency, early  the unit's earliest register    inputs at hold, outputs at
-                           latency at BC                   setup
-port clock latency, late   the unit's latest register      inputs at setup, outputs at
-                           latency at WC                   hold
-input delay, maximum       768 ps after ``clk_port``       every input but the clock
-input delay, minimum       20 ps after ``clk_port``        every input but the clock
-output delay, maximum      768 ps before ``clk_port``      every output
+port clock, unit           ``clk`` at the clock pin of     every port
+                           the reference register
+port clock, whole block    ``clk_port``, ideal             every port
+input delay, maximum       768 ps after the port clock     every input but the clock
+input delay, minimum       20 ps after the port clock      every input but the clock
+output delay, maximum      768 ps before the port clock    every output
 output delay, minimum      20 ps                           every output
 output load                2 fF                            every output
-=========================  ==============================  ==============================
+=========================  ==============================  ===========================
 
-The port delays are the same as before, but they now count from an edge
-that reaches the ports as late as the tree reaches the registers. Before,
-the ports were timed against ``clk`` itself, whose edge is ideal at a port
-while the propagated clock reached the registers 70 to 660 ps later at WC.
-Every input with a short path then needed hold buffers for the whole
-insertion delay, and the retransmit buffer held 85,541 hold buffers in
-156,908 cells. Hold also carried the full 50 ps of setup uncertainty. A
-hold check compares two arrivals of the same edge, so the period jitter
-that most of the setup margin stands for does not enter it, and hold now
-has 20 ps of its own.
+Hold carries 20 ps of uncertainty, not the 50 ps of setup. A hold check
+compares two arrivals of the same edge, so the period jitter that most of
+the setup margin stands for does not enter it.
 
-A constraint file has no values per corner. The ``-early`` and ``-late``
-values of a source latency choose between the launch and the capture of a
-check, and the tree is about twice as fast at BC as at WC. Each check
-therefore takes the value that is safe at both corners:
+Why a reference register
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-======  ===================================  ===================================
-check   inputs (``clk_port`` launches)       outputs (``clk_port`` captures)
-======  ===================================  ===================================
-setup   late, exact at WC, late at BC        early, exact at BC, early at WC
-hold    early, exact at BC, early at WC      late, exact at WC, late at BC
-======  ===================================  ===================================
+The previous constraints timed the unit ports against ``clk_port`` with a
+source latency from a table (the latency table), an early and a late value
+for each unit that spanned its tree from the earliest register at BC to the
+latest at WC. A constraint file has no values per corner, so each check
+took the end that was safe at both corners. A hold check at BC then captured the outputs at the WC latency,
+and a setup check at WC launched the inputs at it against an early capture.
+A path from an input to an output of the retransmit buffer had to take at
+least 333 ps at BC and at most 621 ps at WC. The cells are about twice as
+slow at WC, so no padding met both, and the buffer and the template store
+missed on paths to their outputs.
 
-Where a value is not exact, the check is pessimistic by the difference
-between the two latencies. This costs setup slack only at BC, where there
-is plenty, but it costs hold buffers on inputs at WC and on outputs at BC.
-Before the tree is built, ``clk`` has an ideal network latency equal to the
-late value, so that synthesis and placement see the input budget that setup
-at WC will have. That latency is dropped once the flow propagates the
-clock. The latency of ``clk_port`` is a source latency, because a network
-latency on a virtual clock would be dropped there too. The reports
-``4_port_paths.rpt`` (after clock tree synthesis and hold repair) and
-``6_port_paths.rpt`` (final, extracted) in the layout's report folder show
-it on the input and output paths with the least hold slack at each corner.
+With the reference pin, the launch of an input and the capture of an
+output sit at the same arrival in any one check. An input to output path
+then needs no delay at BC and may take 974 ps at WC (the period less both
+port delays and the setup uncertainty). Paths between a port and a
+register need padding only for the skew between that register and the
+reference.
 
-The reset inputs (``rst``, ``rst_bus``) get the same delays, but only from
-clock tree synthesis on (``syn/reset_delays.tcl``). Before placement a
-reset net is unbuffered and drives every register, so timing it there would
-show a miss that buffering removes, and synthesis would spend area on it.
+Each reference register is bit 0 of a register that drives an output of
+the unit directly, and that every build of the unit keeps. The sequence
+accounting has no such register, because its outputs are read from its
+session tables through logic, so its reference is bit 0 of the first
+session's SND.NXT. Clock tree synthesis balances every register of a unit
+to one target, and such a register has no clock gate or special load, so
+its arrival stands for the unit's registers as well as any single register
+can. The registers and
+their arrivals in the layouts of the results table are given below. The
+tree columns give the earliest arrival at any register at BC and the
+latest at WC, and the reference columns the arrival at the reference
+register at the same corner.
 
-Port clock latency
-~~~~~~~~~~~~~~~~~~
+=======================  =======================================  ========  =========  ========  =========
+block                    reference register                       tree BC   reference  tree WC   reference
+=======================  =======================================  ========  =========  ========  =========
+mst_mac_tx               ``tx_data_reg[0]``                       36        37         75        73
+mst_mac_rx               ``out_data_reg[0]``                      38        39         81        78
+mst_axil_regs            ``rdata_reg[0]``                         45        46         94        90
+mst_dma                  ``u_h2c.len_reg[0]``                     73        76         148       145
+mst_tx_sched             ``prep_session_reg[0]``                  50        53         101       98
+mst_frame_builder        ``out_tcp_sum_reg[0]``                   70        72         137       133
+mst_tcp_engine           ``u_results.eng_rsp_seq[0]``             138       145        281       271
+mst_session_table        ``stb_peer_ip[0]``                       118       122        243       231
+mst_timers               ``tmr_now[0]``                           32        34         72        71
+mst_order_ctrl           ``u_report.u_status.out_data_reg[0]``    58        60         116       111
+mst_rx_fifo              ``out_data_reg[0]``                      131       132        251       242
+mst_patcher              ``payload_sum_reg[0]``                   80        83         159       154
+mst_seq_acct             ``snd_nxt_reg[0][0]``                    109       117        225       220
+mst_rx_parser            ``u_verdict.v_ack_reg[0]``               108       113        210       206
+mst_tmpl_store           ``bld_row_reg[0]``                       331       356        643       640
+mst_instr                ``rec_out_reg[0]``                       174       178        348       337
+mst_rtx_buf              ``u_lookup.rtb_seg_seq[0]``              302       320        610       565
+mst_order_ctrl (nospec)  ``u_report.u_status.out_data_reg[0]``    63        68         125       123
+mst_patcher (nospec)     ``payload_sum_reg[0]``                   81        85         161       156
+=======================  =======================================  ========  =========  ========  =========
 
-The latency of a unit's tree is measured as ``syn/signoff.tcl`` measures it
-on every layout: the earliest clock arrival at a register at BC
-(``latency_early`` in ``signoff.txt``) and the latest at WC
-(``latency_late``). Macro clock pins are left out, because the registers of
-the neighbouring units are flip-flops.
+The arrivals are in picoseconds, from the extracted final layouts of
+``pnr-<block>`` (``pnr-nospec-<block>``) on ``064ac1f``. Every reference
+lies within 25 ps of the earliest arrival at BC (the template store) and
+within 45 ps of the latest at WC (the retransmit buffer). ``signoff.txt``
+does not give the latest arrival at BC or the earliest at WC, so the table
+does not show where the reference lies within the spread of one corner.
 
-Clock tree synthesis lets the tree wait for a port clock that has a latency,
-so a unit's tree moves with its table entry. Earlier runs with the port
-clock, which used the trees of the layouts that ``make pnr-<unit>`` made on
-``149a9a6``, built trees up to 45 ps later at WC (the transmit scheduler)
-and up to 125 ps earlier (the instrumentation). Each entry therefore spans
-the tree on ``149a9a6`` and the tree of an earlier run with the port clock,
-widened by 5 % on either side and rounded outwards. The TCP engine's entry
-also spans the tree of its second run. The frame builder and the retransmit
-buffer had no run with the port clock before their final one, so theirs span
-the tree on ``149a9a6`` alone. The figures are in picoseconds, earliest at
-BC to latest at WC, all from ``pnr-<unit>``. The earlier runs were made on
-``38abfe1`` (the MAC units, the AXI4-Lite registers, the transmit scheduler,
-the timers, order control and the receive parser), ``9572c69`` (the DMA, the
-TCP engine, the session table and the RX FIFO), ``16e2e49`` (the patcher and
-the sequence accounting) and ``62a79c8`` (the template store and the
-instrumentation), and the TCP engine's second on ``c34c07f``.
+Synthesis keeps its clocks ideal and does not take ``-reference_pin``. It
+warns and counts the delay from the source of ``clk`` instead, so the
+inputs would gain its estimate of the tree depth and the outputs lose it.
+The constraint file therefore gives synthesis the same delays on
+``clk_port``, whose edge synthesis places at the registers. With ideal
+clocks this is what the reference pin amounts to. The file tells the two
+readers apart by the router's design database, and the router stops at the
+first stage if the reference register is missing. No synthesis run of the
+tables below logged a constraint warning.
 
-=================  ===========  ======================  ==========  ============
-block              ``149a9a6``  earlier runs            table       final layout
-=================  ===========  ======================  ==========  ============
-mst_mac_tx         34 to 72     43 to 92                32 to 97    36 to 74
-mst_mac_rx         38 to 81     39 to 81                35 to 87    37 to 81
-mst_axil_regs      46 to 93     47 to 95                42 to 100   46 to 95
-mst_dma            69 to 140    75 to 152               65 to 160   78 to 166
-mst_tx_sched       48 to 97     67 to 141               44 to 149   65 to 139
-mst_frame_builder  72 to 143    -                       68 to 151   76 to 159
-mst_tcp_engine     187 to 370   176 to 350, 128 to 260  121 to 389  130 to 254
-mst_session_table  133 to 266   123 to 249              117 to 280  130 to 248
-mst_timers         33 to 73     33 to 73                30 to 77    41 to 87
-mst_order_ctrl     61 to 121    70 to 141               57 to 149   75 to 158
-mst_rx_fifo        139 to 270   123 to 240              116 to 285  127 to 247
-mst_patcher        81 to 161    94 to 186               76 to 196   98 to 201
-mst_seq_acct       108 to 218   114 to 226              102 to 237  108 to 223
-mst_rx_parser      101 to 205   118 to 232              95 to 245   103 to 212
-mst_tmpl_store     344 to 661   238 to 494              225 to 695  254 to 486
-mst_instr          182 to 369   118 to 244              112 to 388  167 to 324
-mst_rtx_buf        304 to 611   -                       289 to 642  195 to 387
-=================  ===========  ======================  ==========  ============
-
-The check of a layout compares its own tree with the latency it was timed
-against. Where the tree ends later at WC than the late value, input setup
-and output hold at WC are optimistic by the difference, and where it starts
-earlier at BC than the early value, input hold and output setup at BC are
-optimistic. A layout passes only if the slack of those checks covers the
-difference. The tree moved again in the final runs, mostly later at WC,
-because the wider entries raised the latency that it waits for. The
-retransmit buffer's tree on ``5d6972b`` came out earlier instead, 94 ps
-before the early value at BC.
+Before the tree is built, the clocks are ideal in the router as well, and
+the reference register is clocked at the edge like every other register.
+The reset inputs (``rst``, ``rst_bus``) get the same delays as the data
+inputs, but only from clock tree synthesis on (``syn/reset_delays.tcl``),
+which reads the clock and the reference pin back from the constraints in
+force. Before placement a reset net is unbuffered and drives every
+register, so timing it there would show a miss that buffering removes, and
+synthesis would spend area on it. The reports ``4_port_paths.rpt`` (after
+clock tree synthesis and hold repair) and ``6_port_paths.rpt`` (final,
+extracted) in the layout's report folder show the arrival at the
+reference register on the input and output paths with the least hold
+slack at each corner.
 
 Layout settings
 ---------------
@@ -197,22 +192,18 @@ placed by the flow's macro placer in every unit.
 Hold repair aims at 10 ps of hold slack (``HOLD_SLACK_MARGIN``). The flow's
 own repair stops at a buffer budget of 20 % of the cells, so a second hold
 pass after clock tree synthesis (``syn/hold_repair.tcl``) may use up to
-100 %. During that pass, and during the flow's repair after global routing,
-``syn/output_margin.tcl`` asks the outputs for a further 15 % of the tree's
-latency, and ``syn/output_margin_end.tcl`` sets the margin back before the
-step writes its constraints. The capture clock of an output is ideal, and
-the extracted layout found output paths faster at BC than the estimates
-that repair works with, in the clock tree, in the wire to the port and in
-hold buffers that setup repair sized up.
+100 %.
 
-The first runs with the port clock, on ``782afd0``, had only the 10 ps
-margin. The session table then missed hold at BC by 16.6 ps at
-``stb_wscale[2]``, where the estimate after the clock tree had given
-20.7 ps, and the RX FIFO missed it by 5.7 ps. A fixed 40 ps more on outputs
-closed both (``9572c69``), but the timers then held 191 hold buffers
-(``16e2e49``) where 2 had served. The TCP engine missed hold at BC by 13.4 ps at
-``eng_rst_seq[0]`` with the margin after the clock tree alone (``c34c07f``),
-because setup repair after global routing had sized up its hold buffers.
+Under the latency table, outputs got a further hold margin of 15 % of the
+tree's latency during that pass and during the flow's repair after global
+routing. Their capture clock was ideal, and the extracted layout had found
+output paths faster at BC than repair estimated, in the clock tree, in the
+wire to the port and in hold buffers that setup repair sized up. We dropped
+that margin with the reference register. The capture clock of an output
+is now the propagated clock at a register, estimated like the launch
+clock, so an output path is repaired like a path between registers. The
+layouts of ``064ac1f`` met hold at both corners on every output without
+the margin.
 
 ``syn/signoff.tcl`` runs on the final, extracted layout and writes the
 figures that the check reads. ``syn/figures.py`` prints them, with the cell
@@ -224,10 +215,20 @@ them in the final netlist. A layout passes if:
 * the worst setup and hold slack is 0 or more at WC and at BC,
 * every signal net with two or more pins has wires,
 * the router's DRC report lists no violation,
-* where the unit's own clock tree lies outside the port clock latency, the
-  slack of the checks that this makes optimistic covers the difference,
+* the final constraints hold port delays, and either all of them name the
+  reference register (a unit) or none does (the whole block),
+* every figure that ``syn/signoff.tcl`` writes is present,
 * the routed netlist is proved equal to the synthesized netlist, and that
   one to the RTL.
+
+The check under the latency table also failed a layout whose own tree lay
+outside its table entry, unless the slack of the checks that this made
+optimistic covered the difference. We dropped that part. The reference is
+one of the unit's own registers, so its arrival lies within the unit's tree
+at each corner by construction, and no check can be optimistic by a
+difference between the tree and the port clock. ``signoff.txt`` still
+gives the tree's earliest and latest arrival and the arrival at the
+reference register, for the table above.
 
 Blocks past 40,000 cells
 ------------------------
@@ -244,10 +245,11 @@ Synthesis results
 -----------------
 
 Slack is synthesis's estimate of the layout (wires, clock tree and port
-buffers), which is the figure that the check reads. With the port clock,
-synthesis takes the clock latencies of the constraints as given, so the
-output paths lose the difference between the late and the early latency.
-Area is in square microns and includes macros.
+buffers), which is the figure that the check reads. Synthesis now
+estimates the clock tree itself and times the ports from the edge at the
+registers, where under the latency table it took the latencies of the
+constraints as given and the output paths lost the difference between the
+late and the early value. Area is in square microns and includes macros.
 
 =================  ======  =========  =========  ==========  =========================
 block              cells   registers  area       slack (ps)  target
@@ -255,28 +257,28 @@ block              cells   registers  area       slack (ps)  target
 mst_mac_tx         1,929   239        258.4      3           ``pnr-mst_mac_tx``
 mst_mac_rx         2,196   378        311.4      21          ``pnr-mst_mac_rx``
 mst_axil_regs      3,298   774        453.4      953         ``pnr-mst_axil_regs``
-mst_dma            14,086  3,613      2,025.8    32          ``pnr-mst_dma``
-mst_tx_sched       7,960   878        935.6      33          ``pnr-mst_tx_sched``
-mst_frame_builder  12,308  2,286      1,704.3    10          ``pnr-mst_frame_builder``
-mst_tcp_engine     74,080  15,994     14,958.4   57          ``pnr-mst_tcp_engine``
-mst_session_table  71,034  14,231     10,139.6   3           ``pnr-mst_session_table``
+mst_dma            14,134  3,613      2,027.2    38          ``pnr-mst_dma``
+mst_tx_sched       7,804   878        926.2      4           ``pnr-mst_tx_sched``
+mst_frame_builder  12,304  2,286      1,701.5    2           ``pnr-mst_frame_builder``
+mst_tcp_engine     74,055  15,994     14,966.4   76          ``pnr-mst_tcp_engine``
+mst_session_table  71,118  14,231     10,144.0   4           ``pnr-mst_session_table``
 mst_timers         842     153        105.8      16          ``pnr-mst_timers``
-mst_order_ctrl     10,478  1,933      1,484.2    25          ``pnr-mst_order_ctrl``
+mst_order_ctrl     10,437  1,933      1,478.4    19          ``pnr-mst_order_ctrl``
 mst_rx_fifo        15,746  4,007      7,775.3    10          ``pnr-mst_rx_fifo``
-mst_patcher        29,698  5,384      4,083.7    17          ``pnr-mst_patcher``
-mst_seq_acct       44,286  6,144      6,250.5    12          ``pnr-mst_seq_acct``
-mst_rx_parser      49,340  12,073     7,058.4    21          ``pnr-mst_rx_parser``
-mst_tmpl_store     18,008  1,602      68,277.0   0           ``pnr-mst_tmpl_store``
+mst_patcher        29,590  5,384      4,071.9    53          ``pnr-mst_patcher``
+mst_seq_acct       45,118  6,144      6,295.0    5           ``pnr-mst_seq_acct``
+mst_rx_parser      49,325  12,073     7,056.4    16          ``pnr-mst_rx_parser``
+mst_tmpl_store     16,827  1,602      68,217.4   23          ``pnr-mst_tmpl_store``
 mst_instr          32,203  8,168      28,113.2   65          ``pnr-mst_instr``
-mst_rtx_buf        60,038  12,128     123,333.6  15          ``pnr-mst_rtx_buf``
+mst_rtx_buf        59,898  12,128     123,323.4  59          ``pnr-mst_rtx_buf``
 =================  ======  =========  =========  ==========  =========================
 
 The timers unit sits inside the TCP engine and is also counted there. The
 rows were measured by the first step of the layout target, which runs the
-same synthesis, on the commit that the layout table gives. Every
-synthesized netlist above was proved equal to its RTL, by the proof steps
-of its layout target or, for the template store and the retransmit buffer,
-whose layouts missed, by the same steps run after the target had stopped.
+same synthesis, on ``064ac1f``. Every synthesized netlist above was proved
+equal to its RTL by the proof steps of its layout target. The template
+store synthesized to 16,827 cells, where it had 18,008 under the latency
+table, whose entry took 470 ps from its output paths in synthesis.
 The macros that the RAM wrappers chose are listed below.
 
 =================  =========================================  ==========
@@ -303,13 +305,13 @@ synthesizes the two units with ``SPEC_EN=0`` into ``build/syn/nospec``, and
 ==============  =======  ======  =========  =======  ==========  =============================
 block           build    cells   registers  area     slack (ps)  target
 ==============  =======  ======  =========  =======  ==========  =============================
-mst_order_ctrl  default  10,478  1,933      1,484.2  25          ``pnr-mst_order_ctrl``
-mst_order_ctrl  nospec   10,091  1,897      1,438.8  7           ``pnr-nospec-mst_order_ctrl``
-mst_patcher     default  29,698  5,384      4,083.7  17          ``pnr-mst_patcher``
-mst_patcher     nospec   28,758  5,332      3,981.8  4           ``pnr-nospec-mst_patcher``
+mst_order_ctrl  default  10,437  1,933      1,478.4  19          ``pnr-mst_order_ctrl``
+mst_order_ctrl  nospec   10,182  1,897      1,443.1  16          ``pnr-nospec-mst_order_ctrl``
+mst_patcher     default  29,590  5,384      4,071.9  53          ``pnr-mst_patcher``
+mst_patcher     nospec   28,807  5,332      3,982.0  17          ``pnr-nospec-mst_patcher``
 ==============  =======  ======  =========  =======  ==========  =============================
 
-Order control leaves out 36 registers and 387 cells in the no-speculation
+Order control leaves out 36 registers and 255 cells in the no-speculation
 build. When only the mode bit was tied to 0, synthesis kept every register of
 order control in that build, and the patcher had no such build at all. The
 saving is small, because the conservative path needs the same slots, field
@@ -325,162 +327,125 @@ Layout results
 
 Every unit in the table was laid out whole, at full size, by
 ``pnr-<block>`` (``pnr-nospec-<block>`` for the no-speculation build) with
-the constraints above. Slacks are in picoseconds, from the extracted final
-layout. The commit column gives the commit whose RTL, constraints and layout
-settings each run used. Cells after layout count standard cells without
-fill and taps, as ``syn/figures.py`` prints them. The tree column gives how
-far the unit's own clock tree lies outside the port clock latency of its
-run, later at WC or earlier at BC, which the check holds against the slack.
-The RTL of every other row is that of ``46a7216``. The transmit scheduler
-was laid out again on ``83e932c`` after its holdoff change, and the template
-store and the frame builder on the registered row port (``9be0169`` and
-``35d4ee1``, whose store differs only in a comment). The retransmit buffer was laid
-out again on ``5d6972b`` after its free list and output changes. The RTO clamp of the
-engine's RTT estimator changed on ``1543c49``, and the engine was laid out
-again on ``a8815d1``, whose engine RTL, constraints and layout settings are
-those of ``1543c49``.
+the constraints above, on ``064ac1f``. Slacks are in picoseconds, from the
+extracted final layout. Cells after layout count standard cells without
+fill and taps, as ``syn/figures.py`` prints them. The equal column says
+whether both proofs of the target passed, the routed netlist against the
+synthesized one and that one against the RTL.
 
-=======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
-block                    synthesized  after    setup WC  setup BC  hold WC  hold BC  unrouted  DRC  tree        equal    commit
-=======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
-mst_mac_tx               1,929        2,349    224.3     1,261.3   24.6     16.2     0         0    within      yes      ``8f05655``
-mst_mac_rx               2,196        2,583    220.6     1,303.1   21.1     11.9     0         0    within      yes      ``8f05655``
-mst_axil_regs            3,298        5,166    715.6     806.5     36.2     18.9     0         0    within      yes      ``8f05655``
-mst_dma                  14,086       19,842   85.9      550.3     41.3     10.5     0         0    6.5 late    yes      ``8f05655``
-mst_tx_sched             7,960        10,450   63.1      483.7     29.0     17.8     0         0    within      yes      ``83e932c``
-mst_frame_builder        12,308       19,988   39.2      470.3     20.7     14.3     0         0    8.2 late    yes      ``35d4ee1``
-mst_tcp_engine           74,080       110,321  1.6       380.8     35.2     7.2      0         0    within      yes      ``a8815d1``
-mst_session_table        71,034       103,909  121.9     840.1     49.9     11.4     0         0    within      yes      ``c34c07f``
-mst_timers               842          1,114    161.1     965.8     32.8     14.2     0         0    9.9 late    yes      ``8f05655``
-mst_order_ctrl           10,478       13,550   38.0      475.9     35.5     14.6     0         0    9.3 late    yes      ``be9a860``
-mst_rx_fifo              15,746       22,001   642.9     1,087.7   22.5     15.0     0         0    within      yes      ``be9a860``
-mst_patcher              29,698       35,400   39.0      452.5     40.8     10.4     0         0    5.5 late    yes      ``8f05655``
-mst_seq_acct             44,286       52,882   59.2      443.1     64.9     17.4     0         0    within      yes      ``be9a860``
-mst_rx_parser            49,340       69,396   355.0     1,147.5   39.2     8.8      0         0    within      yes      ``8f05655``
-mst_tmpl_store           18,008       41,912   105.1     594.5     76.8     -31.5    0         0    within      yes      ``9be0169``
-mst_instr                32,203       45,860   47.8      757.2     49.3     10.0     0         0    within      yes      ``be9a860``
-mst_rtx_buf              60,038       88,742   -25.7     305.6     24.3     -176.2   0         0    93.8 early  yes      ``5d6972b``
-mst_order_ctrl (nospec)  10,091       12,952   109.9     510.0     38.7     14.6     0         0    1.2 late    yes      ``8f05655``
-mst_patcher (nospec)     28,758       35,220   52.6      460.7     27.1     11.5     0         0    12.2 late   yes      ``8f05655``
-=======================  ===========  =======  ========  ========  =======  =======  ========  ===  ==========  =======  ===========
+=======================  ===========  =======  ========  ========  =======  =======  ========  ===  =====
+block                    synthesized  after    setup WC  setup BC  hold WC  hold BC  unrouted  DRC  equal
+=======================  ===========  =======  ========  ========  =======  =======  ========  ===  =====
+mst_mac_tx               1,929        2,119    220.7     1,332.6   24.4     10.0     0         0    yes
+mst_mac_rx               2,196        2,427    256.3     1,365.8   28.1     10.2     0         0    yes
+mst_axil_regs            3,298        4,512    858.1     915.5     30.6     10.8     0         0    yes
+mst_dma                  14,134       15,881   244.2     703.1     20.9     10.2     0         0    yes
+mst_tx_sched             7,804        8,941    257.7     651.4     30.4     11.9     0         0    yes
+mst_frame_builder        12,304       17,733   116.1     538.4     18.2     8.8      0         0    yes
+mst_tcp_engine           74,055       85,746   304.9     812.4     28.1     9.3      0         0    yes
+mst_session_table        71,118       80,666   201.3     989.4     44.1     11.1     0         0    yes
+mst_timers               842          1,104    145.5     994.5     45.3     12.3     0         0    yes
+mst_order_ctrl           10,437       11,859   93.5      549.5     28.4     14.6     0         0    yes
+mst_rx_fifo              15,746       17,067   950.6     1,341.5   27.4     9.9      0         0    yes
+mst_patcher              29,590       31,836   140.3     564.2     26.0     10.8     0         0    yes
+mst_seq_acct             45,118       54,514   74.5      514.3     80.8     26.0     0         0    yes
+mst_rx_parser            49,325       53,616   338.7     1,221.2   27.5     9.5      0         0    yes
+mst_tmpl_store           16,827       24,544   514.0     1,169.3   44.6     21.3     0         0    yes
+mst_instr                32,203       36,289   240.7     1,025.5   4.6      7.7      0         0    yes
+mst_rtx_buf              59,898       72,877   233.5     624.6     36.8     13.2     0         0    yes
+mst_order_ctrl (nospec)  10,182       11,435   176.5     587.7     24.4     11.2     0         0    yes
+mst_patcher (nospec)     28,807       31,313   231.5     605.5     25.5     10.3     0         0    yes
+=======================  ===========  =======  ========  ========  =======  =======  ========  ===  =====
 
-Every layout in the table routed all nets with no DRC violation. The check
-stops the target before the proofs where a layout misses. On the retransmit
-buffer's layout both proofs were then run by
-``make -i pnr-signoff-mst_rtx_buf``, which goes on past the check, and
-passed, and the two proofs of the template store were run by hand with the
-target's own commands and passed. 15 of the 17 units meet every check. The
-retransmit buffer misses setup at WC and hold at BC (see below), and the
-template store misses hold at BC. The TCP engine meets setup at WC by only
-1.6 ps, and hold at BC by 7.2 ps at its ``eng_st_rto`` outputs.
+Every unit and both no-speculation builds meet every check at the first
+attempt under the reference register. Every net is routed, the router
+reports no DRC violation, and both proofs pass on every layout. The AXI4-Lite
+registers were laid out on the RTL of ``064ac1f``, and will need another
+layout once the register port change lands.
 
-The engine's latest path at WC is the session table's peer address, which
-passes through the engine to the reset reply without a register
-(``stb_tuple_peer_ip`` to ``eng_rsp_peer_ip``). The port clock launches it
-at the early latency for hold and captures it at the late one, so hold at
-BC needs 248 ps of delay on it. The 23 hold buffers that provide this take
-some 650 ps at WC of the 706 ps that setup leaves. In the whole block the
-same bits run from a register of the session table straight to the reset
-reply. The other paths of the engine have more margin:
+The retransmit buffer and the template store, which missed under the
+latency table, now meet with room. The buffer's input to output path from
+``sch_host_session`` to ``rtb_host_head_len`` meets setup at WC with
+253.4 ps, and its least output hold slack at BC is 29.5 ps
+(``rtb_seg_handle[5]``), both from ``6_port_paths.rpt``. The template store
+had missed hold at BC on all three of its runs under the table (35.3, 26.6
+and 31.5 ps at ``tpl_rd_data``), because each output needed about 400 ps of
+hold buffers at BC to reach the port after the late value of 695 ps. Its
+least hold slack is now 21.3 ps, on the path from ``reg_addr[8]`` to
+``req_off_reg[8]``.
 
-* between registers, the ISS hash round (``u_intake.u_iss_hash.step_reg``
-  to ``v1_reg``) meets with 82.9 ps,
-* the initial congestion window (``u_compare.syn_cwnd``), the latest path
-  of the layout on ``8f05655`` at 3.6 ps, meets with 101.1 ps,
-* the SRTT update (``u_rtt.u_rtt_est.s1_srtt_reg``) meets with 108.0 ps,
-  and the RTO stage (``u_rtt.u_rtt_est.out_rto``) with 301.4 ps.
+The TCP engine's latest path at WC had been the session table's peer
+address, which passes through the engine to the reset reply without a
+register (``stb_tuple_peer_ip`` to ``eng_rsp_peer_ip``). The table launched
+it at the early latency for hold and captured it at the late one, so it
+carried 23 hold buffers and met setup with 1.6 ps. Under the reference
+register an input to output path needs no hold delay, and the engine's
+latest path at WC runs from
+``cfg_tick_cycles[1]`` to ``u_timers.tmr_now[31]`` with 304.9 ps.
 
-All four are at WC on the extracted final layout. The first is from the
-final report of ``pnr-mst_tcp_engine``. The other three were read by hand
-from the same layout, with its own constraints and parasitics, because the
-target reports only the worst paths.
+The smallest slacks are hold at BC, which repair aims at 10 ps and which
+the extracted layout left between 7.7 ps (the instrumentation) and 26.0 ps
+(the sequence accounting). The instrumentation also has the least hold
+slack at WC, 4.6 ps from ``ord_evt_arm_time[0]`` to
+``ord_arm_time_reg[0]``. The least setup slack at WC is 74.5 ps, in the
+sequence accounting (``sch_uw_session[0]`` to ``sqa_uw_idle_sch``), which
+reads its session tables from the inputs to the outputs through logic.
 
-The template store has missed hold at BC on every run. With the row port
-driven by the macros through the read multiplexer it missed by 35.3 ps
-(``62a79c8``, with the entry measured on ``149a9a6`` alone) and by 26.6 ps
-(``be9a860``), at ``tpl_rd_data``. Repair then reported that setup could not
-spare what hold would take on some of those paths.
-
-On ``9be0169`` the row port is driven by a register, and the layout misses
-by 31.5 ps. A report of every failing endpoint of the final layout at BC,
-made by hand, shows that the miss is not tied to the macros:
-
-======================  =========  ===============  ===================
-outputs                 endpoints  worst hold (ps)  driven by
-======================  =========  ===============  ===================
-``tpl_rd_data``         55         -31.5            row register
-``tpl_meta_*``          22         -20.3            macros, one register
-``template_reg_rdata``  6          -16.6            host read register
-======================  =========  ===============  ===================
-
-The registers are clocked some 260 ps after the edge at BC, and their
-outputs must reach the port after the late value of 695 ps, so each needs
-about 400 ps of hold buffers, 24 of them in a chain on the worst path. After
-global routing, repair met hold on every output with 10 ps to spare above its
-output margin of some 73 ps, and the extracted layout found the worst path
-at least 114 ps faster. Setup at WC keeps 105.1 ps in the final layout.
-The late value comes
-from the tree on ``149a9a6`` (661 ps), while the store's own tree now ends at
-486 ps at WC. An entry measured on the current tree, or an output margin
-that follows the padding rather than the tree, would shorten the chains.
-Both lie in the constraints and layout settings, which were not changed.
-
-The DMA, the timers, the patcher and both no-speculation units were laid out
-on ``8f05655`` under a check that required the tree to lie wholly within
-the port clock latency. Their trees ended 1 to 12 ps later at WC than the
-late value, which stopped the target before the proofs. The check was then
-changed to the one described above, and ``make pnr-signoff-<block>`` ran it
-and both proofs on ``be9a860`` on the same layouts, and all passed.
-
-The runs of the table used 4 threads, two layouts at a time, on a shared
-machine. After synthesis, a small unit took 1 to 2 minutes, the session
-table 16, the TCP engine 6 and the retransmit buffer 34, proofs included.
-The engine's run on ``a8815d1`` used 6 threads on six cores that other jobs
-shared, and took 11 minutes after synthesis, proofs included.
+The runs used 3 threads each, two layouts at a time, on a machine that
+other jobs loaded to some 60 runnable processes. With synthesis and
+proofs, a small unit took 1 to 5 minutes, the instrumentation and the
+receive parser 11, the template store 12, the TCP engine and the sequence
+accounting 17, the session table 20 and the retransmit buffer 24.
 
 Hold buffers
 ~~~~~~~~~~~~
 
 The instances that hold repair inserted are counted by ``syn/figures.py`` in
-the final netlist. The columns before are the layouts that ``make
-pnr-<unit>`` made on ``149a9a6`` with the earlier constraints (ports at the
-ideal edge of ``clk`` and 50 ps of hold uncertainty), and the columns after
-are the layouts of the table above. Each share is of the cells of its own
-layout.
+the final netlist. The first two columns give the share of hold buffers in
+earlier layouts of ``make pnr-<unit>``: with the ports at the ideal edge of
+``clk`` and 50 ps of hold uncertainty (on ``149a9a6``), and under the
+latency table (the commits of the previous results, ``8f05655`` to
+``a8815d1``). The last three give the layouts of the table above. Each
+share is of the cells of its own layout. The no-speculation builds were
+not counted before.
 
-=================  ============  ============  ======  ===========  ============  ======
-block              cells before  hold buffers  share   cells after  hold buffers  share
-=================  ============  ============  ======  ===========  ============  ======
-mst_mac_tx         2,677         556           20.8 %  2,349        228           9.7 %
-mst_mac_rx         3,289         886           26.9 %  2,583        197           7.6 %
-mst_axil_regs      5,896         1,477         25.1 %  5,166        744           14.4 %
-mst_dma            24,364        8,793         36.1 %  19,842       4,229         21.3 %
-mst_tx_sched       13,363        4,313         32.3 %  10,450       1,415         13.5 %
-mst_frame_builder  29,031        12,304        42.4 %  19,988       3,268         16.3 %
-mst_tcp_engine     119,988       36,073        30.1 %  110,321      26,915        24.4 %
-mst_session_table  95,205        14,461        15.2 %  103,909      23,796        22.9 %
-mst_timers         1,309         192           14.7 %  1,114        7             0.6 %
-mst_order_ctrl     14,746        3,128         21.2 %  13,550       1,886         13.9 %
-mst_rx_fifo        31,129        14,079        45.2 %  22,001       5,027         22.8 %
-mst_patcher        46,856        15,464        33.0 %  35,400       3,647         10.3 %
-mst_seq_acct       58,873        8,220         14.0 %  52,882       879           1.7 %
-mst_rx_parser      78,758        25,335        32.2 %  69,396       15,915        22.9 %
-mst_tmpl_store     34,050        12,902        37.9 %  41,912       18,841        45.0 %
-mst_instr          57,260        21,440        37.4 %  45,860       9,780         21.3 %
-mst_rtx_buf        156,908       85,541        54.5 %  88,742       17,467        19.7 %
-=================  ============  ============  ======  ===========  ============  ======
+=======================  ==========  =============  ========  ============  ======
+block                    ideal edge  latency table  cells     hold buffers  share
+=======================  ==========  =============  ========  ============  ======
+mst_mac_tx               20.8 %      9.7 %          2,119     1             0.0 %
+mst_mac_rx               26.9 %      7.6 %          2,427     28            1.2 %
+mst_axil_regs            25.1 %      14.4 %         4,512     92            2.0 %
+mst_dma                  36.1 %      21.3 %         15,881    245           1.5 %
+mst_tx_sched             32.3 %      13.5 %         8,941     14            0.2 %
+mst_frame_builder        42.4 %      16.3 %         17,733    962           5.4 %
+mst_tcp_engine           30.1 %      24.4 %         85,746    2,178         2.5 %
+mst_session_table        15.2 %      22.9 %         80,666    422           0.5 %
+mst_timers               14.7 %      0.6 %          1,104     0             0.0 %
+mst_order_ctrl           21.2 %      13.9 %         11,859    150           1.3 %
+mst_rx_fifo              45.2 %      22.8 %         17,067    21            0.1 %
+mst_patcher              33.0 %      10.3 %         31,836    528           1.7 %
+mst_seq_acct             14.0 %      1.7 %          54,514    1             0.0 %
+mst_rx_parser            32.2 %      22.9 %         53,616    188           0.4 %
+mst_tmpl_store           37.9 %      45.0 %         24,544    2,979         12.1 %
+mst_instr                37.4 %      21.3 %         36,289    870           2.4 %
+mst_rtx_buf              54.5 %      19.7 %         72,877    1,516         2.1 %
+mst_order_ctrl (nospec)  -           -              11,435    149           1.3 %
+mst_patcher (nospec)     -           -              31,313    475           1.5 %
+=======================  ==========  =============  ========  ============  ======
 
-Inputs now need padding only for the difference between the late and the
-early latency, and only at WC, where a buffer is slow, and paths between
-registers need 30 ps less. Outputs, which needed none before, now need the
-same difference at BC, where a buffer is fast, plus the output margin of hold
-repair. Units with wide outputs and deep trees gain least, and two lose.
-The session table has 2,472 output bits, and its hold buffers rose from
-14,461 to 23,796, of which 18,411 sit on paths to an output. The template
-store's rose from 12,902 to 18,841, of which 16,682 sit on paths to an
-output (6,205 of them to ``tpl_rd_data``), and its layout misses hold. In
-the retransmit buffer they fell from 85,541 to 17,467, but that layout
-misses timing.
+At the ideal edge every input with a short path needed hold buffers for the
+whole insertion delay of the tree. Under the latency table inputs needed
+them for the difference between the late and the early value at WC, and
+outputs for the same difference at BC plus the output margin of hold
+repair, so units with wide outputs and deep trees kept a fifth or more of
+their cells as hold buffers, and the template store 45.0 %. With the
+reference register a port path needs padding only for the skew between its
+register and the reference, and every unit but the template store keeps
+under 6 % of its cells as hold buffers. The retransmit buffer fell from
+17,467 to 1,516, the TCP engine from 26,915 to 2,178 and the session table
+from 23,796 to 422. The template store keeps the most, 2,979 (12.1 %).
+Its reference lies 25 ps after the earliest register at BC, the widest gap
+of any unit. Where its hold buffers sit was not analysed.
 
 The frame builder takes the first header words of every session as vector
 inputs, which gives it 3,664 pins. At 24 % utilization the die edge had
@@ -532,8 +497,9 @@ Retransmit buffer
 ~~~~~~~~~~~~~~~~~
 
 The retransmit buffer closed on its fourth attempt (``f787115``), with the
-earlier constraints, and misses with the port clock (``8f05655`` and the two
-runs after it). Every run routed all nets with no DRC violation.
+earlier constraints, missed under the latency table (``8f05655`` and the
+two runs after it), and meets every check with the reference register
+(``064ac1f``). Every run routed all nets with no DRC violation.
 
 ===========  ========  ========  =======  =======  ==================  =====================
 RTL          setup WC  setup BC  hold WC  hold BC  cells after layout  worst setup path from
@@ -546,6 +512,7 @@ second       -70.4     n/a       n/a      n/a      n/a                 ``cfg_ord
 ``8f05655``  -97.3     309.0     1.3      -156.5   89,668              ``rst_bus``
 ``674bfc2``  -27.9     308.3     10.6     -160.3   94,371              ``sch_host_session``
 ``5d6972b``  -25.7     305.6     24.3     -176.2   88,742              ``sch_host_session``
+``064ac1f``  233.5     624.6     36.8     13.2     72,877              met
 ===========  ========  ========  =======  =======  ==================  =====================
 
 Figures the earlier notes did not keep are marked n/a. Slacks are in
@@ -587,8 +554,8 @@ BC is 2.8 ps, below the 10 ps that repair aims at, because repair reported
 after clock tree synthesis that it could not keep that margin on every
 path.
 
-With the port clock (``8f05655``, the split RTL) the layout holds 89,668
-cells, 19,540 of them hold buffers. It misses setup at WC by 97.3 ps from
+Under the latency table (``8f05655``, the split RTL) the layout held 89,668
+cells, 19,540 of them hold buffers. It missed setup at WC by 97.3 ps from
 ``rst_bus`` through the booking arithmetic of the free list (a chain of full
 adders) to ``u_free.booked_reg``, and hold at BC by 156.5 ps at
 ``rtb_rsv_ok``. Synthesis sees no input delay on a reset, so it had placed
@@ -607,15 +574,13 @@ with the behaviour at the ports unchanged:
   from ``rst_bus`` with 129.5 ps at WC. Both proofs pass on this layout
   (``make -i pnr-signoff-mst_rtx_buf``, which goes on past the failed check).
 
-What still misses are paths from inputs to outputs, which no padding can
-meet under the unit's table entry. Such a path is launched by the port clock
-at its early latency and captured at its late one, so at BC it must take at
-least 642 - 289 - 20 = 333 ps. At WC it starts 768 ps after the late latency
-and must arrive 768 ps and the 50 ps of uncertainty before the early one of
-the next edge, so it may take at most 621 ps.
-The cells are about twice as slow at WC as at BC, so padding for hold at BC
-breaks setup at WC, and repair takes it back. The register paths to the same
-outputs are then left short as well, as from ``u_lists.pend_head_len_reg``
+The misses that remained under the latency table were on paths from
+inputs to outputs. Such a path was launched at the early latency of the
+unit's entry and captured at its late one, so at BC it had to take at least
+642 - 289 - 20 = 333 ps, and at WC it could take at most 621 ps. The cells
+are about twice as slow at WC as at BC, so padding for hold at BC broke
+setup at WC, and repair took it back. The register paths to the same
+outputs were then left short as well, as from ``u_lists.pend_head_len_reg``
 to ``rtb_host_head_len`` (-176.2 ps at BC on ``5d6972b``). The buffer has
 such paths from:
 
@@ -631,16 +596,13 @@ such paths from:
   of the session selected in the same cycle.
 
 The interface requires each of these, so registered outputs cannot remove
-them. The worst hold path at BC of ``8f05655`` ran from ``rst`` to
-``rtb_rsv_ok`` (``6_port_paths.rpt``), not through the logic, and a timing
-report of the three final netlists, taken by hand with the flow's
-constraints and parasitics, shows every output of the list short at BC. The
-worst setup misses of ``674bfc2`` and ``5d6972b`` at WC are on the paths
-from ``sch_host_session``, where repair left part of its hold padding.
-Closing them needs a narrower port clock entry for the unit, or an interface
-that gives the unit the reset, the session and the count a cycle ahead of
-their use, so that these outputs can come from registers. Both lie outside
-this unit's RTL, so the layout was not run a third time.
+them. Under the reference register they need no delay at BC and may take
+974 ps at WC. The layout of ``064ac1f``, on the same RTL as ``5d6972b``,
+meets every check: the path from ``sch_host_session`` to
+``rtb_host_head_len`` keeps 253.4 ps of setup slack at WC, the least output
+hold slack at BC is 29.5 ps, and the latest path at WC now runs between
+registers, from ``u_events.host_session_reg[4]`` to
+``u_lists.release_due_reg[4]``, with 233.5 ps. Both proofs pass.
 
 ``make equiv-split-mst_rtx_buf SPLIT_BASE=4185f73``, run before the copy
 change, proved the old and the new netlist each equal to its RTL. Its third
@@ -651,7 +613,7 @@ Gate-level checks
 -----------------
 
 ``make gate`` passed on ``1543c49``, the current RTL, with the whole-block
-netlist that the port clock gives (see the whole block below). It had passed
+netlist that the present constraints give (see the whole block below). It had passed
 on ``ccea95d``, ``0cf5e6a`` and ``8052f9b`` with the earlier constraints as
 well. Every register and every macro word of a netlist starts
 unknown, because the kit's cell models and our macro models have no initial
@@ -679,21 +641,21 @@ What was not run
 
 * Layout of the whole block.
 * The equivalence proof of the whole-block netlist against its RTL.
-* The synthesis path reports above with the port clock.
-* A fourth layout of the template store or the retransmit buffer. Their
-  remaining misses are on outputs, which the port clock latency entries of
-  the constraints do not let any padding meet (see their sections).
-* Table entries equal to each unit's final tree. Each entry spans earlier
-  trees, and the check covers the difference where the final tree lies
-  outside it.
+* The synthesis path reports above with the present constraints.
+* ``make synth-mst_toe`` and ``make gate`` on ``064ac1f``. The constraints
+  of the whole block did not change with the reference registers, because
+  it has none.
+* A layout of the AXI4-Lite registers on the register port change, which
+  is made apart from ``064ac1f``.
 
 Whole block
 -----------
 
 ``make synth-mst_toe`` synthesizes the whole top at full size with the
 libraries and constraints of the units and without any timing exception.
-The whole block has no entry in the latency table, so its ports stay at the
-ideal edge of ``clk_port``. On ``e91e12b``, the final RTL with the
+The whole block has no reference register, so its ports stay at the ideal
+edge of ``clk_port``, as they did under the latency table, which had no
+entry for it. On ``e91e12b``, the final RTL with the
 scheduler's holdoff, the registered row port and the retransmit buffer's
 output changes, it meets the clock by synthesis's estimate of the layout.
 The column for ``1543c49`` gives the run described below it.
@@ -745,12 +707,13 @@ paths are those that cross two or more such nets.
 We let the estimate decide, because it times the netlist as repair will
 leave it, and because it is the figure that the target checks. The path
 report is read for paths that are late by their depth rather than by their
-fan-out. The estimate is not a layout either. Of the units in the tables
-above whose estimate was within 100 ps of the clock, the worst setup slack
-at WC after layout came out below the estimate in the TCP engine (by 55 ps)
-and the instrumentation (by 17 ps), and above it in every other unit but the
-retransmit buffer, whose miss is on a reset path that synthesis does not
-time. The whole block has not been laid out.
+fan-out. The estimate is not a layout either. Under the latency table,
+the worst setup slack at WC after layout came out below the estimate in the
+TCP engine (by 55 ps) and the instrumentation (by 17 ps), among the units
+whose estimate was within 100 ps of the clock. In the layouts of
+``064ac1f`` every such unit and build came out above its estimate, by 70 ps
+(the sequence accounting) to 941 ps (the RX FIFO). The whole block has not
+been laid out.
 
 Path report
 ~~~~~~~~~~~
