@@ -216,18 +216,12 @@ Known limits and weaknesses
 * The reset reply queue holds two replies. Segments without a connection
   that arrive faster than the link sends their resets lose their replies,
   which are counted in ``RST_DROPPED``.
-* The split of the TCP engine into modules has no equivalence proof. Its
-  split commit (``f9f98e7``) also removed two redundant registers and moved
-  the view, status and scan RAMs into ``u_mirror``. The old netlist is proved
-  equal to the old RTL, but every comparison across the split ended with no
-  answer (exit 2). Against the split RTL the checker pairs macros by instance
-  name and found none. With the macros renamed by hand it used up its
-  1,800 s. Against the split netlist it found no relation between the
-  registers without a reset, and used up its search share (1,139 s and
-  2,040 s) from two edges of ``rst``, also with unreset registers left free
-  after the reset. Every other split is proved, as the physical design note
-  lists. The engine's split was tested instead, by its unit tests and the
-  top-level tests, before any behaviour was added to it.
+* The proof of the TCP engine's split (``f9f98e7``), by
+  ``make equiv-split-dsec-mst_tcp_engine``, starts both netlists from one
+  state, with every register holding ones. It does not cover other
+  power-up values of the registers without a reset. The equivalence
+  checker, which would cover them, gave no answer on this split, as the
+  physical design note lists.
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.

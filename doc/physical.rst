@@ -19,32 +19,37 @@ Targets
 Every target has a per-block form (``synth-mst_mac_tx``), and the plain
 form runs the blocks of its list.
 
-======================  ==========================================================
-target                  what it does
-======================  ==========================================================
-``make synth``          Synthesizes each block at full size, with cell and area
-                        reports and the worst slack. It fails if the clock is
-                        missed, or if synthesis had to relax it.
-``make equiv``          Proves each synthesized netlist equal to its RTL.
-``make equiv-nospec``   Synthesizes order control and the patcher with
-                        ``SPEC_EN=0`` and proves each netlist equal to its RTL
-                        read with the same parameter.
-``make pnr``            Synthesizes, places and routes each block, checks the
-                        sign-off figures below, and proves the routed netlist
-                        equal to the synthesized one and that to the RTL.
-``make pnr-nospec``     Does the same for order control and the patcher with
-                        ``SPEC_EN=0``, with the RTL read with that parameter.
-``equiv-split-<unit>``  Proves a unit that was split into modules equal to the
-                        same unit at the commit ``SPLIT_BASE``. Each netlist is
-                        proved against its own RTL, then the old netlist
-                        against the new one from two edges of ``rst``.
-``make gate``           Runs the synthesized ``mst_mac_tx`` and the synthesized
-                        whole block from unknown state through reset in the
-                        simulator, with the kit's cell models, the macro
-                        models and timing off, then runs one top-level test
-                        (``GATE_TEST``, ``order_conservative`` by default) on
-                        the whole-block netlist.
-======================  ==========================================================
+============================  ==========================================================
+target                        what it does
+============================  ==========================================================
+``make synth``                Synthesizes each block at full size, with cell and area
+                              reports and the worst slack. It fails if the clock is
+                              missed, or if synthesis had to relax it.
+``make equiv``                Proves each synthesized netlist equal to its RTL.
+``make equiv-nospec``         Synthesizes order control and the patcher with
+                              ``SPEC_EN=0`` and proves each netlist equal to its RTL
+                              read with the same parameter.
+``make pnr``                  Synthesizes, places and routes each block, checks the
+                              sign-off figures below, and proves the routed netlist
+                              equal to the synthesized one and that to the RTL.
+``make pnr-nospec``           Does the same for order control and the patcher with
+                              ``SPEC_EN=0``, with the RTL read with that parameter.
+``equiv-split-<unit>``        Proves a unit that was split into modules equal to the
+                              same unit at the commit ``SPLIT_BASE``. Each netlist is
+                              proved against its own RTL, then the old netlist
+                              against the new one from two edges of ``rst``.
+``equiv-split-dsec-<unit>``   Synthesizes the unit at ``SPLIT_BASE`` and at
+                              ``SPLIT_HEAD`` (``HEAD`` by default), each with its own
+                              flow, and proves the two netlists equal by induction
+                              with yosys-abc's ``dsec``. It fails on any answer but
+                              equivalent, and after ``DSEC_WALL_S`` (1,800 s).
+``make gate``                 Runs the synthesized ``mst_mac_tx`` and the synthesized
+                              whole block from unknown state through reset in the
+                              simulator, with the kit's cell models, the macro
+                              models and timing off, then runs one top-level test
+                              (``GATE_TEST``, ``order_conservative`` by default) on
+                              the whole-block netlist.
+============================  ==========================================================
 
 Output goes to ``build/syn/<block>`` and ``build/pnr/<block>``, and the
 no-speculation layouts to ``build/pnr/nospec/<block>``. ``PNR_THREADS``
@@ -840,9 +845,10 @@ cursor of the receive parser's option parser to its timestamp value
 Split proofs
 ~~~~~~~~~~~~
 
-Six units were split into modules with no change of behaviour, and each
-split was proved equal to the unit at ``149a9a6`` by
-``make equiv-split-<unit> SPLIT_BASE=149a9a6`` before its tests were run. The
+Six units were split into modules with no change of behaviour. Five splits
+were proved equal to the unit at ``149a9a6`` by
+``make equiv-split-<unit> SPLIT_BASE=149a9a6`` before their tests were run,
+and the TCP engine's split later by the open tools, as described below. The
 target's first form compared the old netlist with the new RTL directly. That
 form passed for the template store and order control. For the other units
 the checker found no names to pair registers or macros by across the moved
@@ -858,9 +864,93 @@ mst_order_ctrl     equivalent                           old netlist to new RTL
 mst_rx_parser      equivalent in all three steps        three steps
 mst_frame_builder  equivalent in all three steps        three steps
 mst_rtx_buf        equivalent in all three steps        three steps
-mst_tcp_engine     no answer in either form             (known issues)
+mst_tcp_engine     equivalent by induction (dsec)       old netlist to new netlist
 =================  ===================================  =========================
 
-The TCP engine's split also removed two redundant registers and moved three
-RAMs into a submodule, and no comparison across it ended with an answer.
-The known issues give each attempt.
+The TCP engine's split (``f9f98e7``) also removed two redundant registers
+and moved the view, status and scan RAMs into ``u_mirror``. The checker gave
+no answer on any comparison across it (exit 2). Against the split RTL it
+paired macros by instance name and found none, and with the macros renamed
+by hand it used up its 1,800 s. Against the split netlist it found no
+relation between the registers without a reset, and used up its search
+share (1,139 s and 2,040 s) from two edges of ``rst``, also with unreset
+registers left free after the reset.
+
+We proved this split instead with an open tool, by
+``make equiv-split-dsec-mst_tcp_engine SPLIT_BASE=f9f98e7^ SPLIT_HEAD=f9f98e7``
+(the parent is ``149a9a6``, the base of the other splits). The target
+synthesizes both commits with their own synthesis target, writes each
+netlist as an AIGER file with yosys (``syn/split_dsec.tcl``) and compares
+the two with yosys-abc's ``dsec``:
+
+* The standard cells are read from the slow-corner Liberty files with their
+  functions and flattened into the netlist. Each ``DFFHQNx*`` flip-flop
+  becomes one rising-edge register on ``clk`` that holds its ``QN`` value,
+  and the register's second state variable has no load and is removed.
+* Every macro is cut out as a black box. Its outputs become free inputs and
+  its inputs, clock pins included, become outputs, named by instance and
+  pin. The RAM contents therefore need no model, and every macro pin is
+  compared in every cycle.
+* Macros are paired by instance name after the renames in
+  ``DSEC_MACRO_MAP_mst_tcp_engine``, which map ``u_mirror.u_view_ram``,
+  ``u_mirror.u_status_ram`` and ``u_mirror.u_scan_ram`` of the split netlist
+  to ``u_view_ram``, ``u_status_ram`` and ``u_scan_ram``. The 12 macros of
+  ``u_record_ram`` keep their names, and every one of the 20 macros on each
+  side is paired. The target fails if the two files do not have the same
+  ports.
+* Both netlists start from one state, with every register cleared by
+  ``setundef -init -zero``. A cleared ``QN`` state is a register value of
+  one, so the proof starts from the state in which every register holds
+  ones.
+
+The figures below are those of
+``make equiv-split-dsec-mst_tcp_engine SPLIT_BASE=f9f98e7^ SPLIT_HEAD=f9f98e7``.
+
+==========================  ===================  ===================
+figure                      base (``149a9a6``)   split (``f9f98e7``)
+==========================  ===================  ===================
+cells after synthesis       74,251               74,251
+registers in the AIGER      15,824               15,824
+AND nodes                   287,698              287,698
+inputs, outputs             2,418, 4,475         2,418, 4,475
+macros, paired by name      20                   20
+==========================  ===================  ===================
+
+``dsec`` proved every register of the retimed miter equal to another
+register or to a constant by induction (41 iterations), which left no
+register to check, and answered "Networks are equivalent" after 219 s. The whole target took 906 s: 3 minutes of synthesis, 8 of AIGER
+files and 227 s of comparison, on ``taskset -c 2-7`` with
+``SYNTH_THREADS=2`` while other jobs loaded the machine. An earlier run of
+the same target answered the same after 136 s, and a run of
+``make dsec-netlists-mst_tcp_engine`` on the same two netlists after 84 s.
+
+To check that the comparison can fail, we ran it alone on two copies of the
+split netlist, each with one inverter removed and its input wired to its
+output, by ``make dsec-netlists-mst_tcp_engine DSEC_NETLIST_HEAD=<copy>``.
+The copies were not kept. When ``dsec`` gives any answer but equivalent,
+the target runs BMC (``bmc3``, up to 40 cycles) on a miter with one output
+per port bit and prints the first cycle in which a port differs, with that
+port.
+
+==============================  ===========================  ==================================
+inverter removed                ``dsec``                     first difference (BMC)
+==============================  ===========================  ==================================
+at ``eng_snd_bump_valid``       not equivalent after 1 s     ``eng_snd_bump_valid``, cycle 0
+at D of ``p_event_reg[97]``     no answer, stopped at        ``wdata_in[43]`` of record RAM
+                                1,800 s (``DSEC_WALL_S``)    column 6, cycle 5
+==============================  ===========================  ==================================
+
+The target failed on both copies. ``dsec`` finds a difference at a port at
+once, but it gave no answer in 30 minutes on one that takes five cycles to
+reach a port, and only BMC found that one. A second run on that copy with
+``DSEC_WALL_S=600`` stopped at 600 s, after the register correspondence had
+left 52,269 of the 60,005 registers of the retimed miter unproved, and its
+BMC step printed the difference in the table, so the target failed in
+1,158 s. A target that fails with no
+answer therefore says nothing about whether the netlists differ, and the
+BMC line, if any, says where.
+
+The proof covers every input sequence from the all-ones state, resets
+included. It does not cover other power-up values of the registers without
+a reset, which the checker's own comparison would have covered. The known
+issues list this.

@@ -120,6 +120,53 @@ equiv-split-%:
 	$(call equiv_run,$*,$(SPLIT_DIR)/$*/equiv_new,$(SPLIT_DIR)/$*/new/$*.v,$(SPLIT_DIR)/$*/new)
 	$(call equiv_from_reset,$*,$(SPLIT_DIR)/$*/equiv_split,$(SPLIT_DIR)/$*/new/$*.v,$(SPLIT_DIR)/$*/base/build/syn/$*/$*.v,$(SPLIT_DIR)/$*/new)
 
+# SPLIT PROOFS BY INDUCTION
+# Both commits are synthesized by their own flow, and the two netlists are compared by yosys-abc's
+# dsec from one start state. Macro pins are paired by instance name after the renames in
+# DSEC_MACRO_MAP_<unit>, each a prefix after the split and the prefix before it.
+SPLIT_HEAD  ?= HEAD
+DSEC_DIR    := $(BUILD)/split_dsec
+DSEC_WALL_S ?= 1800
+DSEC_MACRO_MAP_mst_tcp_engine := u_mirror.u_view_ram.=u_view_ram. u_mirror.u_status_ram.=u_status_ram. \
+	u_mirror.u_scan_ram.=u_scan_ram.
+DSEC_NETLIST_BASE = $(DSEC_DIR)/$*/base/build/syn/$*/$*.v
+DSEC_NETLIST_HEAD = $(DSEC_DIR)/$*/head/build/syn/$*/$*.v
+
+equiv-split-dsec-%:
+	@test -n "$(SPLIT_BASE)" || { echo "equiv-split-dsec: set SPLIT_BASE to the commit before the split"; exit 1; }
+	rm -rf $(DSEC_DIR)/$* && mkdir -p $(DSEC_DIR)/$*/base $(DSEC_DIR)/$*/head
+	git archive $(SPLIT_BASE) Makefile rtl syn tools | tar -x -C $(DSEC_DIR)/$*/base
+	git archive $(SPLIT_HEAD) Makefile rtl syn tools | tar -x -C $(DSEC_DIR)/$*/head
+	$(MAKE) --no-print-directory -C $(DSEC_DIR)/$*/base BUILD=build synth-$*
+	$(MAKE) --no-print-directory -C $(DSEC_DIR)/$*/head BUILD=build synth-$*
+	$(MAKE) --no-print-directory dsec-netlists-$*
+
+# The comparison alone, on the netlists that the target above left or on DSEC_NETLIST_HEAD given
+# on the command line. Only the line "Networks are equivalent" passes, and a run past DSEC_WALL_S fails.
+dsec-netlists-%:
+	rm -rf $(DSEC_DIR)/$*/run && mkdir -p $(DSEC_DIR)/$*/run
+	DSEC_TOP=$* DSEC_CELL_LIBS='$(SYN_STD_LIBS)' DSEC_MACRO_LIBS='$(SYN_MACROS:%=$(ASAP7_LIB_DIR)/%.lib)' \
+	DSEC_MACRO_CELLS='fake*' DSEC_MACRO_MAP='$(DSEC_MACRO_MAP_$*)' DSEC_DIR=$(DSEC_DIR)/$*/run \
+	DSEC_NETLISTS='$(abspath $(DSEC_NETLIST_BASE) $(DSEC_NETLIST_HEAD))' \
+	yosys -q -l $(DSEC_DIR)/$*/run/yosys.log -c syn/split_dsec.tcl >/dev/null 2>&1 || \
+		{ grep -m 5 ERROR $(DSEC_DIR)/$*/run/yosys.log; exit 1; }
+	cd $(DSEC_DIR)/$*/run && for side in base head; do grep -v '^latch' $$side.map | cut -d' ' -f1,3,4 | sort >$$side.ports; done && \
+		cmp -s base.ports head.ports || { echo "equiv-split-dsec: the two netlists have different ports"; exit 1; }
+	cd $(DSEC_DIR)/$*/run && start=$$(date +%s) && \
+	timeout $(DSEC_WALL_S) stdbuf -oL yosys-abc -c 'dsec -v base.aig head.aig' >dsec.log 2>&1; status=$$?; \
+	echo "dsec: exit $$status after $$(( $$(date +%s) - start )) s"; grep 'Networks are' dsec.log; \
+	grep -q 'Networks are equivalent' dsec.log || { $(call dsec_counterexample); }; \
+	test $$status = 0 && grep -q 'Networks are equivalent' dsec.log
+
+# On any other answer, BMC on a miter with one output per port bit looks for the first cycle and
+# output that differ. ABC orders the ports of that miter by name, so the index is looked up in that order.
+DSEC_BMC_FRAMES ?= 40
+dsec_counterexample = timeout 600 yosys-abc -c 'miter -m base.aig head.aig; bmc3 -F $(DSEC_BMC_FRAMES); \
+	write_cex -n counterexample.txt' >bmc.log 2>&1; \
+	grep -a '^o[0-9]* ' base.aig | cut -d' ' -f2- | LC_ALL=C sort >outputs_by_name.txt; \
+	sed -n 's/^Output \([0-9]*\) of miter .* in frame \([0-9]*\).*/\1 \2/p' bmc.log | while read output frame; do \
+		echo "differs in cycle $$frame: $$(sed -n "$$((output + 1))p" outputs_by_name.txt)"; done
+
 # GATE-LEVEL RESET CHECK
 GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

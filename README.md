@@ -95,14 +95,16 @@ well. `doc/physical.rst` has the details.
 
 This is not release 1.0, and release 1.0 is not reachable without further
 work. Every feature is built and every test passes in the simulator, but
-four checks of a release fail. The layouts of the retransmit buffer and the
+three checks of a release fail. The layouts of the retransmit buffer and the
 template store miss timing at their outputs after two attempts each, because
 their port clock latency entries leave no padding that meets both corners on
 paths from inputs or registers to outputs. CI exceeds its 120-minute limit
 on 2 cores, almost all of it in `make coverage`. The campaign's CI slice
-fails a reach check under Verilator, and the TCP engine's split into modules
-has no equivalence proof. These, the other unmet targets and the checks not
-yet run are listed in `doc/known_issues.rst`.
+fails a reach check under Verilator. The TCP engine's split into modules,
+on which the equivalence checker gave no answer, is proved by induction with
+yosys-abc from one start state (`equiv-split-dsec-mst_tcp_engine`). These,
+the other unmet targets and the checks not yet run are listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
