@@ -856,16 +856,16 @@ hierarchy and gave no answer, so the target now proves each netlist against
 its own RTL and then the old netlist against the new one from two edges of
 ``rst``.
 
-=================  ===================================  =========================
-unit               result                               form of the proof
-=================  ===================================  =========================
-mst_tmpl_store     equivalent                           old netlist to new RTL
-mst_order_ctrl     equivalent                           old netlist to new RTL
-mst_rx_parser      equivalent in all three steps        three steps
-mst_frame_builder  equivalent in all three steps        three steps
-mst_rtx_buf        equivalent in all three steps        three steps
-mst_tcp_engine     equivalent by induction (dsec)       old netlist to new netlist
-=================  ===================================  =========================
+=================  ============================================  ==========================
+unit               result                                        form of the proof
+=================  ============================================  ==========================
+mst_tmpl_store     equivalent                                    old netlist to new RTL
+mst_order_ctrl     equivalent                                    old netlist to new RTL
+mst_rx_parser      equivalent in all three steps                 three steps
+mst_frame_builder  equivalent in all three steps                 three steps
+mst_rtx_buf        equivalent in all three steps                 three steps
+mst_tcp_engine     no answer by the checker, equivalent by dsec  old netlist to new netlist
+=================  ============================================  ==========================
 
 The TCP engine's split (``f9f98e7``) also removed two redundant registers
 and moved the view, status and scan RAMs into ``u_mirror``. The checker gave
@@ -918,11 +918,11 @@ macros, paired by name      20                   20
 
 ``dsec`` proved every register of the retimed miter equal to another
 register or to a constant by induction (41 iterations), which left no
-register to check, and answered "Networks are equivalent" after 219 s. The whole target took 906 s: 3 minutes of synthesis, 8 of AIGER
-files and 227 s of comparison, on ``taskset -c 2-7`` with
-``SYNTH_THREADS=2`` while other jobs loaded the machine. An earlier run of
-the same target answered the same after 136 s, and a run of
-``make dsec-netlists-mst_tcp_engine`` on the same two netlists after 84 s.
+register to check, and answered "Networks are equivalent" after 85 s. The
+whole target took 478 s: about 1 minute of synthesis, 5 of AIGER files and
+90 s of comparison, on ``taskset -c 2-7`` with ``SYNTH_THREADS=2``. Two
+earlier runs of the same target, while other jobs loaded the machine more,
+answered the same after 136 s and 219 s (906 s for the whole target).
 
 To check that the comparison can fail, we ran it alone on two copies of the
 split netlist, each with one inverter removed and its input wired to its
