@@ -343,9 +343,6 @@ Unrun checks
   VLAN drop, the challenge ACK limit and the return to LISTEN on a few
   segments each, with no random traffic. Only ``rst`` with resets queued is
   tried, not ``rst`` in the middle of a reset frame.
-* The AXI4-Lite registers were laid out (``pnr-mst_axil_regs`` on
-  ``064ac1f``) on the RTL before their register port change, and need a
-  layout on the new RTL.
 * Formal proofs: order control's owed-count, final-beat latency and tracked-id
   properties are bounded at depth 13, with an argument for the bound in the
   formal note.

@@ -129,7 +129,7 @@ block                    reference register                       tree BC   refe
 =======================  =======================================  ========  =========  ========  =========
 mst_mac_tx               ``tx_data_reg[0]``                       36        37         75        73
 mst_mac_rx               ``out_data_reg[0]``                      38        39         81        78
-mst_axil_regs            ``rdata_reg[0]``                         45        46         94        90
+mst_axil_regs            ``rdata_reg[0]``                         45        47         95        93
 mst_dma                  ``u_h2c.len_reg[0]``                     73        76         148       145
 mst_tx_sched             ``prep_session_reg[0]``                  50        53         101       98
 mst_frame_builder        ``out_tcp_sum_reg[0]``                   70        72         137       133
@@ -261,7 +261,7 @@ block              cells   registers  area       slack (ps)  target
 =================  ======  =========  =========  ==========  =========================
 mst_mac_tx         1,929   239        258.4      3           ``pnr-mst_mac_tx``
 mst_mac_rx         2,196   378        311.4      21          ``pnr-mst_mac_rx``
-mst_axil_regs      3,298   774        453.4      953         ``pnr-mst_axil_regs``
+mst_axil_regs      3,316   774        455.5      1,166       ``pnr-mst_axil_regs``
 mst_dma            14,134  3,613      2,027.2    38          ``pnr-mst_dma``
 mst_tx_sched       7,804   878        926.2      4           ``pnr-mst_tx_sched``
 mst_frame_builder  12,304  2,286      1,701.5    2           ``pnr-mst_frame_builder``
@@ -332,7 +332,8 @@ Layout results
 
 Every unit in the table was laid out whole, at full size, by
 ``pnr-<block>`` (``pnr-nospec-<block>`` for the no-speculation build) with
-the constraints above, on ``064ac1f``. Slacks are in picoseconds, from the
+the constraints above, on ``064ac1f``, except the register front end,
+which was laid out on ``4482cc9`` after its register port change. Slacks are in picoseconds, from the
 extracted final layout. Cells after layout count standard cells without
 fill and taps, as ``syn/figures.py`` prints them. The equal column says
 whether both proofs of the target passed, the routed netlist against the
@@ -343,7 +344,7 @@ block                    synthesized  after    setup WC  setup BC  hold WC  hold
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  =====
 mst_mac_tx               1,929        2,119    220.7     1,332.6   24.4     10.0     0         0    yes
 mst_mac_rx               2,196        2,427    256.3     1,365.8   28.1     10.2     0         0    yes
-mst_axil_regs            3,298        4,512    858.1     915.5     30.6     10.8     0         0    yes
+mst_axil_regs            3,316        4,532    800.9     889.9     30.3     11.1     0         0    yes
 mst_dma                  14,134       15,881   244.2     703.1     20.9     10.2     0         0    yes
 mst_tx_sched             7,804        8,941    257.7     651.4     30.4     11.9     0         0    yes
 mst_frame_builder        12,304       17,733   116.1     538.4     18.2     8.8      0         0    yes
@@ -419,7 +420,7 @@ block                    ideal edge  latency table  cells     hold buffers  shar
 =======================  ==========  =============  ========  ============  ======
 mst_mac_tx               20.8 %      9.7 %          2,119     1             0.0 %
 mst_mac_rx               26.9 %      7.6 %          2,427     28            1.2 %
-mst_axil_regs            25.1 %      14.4 %         4,512     92            2.0 %
+mst_axil_regs            25.1 %      14.4 %         4,532     92            2.0 %
 mst_dma                  36.1 %      21.3 %         15,881    245           1.5 %
 mst_tx_sched             32.3 %      13.5 %         8,941     14            0.2 %
 mst_frame_builder        42.4 %      16.3 %         17,733    962           5.4 %
