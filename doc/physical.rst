@@ -366,8 +366,8 @@ mst_patcher (nospec)     28,807       31,313   231.5     605.5     25.5     10.3
 Every unit and both no-speculation builds meet every check at the first
 attempt under the reference register. Every net is routed, the router
 reports no DRC violation, and both proofs pass on every layout. The AXI4-Lite
-registers were laid out on the RTL of ``064ac1f``, and will need another
-layout once the register port change lands.
+registers were laid out again on ``4482cc9``, after their register port
+change, and met every check as well.
 
 The retransmit buffer and the template store, which missed under the
 latency table, now meet with room. The buffer's input to output path from
@@ -651,8 +651,6 @@ What was not run
 * ``make synth-mst_toe`` and ``make gate`` on ``064ac1f``. The constraints
   of the whole block did not change with the reference registers, because
   it has none.
-* A layout of the AXI4-Lite registers on the register port change, which
-  is made apart from ``064ac1f``.
 
 Whole block
 -----------
