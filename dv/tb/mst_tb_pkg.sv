@@ -654,11 +654,29 @@ package mst_tb_pkg;
         end
     endfunction
 
+    // Phase of the frame in which a strategy abort was accepted: 0 before the start, 1 on the start
+    // edge, 2 in the header, 3 in the payload, 4 on the decision edge, -1 for none or a later one
+    function int abort_phase(mst_order o);
+      mst_template t;
+      mst_session_cfg k;
+      longint payload_edge, decide;
+      if (o.abort_edge < 0) return -1;
+      if (o.start_edge < 0 || o.abort_edge < o.start_edge) return 0;
+      t = tmpl[o.session][o.tmpl];
+      k = cfg[o.session];
+      payload_edge = o.start_edge + byte_leave_offset(payload_position(k), o.lane4);
+      decide = o.start_edge + commit_deadline(k, t.length(), o.lane4);
+      if (o.abort_edge == o.start_edge) return 1;
+      if (o.abort_edge < payload_edge) return 2;
+      if (o.abort_edge < decide) return 3;
+      if (o.abort_edge == decide) return 4;
+      return -1;
+    endfunction
+
     function void cover_order(mst_order o, bit [3:0] code);
       order_cover_t c;
       mst_template t;
       mst_session_cfg k;
-      int payload_edge, decide;
       t = tmpl[o.session][o.tmpl];
       k = cfg[o.session];
       c.code = code;
@@ -669,17 +687,8 @@ package mst_tb_pkg;
       c.ts = k.ts_on;
       c.balance = t.balance_en;
       c.fix = t.fix_en;
-      c.abort_phase = -1;
-      if (o.abort_edge >= 0) begin
-        payload_edge = o.start_edge + byte_leave_offset(payload_position(k), o.lane4);
-        decide = o.start_edge + commit_deadline(k, t.length(), o.lane4);
-        if (!c.started || o.abort_edge < o.start_edge) c.abort_phase = 0;
-        else if (o.abort_edge == o.start_edge) c.abort_phase = 1;
-        else if (o.abort_edge < payload_edge) c.abort_phase = 2;
-        else if (o.abort_edge < decide) c.abort_phase = 3;
-        else if (o.abort_edge == decide) c.abort_phase = 4;
-        if (c.abort_phase >= 0) abort_phases[c.abort_phase]++;
-      end
+      c.abort_phase = abort_phase(o);
+      if (c.abort_phase >= 0) abort_phases[c.abort_phase]++;
       order_samples.push_back(c);
       foreach (t.field[i]) begin
         field_cover_t f;

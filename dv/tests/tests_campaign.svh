@@ -383,6 +383,12 @@ function automatic void window_judged();
     o = f.order;
     s = o.session;
     length = sb.tmpl[s][o.tmpl].length();
+    foreach (placed_open[i])
+      if (placed_open[i].order == o) begin
+        if (sb.abort_phase(o) == placed_open[i].phase) placed_landed[placed_open[i].phase]++;
+        placed_open.delete(i);
+        break;
+      end
     if (f.status.code == MST_ST_SENT) begin
       longint usable;
       blocks_out.push_back('{s, sb.order_blocks(length), o.seq + 32'(length), 0});
@@ -1099,9 +1105,227 @@ task automatic waiting_arm(int s, int tag);
   waiting_arms++;
 endtask
 
+// Waits until the driver is empty and every open order has ended, other than those that wait for a
+// squeezed window
+task automatic wait_link_idle(inout int tag);
+  bit busy;
+  do begin
+    busy = 1'b0;
+    foreach (sb.open_order[i])
+      if ((sb.open_order[i] != null && !squeezed[sb.open_order[i].session]) || tag_in_driver(2'(i))) busy = 1'b1;
+    if (busy) @(negedge clk);
+  end while (busy);
+  wait_edges(40);
+  if (sb.open_order[tag] != null || tag_in_driver(2'(tag))) wait_free_tag(tag);
+endtask
+
+// ABORTS PLACED ON EACH PHASE
+
+// Random aborts seldom fall on the start edge or the decision edge, so every PLACED_EVERY orders
+// an abort is placed in one phase of a frame, the five phases in turn. The order is speculative,
+// on an idle link with its window certainly open, and its fields go on the edges after the ARM, so
+// its start word leaves three edges after the ARM, where the start-edge abort is aimed. The other
+// aborts follow the start word as it is seen. Payload and decision-edge aborts wait until the
+// frame's ports, IPv4 length and SEQ show that it is the order's own, and the template is long
+// enough to leave time for that. A host segment, retransmission or ACK can still take the link
+// first, so an abort that the scoreboard finds in another phase is placed again on a new order,
+// up to PLACED_TRIES orders a turn.
+localparam int PLACED_EVERY  = 200;
+localparam int PLACED_TRIES  = 8;
+localparam int PLACED_MARGIN = 12;   // edges from the start word to the decision, at least
+
+typedef struct {
+  mst_order order;
+  int       phase;
+} placed_abort_t;
+
+int            placed_next = PLACED_EVERY / 2;
+int            placed_next_phase;
+int            placed_aborts[5];    // by phase aimed at
+int            placed_landed[5];
+int            placed_unseen;       // no start word of the order found in time
+int            placed_skipped;      // turns with no suitable session
+placed_abort_t placed_open[$];
+
+// Every field in time when sent on the edges right after the ARM, with the start three edges
+// after the ARM, in either lane
+function automatic bit placed_template_fits(int s, int t);
+  mst_template tp;
+  int k;
+  if (!sb.tmpl_valid[s][t]) return 1'b0;
+  tp = sb.tmpl[s][t];
+  if (tp.field_count() == 0 || commit_deadline(sb.cfg[s], tp.length(), 1'b0) < PLACED_MARGIN) return 1'b0;
+  k = 0;
+  foreach (tp.field[i]) begin
+    if (!tp.field[i].valid) continue;
+    k++;
+    if (k > 3 + field_deadline(sb.cfg[s], tp, i, 1'b0) || k > 3 + field_deadline(sb.cfg[s], tp, i, 1'b1)) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+function automatic bit placed_window_open(int s, int length);
+  bit [31:0] flight;
+  longint usable;
+  flight = sb.snd_nxt[s] - una_lo[s];
+  usable = (longint'(wnd_lo[s]) < cw_lo[s]) ? longint'(wnd_lo[s]) : cw_lo[s];
+  return usable - longint'(flight) >= length;
+endfunction
+
+// No frame on the wire, and no host segment queued but on a squeezed session
+function automatic bit placed_wire_quiet();
+  if (pcs.tx_starts.size() > 0 && pcs.tx_starts[$].end_edge == 0) return 1'b0;
+  foreach (sb.host_queue[s]) if (sb.host_queue[s].size() > 0 && !squeezed[s]) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic bit placed_pick(output int session, output int template_id);
+  int first, offset;
+  first = $urandom_range(63);
+  offset = $urandom_range(3);
+  for (int i = 0; i < 64; i++) begin
+    int s;
+    s = (first + i) % 64;
+    if (!sb.spec_built || !sb.spec_mode[s] || !sb.sendable[s] || squeezed[s] || sb.session_orders[s].size() != 0 ||
+        sb.host_queue[s].size() != 0)
+      continue;
+    for (int j = 0; j < 4; j++) begin
+      int t;
+      t = (offset + j) % 4;
+      if (!placed_template_fits(s, t) || !placed_window_open(s, sb.tmpl[s][t].length())) continue;
+      if (blocks_held() + sb.order_blocks(sb.tmpl[s][t].length()) > 1024 - 48) continue;
+      session = s;
+      template_id = t;
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// 1 when the frame's ports, IPv4 length and SEQ are those of the order, 0 when they are not, and
+// -1 while they have not all left
+function automatic int placed_frame_is(mst_wire_frame w, int s, int length);
+  mst_session_cfg k;
+  int ip, tcp;
+  bit [31:0] seq;
+  k = sb.cfg[s];
+  ip = eth_header_len(k);
+  tcp = ip + MST_IP_HDR;
+  if (w.data.size() < tcp + 8) return (w.end_edge > 0) ? 0 : -1;
+  for (int i = 0; i < 4; i++) seq[31-8*i-:8] = w.data[tcp+4+i];
+  if ({w.data[tcp], w.data[tcp+1]} != k.local_port || {w.data[tcp+2], w.data[tcp+3]} != k.peer_port) return 0;
+  if ({w.data[ip+2], w.data[ip+3]} != 16'(payload_position(k) - ip + length)) return 0;
+  return (seq == sb.snd_nxt[s]) ? 1 : 0;
+endfunction
+
+task automatic placed_order(inout int tag, input int phase, output bit placed, output bit landed);
+  mst_strat_beat first, b;
+  mst_template tp;
+  mst_order o;
+  longint at;
+  int s, t, n, k, seen, waited, landed_before;
+  placed = 1'b0;
+  landed = 1'b0;
+  landed_before = placed_landed[phase];
+  wait_link_idle(tag);
+  if (tag < 0) return;
+  waited = 0;
+  while (waited < 2000 && !placed_wire_quiet()) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (sb.open_order[tag] != null || tag_in_driver(2'(tag))) wait_free_tag(tag);
+  if (tag < 0) return;
+  if (!placed_pick(s, t)) begin
+    placed_skipped++;
+    return;
+  end
+  placed = 1'b1;
+  placed_aborts[phase]++;
+  tp = sb.tmpl[s][t];
+  n = tp.field_count();
+  seen = pcs.tx_starts.size();
+
+  // ARM with its abort, or ARM and fields with the start-edge abort riding on the beat three
+  // edges after the ARM, or ARM and fields with the commit on the last
+  at = edge_count + 2;
+  first = beat(MST_OP_ARM, 2'(tag), s, t, 0, 64'd0, 1'b0, phase == 0, at);
+  b = first;
+  k = 0;
+  if (phase > 0)
+    foreach (tp.field[i]) begin
+      if (!tp.field[i].valid) continue;
+      k++;
+      b = field(2'(tag), s, i, random_value(tp, i), at + k, phase > 1 && k == n, phase == 1 && k == 3);
+      if (phase == 1 && k == 3) break;
+    end
+  if (phase == 1 && k < 3) b = ctrl(2'(tag), s, 1'b0, 1'b1, at + 3);
+  wait_beat(first);
+  @(negedge clk);
+  o = null;
+  for (int i = 0; i < sb.session_orders[s].size(); i++)
+    if (sb.session_orders[s][i].arm_edge == first.accepted_edge) o = sb.session_orders[s][i];
+  if (o == null) return;
+  placed_open.push_back('{o, phase});
+  wait_beat(b);
+  if (phase >= 2) placed_abort_on_start(tag, phase, o, s, tp.length(), first.accepted_edge, seen);
+
+  // the scoreboard judges the order
+  waited = 0;
+  while (waited < 4000 && placed_landed[phase] == landed_before && placed_pending(o)) begin
+    @(negedge clk);
+    waited++;
+  end
+  landed = placed_landed[phase] != landed_before;
+endtask
+
+function automatic bit placed_pending(mst_order o);
+  foreach (placed_open[i]) if (placed_open[i].order == o) return 1'b1;
+  return 1'b0;
+endfunction
+
+// The start word of the order, then the abort in the phase after it
+task automatic placed_abort_on_start(int tag, int phase, mst_order o, int s, int length, longint arm_edge, int seen);
+  mst_strat_beat b;
+  mst_wire_frame w;
+  longint aim;
+  int found, waited;
+  found = 0;
+  waited = 0;
+  while (found == 0 && waited < 4000 && sb.open_order[tag] == o) begin
+    while (found == 0 && seen < pcs.tx_starts.size()) begin
+      int verdict;
+      w = pcs.tx_starts[seen];
+      verdict = (w.start_edge <= arm_edge) ? 0 : (phase == 2) ? 1 : placed_frame_is(w, s, length);
+      if (verdict < 0) break;
+      if (verdict == 0) seen++;
+      else found = 1;
+    end
+    if (found == 0) begin
+      @(negedge clk);
+      waited++;
+    end
+  end
+  if (found == 0) begin
+    placed_unseen++;
+    return;
+  end
+  case (phase)
+    2:       aim = w.start_edge + 3;
+    3:       aim = w.start_edge + commit_deadline(sb.cfg[s], length, w.lane4) - 1;
+    default: aim = w.start_edge + commit_deadline(sb.cfg[s], length, w.lane4);
+  endcase
+  if (aim < edge_count + 2) begin
+    placed_unseen++;
+    return;
+  end
+  b = ctrl(2'(tag), s, 1'b0, 1'b1, aim);
+  wait_beat(b);
+endtask
+
 task automatic test_campaign();
   localparam int TEMPLATES = 4;
-  int frames, sessions, s, t, tag, n, k, issued, next_report, next_check, reloads, aborts_placed[4], hosts;
+  int frames, sessions, s, t, tag, n, k, issued, next_report, next_check, reloads, aborts_drawn[4], hosts;
   int abort_kind, abort_field, abort_aim;
   longint engine_retransmits, value, throttled, peer_resent, peer_timeouts;
   bit commit_on_fields;
@@ -1202,6 +1426,24 @@ task automatic test_campaign();
       end
     end
 
+    // now and then an abort placed in the next phase in turn
+    if (issued >= placed_next) begin
+      bit placed, landed;
+      int tries;
+      placed_next += PLACED_EVERY;
+      tries = 0;
+      do begin
+        placed_order(tag, placed_next_phase, placed, landed);
+        if (placed) tries++;
+      end while (tag >= 0 && placed && !landed && tries < PLACED_TRIES);
+      if (tag < 0) break;
+      if (tries > 0) begin
+        placed_next_phase = (placed_next_phase + 1) % 5;
+        issued += tries;
+        continue;
+      end
+    end
+
     do s = $urandom_range(sessions - 1); while (sb.waiting_order(s));
     t = $urandom_range(TEMPLATES - 1);
     tp = sb.tmpl[s][t];
@@ -1223,19 +1465,11 @@ task automatic test_campaign();
     abort_field = $urandom_range(1, (n > 0) ? n : 1);
     commit_on_fields = abort_kind != 3 || $urandom_range(3) != 0;
     if (abort_kind == 3) begin
-      bit busy;
-      do begin
-        busy = 1'b0;
-        foreach (sb.open_order[i])
-          if ((sb.open_order[i] != null && !squeezed[sb.open_order[i].session]) || tag_in_driver(2'(i))) busy = 1'b1;
-        if (busy) @(negedge clk);
-      end while (busy);
-      wait_edges(40);
-      if (sb.open_order[tag] != null || tag_in_driver(2'(tag))) wait_free_tag(tag);
+      wait_link_idle(tag);
       if (tag < 0) break;
     end
     at = edge_count + 2;
-    if (abort_kind != 0) aborts_placed[abort_kind]++;
+    if (abort_kind != 0) aborts_drawn[abort_kind]++;
     b = beat(MST_OP_ARM, 2'(tag), s, t, 0, 64'd0, 1'b0, abort_kind == 1, at);
     first = b;
     k = 0;
@@ -1361,8 +1595,8 @@ task automatic test_campaign();
   end
   $display("campaign: %0d order frames checked, %0d checksum, %0d length and %0d decimal errors", sb.order_frames,
            sb.checksum_errors, sb.length_errors, sb.decimal_errors);
-  $display("campaign: %0d orders issued, %0d aborts placed (%0d on the ARM, %0d on a field, %0d by CTRL)", issued,
-           aborts_placed[1] + aborts_placed[2] + aborts_placed[3], aborts_placed[1], aborts_placed[2], aborts_placed[3]);
+  $display("campaign: %0d orders issued, %0d random aborts (%0d on the ARM, %0d on a field, %0d by CTRL)", issued,
+           aborts_drawn[1] + aborts_drawn[2] + aborts_drawn[3], aborts_drawn[1], aborts_drawn[2], aborts_drawn[3]);
   $display("campaign: statuses sent %0d, aborted %0d, late %0d, range %0d, session reset %0d, REJ_TAG %0d, REJ_SESSION %0d, REJ_TEMPLATE %0d, REJ_BLOCKS %0d, REJ_WAITING %0d, PROTOCOL %0d",
            sb.outcome_count[MST_ST_SENT], sb.outcome_count[MST_ST_ABORTED], sb.outcome_count[MST_ST_LATE_MISS],
            sb.outcome_count[MST_ST_RANGE], sb.outcome_count[MST_ST_SESS_RESET], sb.outcome_count[MST_ST_REJ_TAG],
@@ -1388,6 +1622,9 @@ task automatic test_campaign();
   if (fallbacks_checked == 0) tb_error("no speculative order was seen to fall back");
   if (rx_stalls_full == 0) tb_error("no host stall filled the RX FIFO");
   if (rx_wraps == 0 || rx_host_bytes == 0) tb_error("the receive ring never wrapped");
+  $display("campaign: aborts placed (landed) before the start %0d (%0d), on the start edge %0d (%0d), in the header %0d (%0d), in the payload %0d (%0d), on the decision edge %0d (%0d), %0d start words not seen in time, %0d turns without a session",
+           placed_aborts[0], placed_landed[0], placed_aborts[1], placed_landed[1], placed_aborts[2], placed_landed[2],
+           placed_aborts[3], placed_landed[3], placed_aborts[4], placed_landed[4], placed_unseen, placed_skipped);
   $display("campaign: aborts before the start %0d, on the start edge %0d, in the header %0d, in the payload %0d, on the decision edge %0d",
            sb.abort_phases[0], sb.abort_phases[1], sb.abort_phases[2], sb.abort_phases[3], sb.abort_phases[4]);
   foreach (sb.abort_phases[i]) if (sb.abort_phases[i] == 0) tb_error($sformatf("no abort fell in phase %0d of an order", i));
