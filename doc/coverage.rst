@@ -184,8 +184,9 @@ Results
 
 In ``.ci/run`` on ``8acd0cb``, ``make coverage`` built 40 models and ran the
 231 test targets in 3,047 s on 8 cores. 230 passed, and
-``test-top-campaign-short`` failed a reach check (see the known issues), so
-it wrote no coverage. The merged figures of ``rtl/``, after the 37
+``test-top-campaign-short`` failed a reach check, so it wrote no coverage.
+Since then the slice places an abort in every phase of a frame on purpose
+(test plan, Campaign). The merged figures of ``rtl/``, after the 37
 exclusions, are 99.0% of lines (5,800 of 5,859) and 97.9% of branches (2,870
 of 2,932), with 82 of 82 cover points hit. The runs below were made on older
 RTL.

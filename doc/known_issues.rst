@@ -15,18 +15,7 @@ Failing under Verilator only
 ----------------------------
 
 ``make coverage`` expects a test listed here to fail under Verilator, and
-``make test`` does not.
-
-* ``test-top-campaign-short``: the slice draws the phase of each abort at
-  random and checks at the end that every phase was reached. Under Verilator
-  with seed 1, in the model of all top-level groups, none of its 236 aborts
-  fell on the decision edge, so that reach check fails after 831 s. Every
-  other check of the run passed (3,003 order frames, no checksum, length,
-  decimal or stream error, 278,390 received bytes in host memory, 85
-  retransmissions equal to the engine's counters). Verilator draws other
-  random numbers than the simulator, and they changed when the dispatchers
-  of the test groups got processes of their own. The slice needs an abort
-  placed on the decision edge on purpose.
+``make test`` does not. No test is listed at present.
 
 Simulator faults
 ----------------
@@ -117,10 +106,11 @@ Known limits and weaknesses
   and RTO registers once the number of a certain ACK has reached SND.NXT, so
   the samples between are not checked and the seed itself comes from the
   engine.
-  ``make campaign`` left 1,173 of 48,705 predicted samples unconfirmed with
-  seed 1 and 1,018 of 45,480 with seed 2, with 6,421 and 6,766 seeds taken.
-  ``test-top-campaign-short`` left 29, 12 and 19 unconfirmed with seeds 1, 2
-  and 3, with 173, 112 and 210 seeds taken.
+  ``make campaign`` left 1,158 of 49,474 predicted samples unconfirmed with
+  seed 1 on ``6dea4d3`` and 1,018 of 45,480 with seed 2 on ``6c6f18b``, with
+  6,433 and 6,766 seeds taken. ``test-top-campaign-short`` on ``6dea4d3``
+  left 22, 50 and 27 unconfirmed with seeds 1, 2 and 3, with 143, 213 and 181
+  seeds taken.
 * The campaign knows the RX FIFO's occupancy only as an upper bound, so its
   window model is certain about an ACK only when the bound left room. It arms
   a session with an order that has not started only when that order is

@@ -857,17 +857,41 @@ FIX with ASCII quantity and price, or up to four binary and ASCII fields at
 random offsets with an optional balance slot. About 3 % of field values are
 out of range.
 
-About 7 % of orders are aborted: 1.5 % by the ARM, 1.5 % by a field beat and
-4 % by a CTRL beat, before or after the commit. Before a CTRL abort the link
-is let go idle, so that the start and the decision fall near their idle-link
-edges. The CTRL beat is aimed at a random edge from the ARM to 12 edges past
-the decision, or at the start edge or the decision edge that a speculative
-start three edges after the ARM would give. The campaign counts the aborts
-that fall before the start, on the start edge, in the header, in the payload
-and on the decision edge, and fails if any of the five is missing. One order
-in 16 is followed by a host segment of 1 to 1,400 bytes on a random session,
-and one in 400 by the reload of a random template while its frames may still
-be unacknowledged.
+About 7 % of orders are aborted at random: 1.5 % by the ARM, 1.5 % by a
+field beat and 4 % by a CTRL beat, before or after the commit. Before a CTRL
+abort the link is let go idle, so that the start and the decision fall near
+their idle-link edges. The CTRL beat is aimed at a random edge from the ARM to
+12 edges past the decision, or at the start edge or the decision edge that a
+speculative start three edges after the ARM would give. One order in 16 is
+followed by a host segment of 1 to 1,400 bytes on a random session, and one
+in 400 by the reload of a random template while its frames may still be
+unacknowledged.
+
+The campaign counts the aborts that fall before the start, on the start edge,
+in the header, in the payload and on the decision edge, and fails if any of
+the five is missing. Random aborts seldom land on the start edge or the
+decision edge, and how many do depends on the simulator's random numbers, so
+once every 200 orders we place an abort in one phase on purpose, taking the
+five phases in turn. The order goes to a speculative session that has no
+open order and no queued host segment, and whose window is certainly open.
+Its template must put the decision at least 12 edges after the start word,
+and every field must meet its deadline when the fields are sent on the edges
+right after the ARM. The ARM waits, up to 2,000 edges, until the link is idle
+and no host segment is queued. The abort is then placed as follows:
+
+* before the start, on the ARM itself,
+* on the start edge, on the beat three edges after the ARM, when the start
+  word of a speculative order on an idle link leaves,
+* in the header, three edges after the first start word seen after the ARM,
+* in the payload and on the decision edge, one edge before the decision and
+  on it, with the commit already in. The abort is aimed only once the
+  frame's ports, IPv4 length and SEQ show that the frame is the order's own.
+
+A host segment, retransmission or ACK can still take the link first. When
+the scoreboard finds the abort in another phase than the one aimed at, the
+campaign places it again on a new order, up to 8 orders a turn. The placed
+aborts are about 0.5 % of the orders, and the reach check counts them with
+the random ones.
 
 The peer delays every segment toward the engine by 20 to 60 edges and the
 engine's segments by 4 to 34, and drops 1 %, duplicates 2 % and reorders 3 %
@@ -977,35 +1001,55 @@ every session must equal the model's.
 ``test-top-campaign-short`` is the same with 3,000 frames and runs in CI
 (45 to 70 seconds in the simulator, tshark included).
 
-We ran ``test-top-campaign-short`` with seeds 1, 2 and 3 and all three pass.
-The 100,000-frame campaign was not run with the receive direction and the
-window model.
+We ran ``make test-top-campaign-short`` on ``6dea4d3`` with seeds 1, 2 and 3
+in the simulator, and all three pass.
 
 ==================================================  ==========  ==========  ==========
 count (test-top-campaign-short)                     seed 1      seed 2      seed 3
 ==================================================  ==========  ==========  ==========
-order frames checked                                3,004       3,003       3,004
-ARMs issued                                         3,719       3,602       3,561
-``SENT``                                            3,000       2,994       3,001
-``ABORTED``                                         231         203         218
-``LATE_MISS``                                       30          15          4
-``RANGE``                                           204         228         218
-``REJ_WAITING``                                     254         162         120
-``PROTOCOL``                                        231         212         224
+order frames checked                                3,003       3,004       3,004
+ARMs issued                                         3,633       3,764       3,550
+``SENT``                                            2,992       2,997       2,996
+``ABORTED``                                         246         245         258
+``LATE_MISS``                                       10          21          14
+``RANGE``                                           221         249         191
+``REJ_WAITING``                                     164         252         91
+``PROTOCOL``                                        203         264         203
 other status codes                                  0           0           0
-bytes, engine to peer (compared)                    554,238     505,456     511,905
-bytes, peer to host memory                          215,227     277,735     261,519
-receive entries                                     576         631         630
-ring wraps                                          72          78          78
-host stalls (with ``RX_FIFO_FULL`` rising)          1 (1)       5 (4)       6 (6)
-segments dropped for a full RX FIFO                 21          153         143
-peer segments sent again (after timeouts)           81 (54)     196 (145)   214 (152)
-engine retransmissions (counters, tshark)           43, 43      94, 94      41, 41
-speculative orders seen to fall back                8           6           4
-RTT samples predicted, confirmed                    2,819,      1,565,      833, 809
-                                                    2,808       1,522
-sessions seeded again from SRTT and RTO             22          181         217
+aborts placed, before the start (landed)            4 (4)       4 (4)       4 (4)
+aborts placed, on the start edge (landed)           4 (4)       5 (4)       5 (4)
+aborts placed, in the header (landed)               4 (4)       4 (4)       4 (4)
+aborts placed, in the payload (landed)              3 (3)       4 (4)       3 (3)
+aborts placed, on the decision edge (landed)        3 (3)       3 (3)       3 (3)
+aborts in all, before the start                     179         184         202
+aborts in all, on the start edge                    9           10          7
+aborts in all, in the header                        17          20          13
+aborts in all, in the payload                       32          25          29
+aborts in all, on the decision edge                 8           6           6
+bytes, engine to peer (compared)                    513,149     507,980     548,353
+bytes, peer to host memory                          255,266     275,540     274,875
+receive entries                                     584         614         609
+ring wraps                                          73          76          76
+host stalls (with ``RX_FIFO_FULL`` rising)          5 (3)       3 (3)       7 (6)
+segments dropped for a full RX FIFO                 90          20          207
+peer segments sent again (after timeouts)           133 (99)    89 (56)     244 (185)
+engine retransmissions (counters, tshark)           73, 73      38, 38      57, 57
+speculative orders seen to fall back                4           6           2
+RTT samples predicted, confirmed                    1,741,      1,865,      1,134,
+                                                    1,719       1,815       1,107
+sessions seeded again from SRTT and RTO             143         213         181
 ==================================================  ==========  ==========  ==========
+
+We ran ``make campaign`` with seed 1 on ``6dea4d3`` (28 minutes), and it
+passes. It checked 100,004 order frames with no checksum, length, decimal or
+stream error, compared 17,481,537 committed bytes with the peer's stream and
+found the peer's 10,264,305 bytes in host memory. The 2,325 retransmissions
+that tshark flags equal the engine's counters. Of 122,606 ARMs, 671 carried
+placed aborts in 613 turns, and every turn landed in its phase. The start
+edge took 181 orders for its 123 turns, and each other phase took one order
+a turn. In all, 6,119 aborts fell before the start, 235 on the start edge,
+539 in the header, 841 in the payload and 251 on the decision edge. Seeds 2
+and 3 were not run on this version.
 
 Cover points
 ------------

@@ -130,7 +130,7 @@ $(eval $(call dv_top_test,order-spec-commit-nospec,order_spec_commit,0,0,+define
 $(eval $(call dv_top_test,abort-commit-same-beat-nospec,abort_commit_same_beat,0,0,+define+MST_SPEC_EN=0))
 $(eval $(call dv_top_test,instr-registers-noinstr,instr_registers,0,0,+define+MST_INSTR_EN=0))
 
-# SEEDED CAMPAIGN (a 2,000-frame slice runs in CI)
+# SEEDED CAMPAIGN (a 3,000-frame slice runs in CI)
 # The pcap check compares tshark's retransmission count with the engine's counters.
 .PHONY: test-top-campaign-short campaign
 test-top-campaign-short:
