@@ -1002,7 +1002,12 @@ every session must equal the model's.
 (45 to 70 seconds in the simulator, tshark included).
 
 We ran ``make test-top-campaign-short`` on ``6dea4d3`` with seeds 1, 2 and 3
-in the simulator, and all three pass.
+in the simulator, and all three pass. Under Verilator we ran the same target
+with ``COVERAGE=1`` and seeds 1, 2 and 3 in the model of all top-level groups,
+which ``make coverage`` builds, and all three pass (32 to 37 minutes each on
+a shared machine). With the placed aborts turned off in a copy, seed 1 fails
+the reach check in that model as it did before, with 236 random aborts and
+none on the decision edge.
 
 ==================================================  ==========  ==========  ==========
 count (test-top-campaign-short)                     seed 1      seed 2      seed 3
@@ -1038,6 +1043,26 @@ speculative orders seen to fall back                4           6           2
 RTT samples predicted, confirmed                    1,741,      1,865,      1,134,
                                                     1,719       1,815       1,107
 sessions seeded again from SRTT and RTO             143         213         181
+==================================================  ==========  ==========  ==========
+
+==================================================  ==========  ==========  ==========
+count (test-top-campaign-short, Verilator)          seed 1      seed 2      seed 3
+==================================================  ==========  ==========  ==========
+order frames checked                                3,004       3,003       3,003
+ARMs issued                                         3,587       3,736       3,670
+checksum, length, decimal and stream errors         0           0           0
+aborts placed, before the start (landed)            4 (4)       4 (4)       4 (4)
+aborts placed, on the start edge (landed)           7 (4)       5 (4)       5 (4)
+aborts placed, in the header (landed)               4 (4)       4 (4)       4 (4)
+aborts placed, in the payload (landed)              3 (3)       4 (4)       3 (3)
+aborts placed, on the decision edge (landed)        3 (3)       3 (3)       3 (3)
+aborts in all, before the start                     177         164         169
+aborts in all, on the start edge                    6           9           5
+aborts in all, in the header                        13          19          17
+aborts in all, in the payload                       24          23          20
+aborts in all, on the decision edge                 6           4           8
+bytes, peer to host memory                          355,370     250,545     299,882
+engine retransmissions (counters, tshark)           182, 182    55, 55      84, 84
 ==================================================  ==========  ==========  ==========
 
 We ran ``make campaign`` with seed 1 on ``6dea4d3`` (28 minutes), and it

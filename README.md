@@ -116,9 +116,9 @@ Every figure names the make target that measured it.
 | the same beside queued host segments | `test-top-host-sustained` | 46.2 edges per order with `STARVE_LIMIT` 16 (45.5 with 0), 15.2 Gb/s of host payload, no arm lost | not specified |
 | order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700 | up to 625 cycles (specification) |
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
-| checksum, length, decimal and stream errors | `campaign` | measured with seed 1 on `6dea4d3`: 0 in 100,004 order frames, and 0 stream errors, in both directions: 17,481,537 committed bytes compared with the peer's stream, and 10,264,305 bytes from the peer reached host memory exactly once. Statuses: `SENT` 99,708, `ABORTED` 7,990, `LATE_MISS` 392, `RANGE` 7,308, `REJ_WAITING` 7,208, `PROTOCOL` 7,483, none of the others. The engine's retransmit counters, 2,325, equal the data segments that tshark flags as retransmitted. With seed 2 on `6c6f18b`, before aborts were placed in each phase: 0 in 100,004 order frames, 0 stream errors, 17,706,446 bytes compared and 10,010,534 bytes to host memory, 2,161 retransmissions. CI runs the 3,000-frame slice `test-top-campaign-short`, which places an abort in each phase of a frame on purpose and passes with seeds 1, 2 and 3 in the simulator | 0 in 100,000 |
+| checksum, length, decimal and stream errors | `campaign` | measured with seed 1 on `6dea4d3`: 0 in 100,004 order frames, and 0 stream errors, in both directions: 17,481,537 committed bytes compared with the peer's stream, and 10,264,305 bytes from the peer reached host memory exactly once. Statuses: `SENT` 99,708, `ABORTED` 7,990, `LATE_MISS` 392, `RANGE` 7,308, `REJ_WAITING` 7,208, `PROTOCOL` 7,483, none of the others. The engine's retransmit counters, 2,325, equal the data segments that tshark flags as retransmitted. With seed 2 on `6c6f18b`, before aborts were placed in each phase: 0 in 100,004 order frames, 0 stream errors, 17,706,446 bytes compared and 10,010,534 bytes to host memory, 2,161 retransmissions. CI runs the 3,000-frame slice `test-top-campaign-short`, which places an abort in each phase of a frame on purpose and passes with seeds 1, 2 and 3 on `6dea4d3`, both in the simulator and under Verilator (`COVERAGE=1`, in the model of all top-level groups) | 0 in 100,000 |
 | RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign, 48,316 of 49,474 predicted samples (seed 1, `6dea4d3`) and 44,462 of 45,480 (seed 2, `6c6f18b`) confirmed by SRTT and RTO reads, no read unmatched, and 6,433 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
-| tests | `test` | 231 tests (150 unit, 81 top-level), with every unit checker bound at the top level; all pass in the simulator in `.ci/run` on `8acd0cb`, and all but `test-top-campaign-short` under Verilator in its coverage run (listed) | all pass |
+| tests | `test` | 231 tests (150 unit, 81 top-level), with every unit checker bound at the top level; all pass in the simulator in `.ci/run` on `8acd0cb`, and all but `test-top-campaign-short` under Verilator in its coverage run. That slice failed a reach check there and passes under Verilator with seeds 1, 2 and 3 on `6dea4d3`, where it places an abort in each phase | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `8acd0cb` | none surviving |
 | line and branch coverage | `coverage` | 99.0 % lines, 97.9 % branches, 82 of 82 cover points hit, in `.ci/run` on `8acd0cb`, from every test that passed under Verilator | 90 % over every test, every cover point hit |
 | synthesis of the whole block, slow corner, ports on the virtual clock | `synth-mst_toe` | on `e91e12b`: 481,266 cells (97,657 registers), 282,523.7 um2, met with 28 ps to spare by the layout estimate, which decides; the path report before repair gives -460.1 ps on the ISS hash round, which the TCP engine's own layout meets with 82.9 ps (Physical design, Whole block) | meet 2.56 ns |
