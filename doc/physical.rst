@@ -648,9 +648,6 @@ What was not run
 * Layout of the whole block.
 * The equivalence proof of the whole-block netlist against its RTL.
 * The synthesis path reports above with the present constraints.
-* ``make synth-mst_toe`` and ``make gate`` on ``064ac1f``. The constraints
-  of the whole block did not change with the reference registers, because
-  it has none.
 
 Whole block
 -----------
@@ -659,27 +656,30 @@ Whole block
 libraries and constraints of the units and without any timing exception.
 The whole block has no reference register, so its ports stay at the ideal
 edge of ``clk_port``, as they did under the latency table, which had no
-entry for it. On ``e91e12b``, the final RTL with the
-scheduler's holdoff, the registered row port and the retransmit buffer's
-output changes, it meets the clock by synthesis's estimate of the layout.
-The column for ``1543c49`` gives the run described below it.
+entry for it. On ``353ff9a``, the final RTL with the register port kept
+across ``rst``, and under the constraint file with the reference registers,
+it meets the clock by synthesis's estimate of the layout. The column for
+``e91e12b`` gives the previous run, before the register port change.
 
 =======================================  =============  =============  =================
-figure                                   ``e91e12b``    ``1543c49``    target
+figure                                   ``353ff9a``    ``e91e12b``    target
 =======================================  =============  =============  =================
-cells                                    481,266        481,355        ``synth-mst_toe``
-registers                                97,657         97,310         ``synth-mst_toe``
-area, macros included                    282,523.7 um2  282,483.0 um2  ``synth-mst_toe``
+cells                                    482,269        481,266        ``synth-mst_toe``
+registers                                97,657         97,657         ``synth-mst_toe``
+area, macros included                    282,612.8 um2  282,523.7 um2  ``synth-mst_toe``
 macros                                   100            100            ``synth-mst_toe``
-slack by the layout estimate             28 ps          36 ps          ``synth-mst_toe``
-worst path of the path report            -460.1 ps      -442.3 ps      ``synth-mst_toe``
-total negative slack of the path report  -113,883 ps    -420,469 ps    ``synth-mst_toe``
+slack by the layout estimate             57 ps          28 ps          ``synth-mst_toe``
+worst path of the path report            -389.2 ps      -460.1 ps      ``synth-mst_toe``
+total negative slack of the path report  -329,303 ps    -113,883 ps    ``synth-mst_toe``
 gate-level checks                        passed         passed         ``gate``
 =======================================  =============  =============  =================
 
-On ``e91e12b`` the worst path of the path report is the ISS hash round again
-(``u_iss_hash.step_reg`` to ``m_hash``), which the engine's own layout meets
-with 82.9 ps, and the gate-level checks passed as on ``1543c49``.
+On ``353ff9a`` the worst path of the path report lies in the receive
+parser's option parser (``u_rx_parser.u_opts.cursor_reg`` to ``tsval_reg``),
+through two unbuffered nets of 77 and 56 sinks, and the parser's own layout
+meets every path with 338.7 ps to spare at WC. On ``e91e12b`` it was the ISS
+hash round (``u_iss_hash.step_reg`` to ``m_hash``), which the engine's own
+layout meets.
 
 ``make gate`` runs ``synth-mst_toe`` first, and the figures above come from
 that run, whose netlist the gate-level checks then took. Every control
