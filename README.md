@@ -120,9 +120,9 @@ Every figure names the make target that measured it.
 | tests | `test` | 231 tests (150 unit, 81 top-level), with every unit checker bound at the top level; all pass in the simulator in `.ci/run` on `8acd0cb`, and all but `test-top-campaign-short` under Verilator in its coverage run. That slice failed a reach check there and passes under Verilator with seeds 1, 2 and 3 on `6dea4d3`, where it places an abort in each phase | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `8acd0cb` | none surviving |
 | line and branch coverage | `coverage` | 99.0 % lines, 97.9 % branches, 82 of 82 cover points hit, in `.ci/run` on `8acd0cb`, from every test that passed under Verilator | 90 % over every test, every cover point hit |
-| synthesis of the whole block, slow corner, ports on the virtual clock | `synth-mst_toe` | on `e91e12b`: 481,266 cells (97,657 registers), 282,523.7 um2, met with 28 ps to spare by the layout estimate, which decides; the path report before repair gives -460.1 ps on the ISS hash round, which the TCP engine's own layout meets with 82.9 ps (Physical design, Whole block) | meet 2.56 ns |
-| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-nospec-<unit>` | on `064ac1f`, all 17 units and both no-speculation builds routed with no DRC violation and no negative slack at WC or BC, and each was proved equal to its RTL. The least setup slack at WC is 74.5 ps (sequence accounting), and the least hold slack 4.6 ps at WC and 7.7 ps at BC (instrumentation). Hold buffers are at most 12.1 % of a unit's cells (template store) | every unit |
-| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `e91e12b`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
+| synthesis of the whole block, slow corner | `synth-mst_toe` | on `353ff9a`: 482,269 cells (97,657 registers), 282,612.8 um2, met with 57 ps to spare by the layout estimate, which decides; the path report before repair gives -389.2 ps in the receive parser's option parser, which the parser's own layout meets with 338.7 ps (Physical design, Whole block) | meet 2.56 ns |
+| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-nospec-<unit>` | on `064ac1f` (the register front end on `4482cc9`, after its register port change), all 17 units and both no-speculation builds routed with no DRC violation and no negative slack at WC or BC, and each was proved equal to its RTL. The least setup slack at WC is 74.5 ps (sequence accounting), and the least hold slack 4.6 ps at WC and 7.7 ps at BC (instrumentation). Hold buffers are at most 12.1 % of a unit's cells (template store) | every unit |
+| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `353ff9a`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, all passed in `.ci/run` on `8acd0cb`; the RX FIFO's delivery checks are now proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
 | CI time | `bash .ci/run` | 56 minutes on 8 cores on `8acd0cb` (3,365 s, 3,047 of them in `make coverage`), while another run held two of the cores for its first 25 minutes; on 2 cores (`taskset -c 0,1`, on `8f3aaae`) stopped at 120 minutes with 225 of 233 coverage tests still to run (listed) | 30 minutes on 8 cores, within 120 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
