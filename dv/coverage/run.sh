@@ -12,6 +12,8 @@ targets=("$@")
 
 rm -rf "$out"/*/runs "$out"/*/*/claimed "$out"/logs "$out"/annotated "$out"/*.dat "$out"/*.txt
 mkdir -p "$out/logs"
+[ ${#targets[@]} -gt 0 ] || { echo "coverage: no tests given"; exit 1; }
+git describe --always --dirty --abbrev=7 >"$out/commit.txt" 2>/dev/null || echo unknown >"$out/commit.txt"
 
 # BUILD EACH SIMULATION MODEL ONCE
 # The simulator command of every test comes from a dry run of its target. All models are
@@ -33,12 +35,54 @@ for target in "${targets[@]}"; do
   make -n --no-print-directory -f "$COV_MAKEFILE" COVERAGE=1 "$target" 2>/dev/null |
     grep '^dv/coverage/sim\.sh ' || true
 done >"$out/commands.txt"
-# One model per build configuration holds every top-level group of that configuration
 while read -r command; do
-  COV_GROUP_ONLY=1 bash -c "$command" 2>/dev/null || true
-done <"$out/commands.txt" | sort -u |
-  awk '{ groups[$1] = groups[$1] " " $2 } END { for (config in groups) print config groups[config] }' \
-    >"$out/bundles.txt"
+  COV_DESCRIBE=1 bash -c "$command" || true
+done <"$out/commands.txt" >"$out/tests_info.txt"
+if grep '^coverage: ' "$out/tests_info.txt"; then
+  exit 1
+fi
+
+# CHOSEN TOP-LEVEL TESTS
+# With COV_SELECT, the top-level tests are those that the file names. A top-level test whose group
+# or build configuration has no test in the file runs as well, so that a new group is measured
+# before the file is written again.
+if [ -n "${COV_SELECT:-}" ]; then
+  [ -f "$COV_SELECT" ] || { echo "coverage: $COV_SELECT not found"; exit 1; }
+  kept=$(awk '
+    FILENAME == ARGV[1] { if ($0 !~ /^#/ && NF > 0) listed[$1] = 1; next }
+    FILENAME == ARGV[2] {
+      top[$1] = $2
+      config[$1] = $3
+      group[$1] = $4
+      if ($2 == "tb_top" && ($1 in listed)) { groups[$4] = 1; configs[$3] = 1; found[$1] = 1 }
+      next
+    }
+    { order[++count] = $1 }
+    END {
+      for (name in listed)
+        if (!(name in found)) print "missing " name
+      for (i = 1; i <= count; i++) {
+        name = order[i]
+        if (top[name] != "tb_top" || (name in listed)) print "keep " name
+        else if (!(group[name] in groups) || !(config[name] in configs)) print "added " name
+      }
+    }' "$COV_SELECT" "$out/tests_info.txt" <(printf '%s\n' "${targets[@]}"))
+  if grep -q '^missing ' <<<"$kept"; then
+    sed -n "s|^missing \(.*\)|coverage: \1 is named in $COV_SELECT but is no top-level test target|p" <<<"$kept"
+    exit 1
+  fi
+  sed -n "s|^added \(.*\)|coverage: \1 runs as well, as $COV_SELECT has no test of its group or configuration|p" <<<"$kept"
+  mapfile -t targets < <(awk '{ print $2 }' <<<"$kept")
+  awk 'NR == FNR { keep[$1] = 1; next } keep[$2]' <(printf '%s\n' "${targets[@]}") "$out/commands.txt" >"$out/commands.new"
+  mv "$out/commands.new" "$out/commands.txt"
+fi
+echo "${#targets[@]} tests"
+
+# One model per build configuration holds every top-level test of that configuration
+awk 'NR == FNR { keep[$1] = 1; next }
+  keep[$1] && $2 == "tb_top" && !seen[$3 " " $5]++ { tests[$3] = tests[$3] " " $5 }
+  END { for (config in tests) print config tests[config] }' \
+  <(printf '%s\n' "${targets[@]}") "$out/tests_info.txt" >"$out/bundles.txt"
 
 while read -r command; do
   set -- $command
@@ -59,15 +103,27 @@ touch "$out/models.txt" "$out/targets.txt"
 echo "$(wc -l <"$out/models.txt") models verilated in $((SECONDS - build_start))s"
 
 # COMPILE EACH MODEL AND RUN ITS TESTS
-# One make compiles every model, the largest first, and runs the tests, each after its own model,
-# so compile jobs and test runs share the cores. Make comes back to the tests once it has started
-# every model. Each model's compile time and peak memory go to models_time.txt.
+# One make compiles the models and runs the tests, each after its own model, so that compile jobs
+# and test runs share the cores. The top-level models come first, as they are the largest and hold
+# the longest tests. The tests follow, the longest first by the seconds that seconds.txt gives
+# from the last full run, each behind its own model, so that the end of the run is not one long
+# test. A test missing there counts as long. Each model's compile time and peak memory go to
+# models_time.txt.
 export COV_PREBUILT=1
+seconds_file=${COV_SECONDS:-dv/coverage/seconds.txt}
+[ -f "$seconds_file" ] || seconds_file=/dev/null
 
 while read -r model; do
   set -- $model
   echo "$(du -s --apparent-size "$2" | cut -f1) $model"
 done <"$out/models.txt" | sort -rn -k1,1 | cut -d' ' -f2- >"$out/models_sorted.txt"
+awk 'FILENAME == ARGV[1] { if ($0 !~ /^#/ && NF > 1) seconds[$1] = $2; next }
+  FILENAME == ARGV[2] { top[$1] = $2; next }
+  FILENAME == ARGV[3] { model[$1] = $2; next }
+  FILENAME == ARGV[4] { number[$2] = FNR; next }
+  { print ($1 in seconds ? seconds[$1] : 1000000), $1, ($1 in model ? number[model[$1]] : 0), top[$1] }' \
+  "$seconds_file" "$out/tests_info.txt" "$out/targets.txt" "$out/models_sorted.txt" <(printf '%s\n' "${targets[@]}") |
+  sort -s -rn -k1,1 >"$out/order.txt"
 rm -f "$out/tests.txt" "$out/models_time.txt"
 {
   echo "all:"
@@ -83,14 +139,12 @@ rm -f "$out/tests.txt" "$out/models_time.txt"
     fi
     printf '$(MAKE) --no-print-directory %s\n' "$model"
     awk -v obj="$2" '$2 == obj {print $1}' "$out/targets.txt" | while read -r target; do
-      echo "all: $target"
       echo "$target: model$index"
     done
   done <"$out/models_sorted.txt"
-  for target in "${targets[@]}"; do
-    grep -q "^$target " "$out/targets.txt" && continue
-    echo "all: $target"
-  done
+  awk '$4 == "tb_top" && $3 > 0 { print $3 }' "$out/order.txt" | sort -un | sed 's/^/all: model/'
+  awk '$3 > 0 && !seen[$3]++ { print "all: model" $3 } { print "all: " $2 }' "$out/order.txt"
+  seq 1 "$index" | sed 's/^/all: model/'
   for target in "${targets[@]}"; do
     printf '%s:\n' "$target"
     printf '\t@begin=$$(date +%%s); verdict=FAIL; MAKEFLAGS= make --no-print-directory -f %s COVERAGE=1 %s >%s 2>&1 && verdict=pass; ' \

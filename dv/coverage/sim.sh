@@ -35,20 +35,22 @@ for option in "$@"; do
   esac
 done
 
-# TEST GROUP
-# A top-level test is built with the tests of its own group, the dispatcher run_<group> in
-# dv/tests that holds the test's name. In a full coverage run, run.sh writes bundles.txt, which
-# gives the groups of every build configuration, so that all top-level tests of one configuration
-# share one model and the engine is compiled once for them.
-group=
-groups=
+# TEST SELECTION
+# A top-level model holds only the tests that it will run, through dispatchers generated into its
+# build folder from the group dispatchers run_<group> in dv/tests. In a coverage run, run.sh writes
+# bundles.txt, which gives the tests of every build configuration, so that all top-level tests of
+# one configuration share one model. A test run on its own gets a model of its own.
 test_name=
 for option in ${run_options[@]+"${run_options[@]}"}; do
   case $option in
     +TEST=*) test_name=${option#+TEST=} ;;
   esac
 done
-config=$(printf '%s\n' ${compile_options[@]+"${compile_options[@]}"} | cksum | cut -d' ' -f1)
+config=$(printf '%s\n' ${compile_options[@]+"${compile_options[@]}"} | sed 's/^+define+//' | paste -sd, -)
+config=${config:-default}
+group=-
+tests=
+alone=0
 if [ "$top" = tb_top ] && [ -n "$test_name" ]; then
   group=$(awk -v name="\"$test_name\":" '
     /^task automatic run_[A-Za-z0-9_]+\(/ { split($3, parts, "("); group = parts[1] }
@@ -59,31 +61,72 @@ if [ "$top" = tb_top ] && [ -n "$test_name" ]; then
     exit 1
   fi
   group=${group#run_}
-  if [ "${COV_GROUP_ONLY:-0}" = 1 ]; then
-    echo "$config $group"
-    exit 0
-  fi
-  groups=$group
   if [ -f "$out/bundles.txt" ]; then
-    bundle=$(awk -v config="$config" -v group="$group" '
-      $1 == config { for (i = 2; i <= NF; i++) if ($i == group) { $1 = ""; print; exit } }' "$out/bundles.txt")
-    groups=${bundle:-$group}
+    tests=$(awk -v config="$config" -v name="$test_name" '
+      $1 == config { for (i = 2; i <= NF; i++) if ($i == name) { $1 = ""; print; exit } }' "$out/bundles.txt")
+    tests=$(echo $tests)
   fi
-  compile_options+=(+define+TB_GROUPS)
-  for bundled in $groups; do
-    compile_options+=("+define+TB_GROUP_$bundled")
-  done
+  if [ -z "$tests" ]; then
+    tests=$test_name
+    alone=1
+  fi
+  compile_options+=(+define+TB_GROUPS +define+TB_SELECTED)
 fi
-[ "${COV_GROUP_ONLY:-0}" = 1 ] && exit 0
+if [ "${COV_DESCRIBE:-0}" = 1 ]; then
+  echo "$target $top $config $group ${test_name:--}"
+  exit 0
+fi
 
 # BUILD
 unit=$(basename "$(dirname "$filelist")")
-build_name=$top${groups:+-${groups%% *}}
+build_name=$top
+if [ "$alone" = 1 ]; then
+  build_name=$build_name-$test_name
+fi
 if [ ${#compile_options[@]} -gt 0 ]; then
   build_name=$build_name-$(printf '%s\n' "${compile_options[@]}" | cksum | cut -d' ' -f1)
 fi
 build_dir=$out/$unit/$build_name
 mkdir -p "$build_dir"
+
+# Each case item of a group dispatcher must stay on one line, as it is copied as it stands.
+# The file is only replaced when it changes, so that Verilator can skip an unchanged model.
+write_dispatchers() {
+  awk -v tests=" $tests " '
+    /^task automatic run_[A-Za-z0-9_]+\(/ { split($3, parts, "("); group = substr(parts[1], 5); next }
+    /^endtask/ { group = ""; next }
+    group != "" && $1 ~ /^"[A-Za-z0-9_]+":$/ {
+      name = substr($1, 2, length($1) - 3)
+      if (!index(tests, " " name " ") || (name in seen)) next
+      seen[name] = 1
+      found++
+      if (!(group in cases)) order[++groups] = group
+      cases[group] = cases[group] $0 "\n"
+    }
+    END {
+      for (i = 1; i <= groups; i++) {
+        group = order[i]
+        printf "task automatic selected_%s(input string name, output bit found);\n", group
+        printf "  found = 1'"'"'b1;\n  case (name)\n%s", cases[group]
+        printf "    default: found = 1'"'"'b0;\n  endcase\nendtask\n\n"
+        printf "initial begin\n  bit found;\n  groups_built++;\n  wait (dispatch_open);\n"
+        printf "  selected_%s(test_name, found);\n  test_found |= found;\n  groups_done++;\nend\n\n", group
+      }
+      if (found != split(tests, names, " ")) exit 1
+    }' dv/tests/tests_*.svh
+}
+write_selected() {
+  write_dispatchers >"$build_dir/tb_selected.new" ||
+    { echo "coverage: $target: a test of \"$tests\" has no one-line case in the dispatchers of dv/tests"; return 1; }
+  if cmp -s "$build_dir/tb_selected.new" "$build_dir/tb_selected.svh"; then
+    rm "$build_dir/tb_selected.new"
+  else
+    mv "$build_dir/tb_selected.new" "$build_dir/tb_selected.svh"
+  fi
+}
+if [ -n "$tests" ]; then
+  compile_options+=("+incdir+$build_dir")
+fi
 
 # In the build pass only the first test of a shared build verilates it, and the C++ is left
 # to run.sh, which compiles every model under one make so the compile jobs share the cores.
@@ -110,6 +153,9 @@ verilate_model() {
   local timer=()
   if [ -x /usr/bin/time ]; then
     timer=(/usr/bin/time -o "$build_dir/verilate_time.txt" -f "%e s wall, %U s user, %S s system, %M kB")
+  fi
+  if [ -n "$tests" ]; then
+    write_selected >>"$build_dir/build.log" || return 1
   fi
   ${timer[@]+"${timer[@]}"} "${verilate[@]}" >>"$build_dir/build.log" 2>&1 || return 1
   : >"$build_dir/obj/large.mk"

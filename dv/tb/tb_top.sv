@@ -617,6 +617,12 @@ module tb_top;
   end
 `endif
 
+  // A coverage build defines TB_SELECTED and no group. Its dispatchers are then generated into the
+  // build folder, one process per group, and call only the tests that the build will run.
+`ifdef TB_SELECTED
+  `include "tb_selected.svh"
+`endif
+
   initial begin
     sb = new();
     peer = new();
