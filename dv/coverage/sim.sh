@@ -15,13 +15,9 @@ build_only=${COV_BUILD_ONLY:-0}
 
 # At -O0 the long unit tests run fifteen times slower, and above -O1 the testbenches
 # whose tasks are inlined into a few very large functions take many minutes to compile.
-# The top-level models hold the whole engine and are built once per configuration. At -O0 they
-# compile in about 60% of the processor time, and the top-level tests run about 1.5 times slower.
-if [ "$top" = tb_top ]; then
-  optimize=${COV_OPT:--O0}
-else
-  optimize=${COV_OPT:--O1}
-fi
+# A top-level model of one test took 310 s of processor time to compile at -O0 and 410 s at
+# -O1, and its test then ran in 21 s and 2.6 s.
+optimize=${COV_OPT:--O1}
 
 # SPLIT OPTIONS
 compile_options=()
