@@ -105,7 +105,9 @@ echo "$(wc -l <"$out/models.txt") models verilated in $((SECONDS - build_start))
 # COMPILE EACH MODEL AND RUN ITS TESTS
 # One make compiles the models and runs the tests, each after its own model, so that compile jobs
 # and test runs share the cores. The top-level models come first, as they are the largest and hold
-# the longest tests. The tests follow, the longest first by the seconds that seconds.txt gives
+# the longest tests, and every other model waits for them. Otherwise each model's own make gets
+# little more than the one job that it starts with, and the few hundred files of a top-level
+# model are compiled one at a time. The tests follow, the longest first by the seconds that seconds.txt gives
 # from the last full run, each behind its own model, so that the end of the run is not one long
 # test. A test missing there counts as long. Each model's compile time and peak memory go to
 # models_time.txt.
@@ -142,7 +144,13 @@ rm -f "$out/tests.txt" "$out/models_time.txt"
       echo "$target: model$index"
     done
   done <"$out/models_sorted.txt"
-  awk '$4 == "tb_top" && $3 > 0 { print $3 }' "$out/order.txt" | sort -un | sed 's/^/all: model/'
+  first=$(awk '$4 == "tb_top" && $3 > 0 { print "model" $3 }' "$out/order.txt" | sort -u | paste -sd' ' -)
+  if [ -n "$first" ]; then
+    echo "all: $first"
+    for number in $(seq 1 "$index"); do
+      grep -qw "model$number" <<<"$first" || echo "model$number: | $first"
+    done
+  fi
   awk '$3 > 0 && !seen[$3]++ { print "all: model" $3 } { print "all: " $2 }' "$out/order.txt"
   seq 1 "$index" | sed 's/^/all: model/'
   for target in "${targets[@]}"; do

@@ -126,6 +126,9 @@ def main():
 
     # CHECK
     if options.check:
+        if not os.path.isfile(options.check):
+            print(f"select: {options.check} not found")
+            return 1
         chosen = read_table(options.check, 5)
         status = 0
         for target in sorted(set(chosen) - set(top)):
