@@ -156,6 +156,15 @@ verilate_model() {
   ${timer[@]+"${timer[@]}"} "${verilate[@]}" >>"$build_dir/build.log" 2>&1 || return 1
   : >"$build_dir/obj/large.mk"
   [ "$optimize" = -O0 ] && return 0
+
+  # A unit testbench whose C++ is this large runs its tests in seconds at -O0, where gcc took over
+  # five times the processor time at -O1 (the TCP engine's, 100 MB: 914 s against 5,227 s).
+  local cpp_bytes
+  cpp_bytes=$(find "$build_dir/obj" -maxdepth 1 -name '*.cpp' -printf '%s\n' | awk '{ total += $1 } END { print total + 0 }')
+  if [ "$top" != tb_top ] && [ "$cpp_bytes" -gt "${COV_O0_BYTES:-50000000}" ]; then
+    printf 'override OPT_FAST = -O0\noverride OPT_SLOW = -O0\noverride OPT_GLOBAL = -O0\n' >"$build_dir/obj/large.mk"
+    return 0
+  fi
   { find "$build_dir/obj" -maxdepth 1 -name '*.cpp' -size +2M -printf '%f\n'
     grep -l '^VlCoroutine .*) {$' "$build_dir/obj"/*.cpp | xargs -r -n1 basename || true; } | sort -u |
     sed 's/\(.*\)\.cpp$/\1.o: override OPT_FAST=-O0\n\1.o: override OPT_SLOW=-O0\n\1.o: override VK_PCH_I_FAST=\n\1.o: override VK_PCH_I_SLOW=/' \
