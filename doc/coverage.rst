@@ -3,18 +3,22 @@ Coverage
 
 Line and branch coverage of the RTL is measured with Verilator, because the
 simulator used for the test targets does not record it. ``make coverage`` runs
-every unit and top-level test target under Verilator, merges the results,
-reports the test plan's cover points bin by bin, and fails when the lines or
-the branches of ``rtl/`` fall below 90% after the exclusions listed in
-``dv/coverage/exclusions``, or when a cover point is never hit. CI runs it.
+every unit test and a chosen set of top-level tests under Verilator, merges
+the results, reports the test plan's cover points bin by bin, and fails when
+the lines or the branches of ``rtl/`` fall below 90% after the exclusions
+listed in ``dv/coverage/exclusions``, or when a cover point is never hit. CI
+runs it. ``make coverage-full`` runs every test in the same way, outside CI,
+and checks that the chosen set still reaches all that the whole suite reaches.
 
 How it runs
 -----------
 
 The test targets are taken from ``UNIT_TESTS`` and ``TOP_TESTS``, which the
-``test.mk`` files under ``dv/unit`` and ``dv/tests/tests.mk`` fill in. A new
-testbench or test is measured as soon as its own make file lists it, and
-nothing in ``dv/coverage`` names a test.
+``test.mk`` files under ``dv/unit`` and ``dv/tests/tests.mk`` fill in. A
+target whose testbench is ``tb_top`` is a top-level test, and every other
+target counts as a unit test. ``make coverage`` runs the top-level tests named
+in ``dv/coverage/top_tests.txt`` (see below), and ``make coverage-full`` runs
+them all. A new unit test is measured as soon as its own make file lists it.
 
 With ``COVERAGE=1`` the two simulation macros that every test target calls are
 redefined, so the same target builds its testbench with Verilator and runs it
@@ -24,29 +28,34 @@ measured this way, for example ``make COVERAGE=1 test-rx_parser``.
 * Each unit testbench is built once per set of defines under
   ``build/coverage/<unit>/<top>/`` and shared by the tests that use it.
 * The top-level testbench is built once per set of defines, under
-  ``build/coverage/tb/tb_top-<group>-<hash>/``. The group of a test is the
-  dispatcher in ``dv/tests`` whose case names it. Before it builds anything,
-  ``make coverage`` collects the groups of every test of each set of defines
-  in ``bundles.txt``, and the model of that set holds those groups only
-  (``TB_GROUPS`` and one ``TB_GROUP_<group>`` define each). The default
-  build holds all 16 groups, and the builds without speculation or
-  instrumentation hold the groups of their own few tests, so the top level
-  takes three models. A test run on its own with ``COVERAGE=1`` builds a
-  model of its own group, unless a full run has left ``bundles.txt``.
+  ``build/coverage/tb/tb_top-<hash>/``, and holds only the tests that the run
+  takes for that set. Before it builds anything, the run writes the
+  configuration, group and test name of every target to ``tests_info.txt``
+  and the tests of each set of defines to ``bundles.txt``. The build then
+  writes ``tb_selected.svh`` into the model's folder, with one dispatcher per
+  group that calls only those tests, each copied from its case line in the
+  group's own dispatcher ``run_<group>``, and defines ``TB_SELECTED`` and
+  ``TB_GROUPS`` with no group. The tasks of every other test are never
+  called, so Verilator does not compile them. A test run on its own with
+  ``COVERAGE=1`` gets a model of that test alone.
 * The simulator used by ``make test`` keeps each compiled testbench in
   ``build/sim_cache`` and checks its sources before it reuses one, so the
   tests of one testbench and set of defines compile it once.
-* ``make coverage`` verilates every distinct model first, then compiles all of
-  them under one make, the largest first, and runs the tests under the same
-  make, each after its own model, so compile jobs and test runs share the
-  cores (``COV_JOBS``, the core count by default). Make comes back to the
-  tests once it has started every model. Each test runs in its own folder.
+* ``make coverage`` verilates every distinct model first, the largest
+  first, then compiles them and runs the tests under one make, so that
+  compile jobs and test runs share the cores (``COV_JOBS``, the core count by
+  default). The top-level models are compiled first. The tests follow, the
+  longest first by the seconds that ``dv/coverage/seconds.txt`` gives from
+  the last full run, each behind its own model. A test that the file does
+  not name is taken as long. Each test runs in its own folder.
 * The build uses ``--timing --assert --coverage-line --coverage-user``.
-  Toggle coverage is off. The C++ of the unit testbenches is compiled at
-  ``-O1`` and that of the top-level models at ``-O0`` (``COV_OPT`` overrides
-  both). The code that runs once at start (the ``__Slow`` files) is compiled
-  at ``-O0``, and so is every file that defines a coroutine, without the
-  precompiled header, which gcc refuses under other options.
+  Toggle coverage is off. The C++ is compiled at ``-O1`` (``COV_OPT``
+  overrides it), except the code that runs once at start (the ``__Slow``
+  files) and every file that defines a coroutine or exceeds 2 MB, which are
+  compiled at ``-O0``, the latter without the precompiled header, which gcc
+  refuses under other options. A top-level model of ``open_close`` alone took
+  310 s of processor time to compile at ``-O0`` and 410 s at ``-O1``, and
+  its test then ran for 21.3 s and 2.6 s of processor time.
 * Each model's verilation and compile times and peak memory are written to
   ``verilate_time.txt`` in its folder and to ``models_time.txt``.
 * Testbench, checker and model files (``.sv``, ``.svh``) are not instrumented
@@ -72,7 +81,99 @@ measured this way, for example ``make COVERAGE=1 test-rx_parser``.
 
 The merged file, the per-unit files, the list of uncovered lines and branches
 (``uncovered.txt``) and the annotated sources (``annotated/``) are kept under
-``build/coverage/``.
+``build/coverage/``, and under ``build/coverage-full/`` for
+``make coverage-full``, with each test's own ``coverage.dat`` in
+``<unit>/runs/<target>/``.
+
+Chosen top-level tests
+----------------------
+
+The top-level tests take most of the run, and most of what they reach the
+unit tests reach as well. ``make coverage`` therefore runs every unit test
+and a set of top-level tests chosen by these rules:
+
+* at least one test of every top-level group (the dispatcher
+  ``run_<group>`` that names the test) and of every build configuration (set
+  of defines), and
+* together with the unit tests, every line, branch and cover point that the
+  run of every test reaches. A test that alone reaches a point is always
+  chosen.
+
+Points are taken as ``summary.py`` and ``points.py`` take them: RTL points by
+source location after the exclusions, and cover points by bin or label.
+``dv/coverage/select.py`` chooses the set from the coverage file of each test
+of a ``make coverage-full`` run:
+
+#. For each group and each configuration that has no chosen test yet, the
+   shortest test that wrote coverage is taken.
+#. While a point of the run is reached by no unit test and no chosen test,
+   the test that reaches most such points per Verilator second is taken.
+#. A test taken in the second step is dropped again when the other chosen
+   tests reach all its points.
+
+It writes ``dv/coverage/top_tests.txt``, whose first lines give the run and
+the command, with one line per chosen test: configuration, group, seconds,
+the points that no other chosen test reaches, the points that no other test
+at all reaches, and why it was taken. It also writes
+``dv/coverage/seconds.txt``, the seconds of every test of that run, by which
+``make coverage`` orders its tests. Both files are committed. After a change
+to the tests or the RTL, the list is written again with::
+
+   make coverage-full
+   dv/coverage/select.py --write dv/coverage/top_tests.txt \
+       --seconds dv/coverage/seconds.txt build/coverage-full
+
+The list in use was written from ``make coverage-full`` on ``d5cfffb``. Of
+the 3,461 points that its 231 tests reached, 98 were reached by top-level
+tests only. It holds 28 of the 78 top-level tests, which ran for 940 of the
+3,075 Verilator seconds of all top-level tests in that run (six jobs on the
+shared machine). In the table, "points" counts the points that no other
+chosen test and no unit test reaches, and "alone" the points that no other
+test at all reaches. A test taken as the shortest of its group also stands
+for its configuration. ``test-top-campaign-short`` is the only test of its
+group, so it stays although it fails under Verilator (see the known issues)
+and adds no coverage.
+
+==========================================  ==================  ==============  =======  ======  =====  =====================
+test                                        configuration       group           seconds  points  alone  why chosen
+==========================================  ==================  ==============  =======  ======  =====  =====================
+``test-top-campaign-short``                 default             campaign        450      0       0      shortest of its group
+``test-top-order-reserve-full``             default             cover           120      1       1      its points
+``test-top-retx-ack-host``                  default             protocol        32       2       0      its points
+``test-top-host-reset-core``                default             host            25       1       0      its points
+``test-top-host-rx-bus-reset-ring-off``     default             bus_reset       24       0       0      shortest of its group
+``test-top-host-axi-error``                 default             host            22       1       1      its points
+``test-top-order-event-flood``              default             protocol        22       3       1      its points
+``test-top-spec-session-reset``             default             cover           20       1       1      shortest of its group
+``test-top-field-deadline``                 default             orders          19       12      1      its points
+``test-top-instr-counters``                 default             instr           18       1       1      its points
+``test-top-event-ring-slow-300``            default             dma             17       0       0      shortest of its group
+``test-top-host-events``                    default             host            16       0       0      shortest of its group
+``test-top-iss-rfc6528``                    default             iss             16       0       0      shortest of its group
+``test-top-reset-core-random``              default             reset           15       1       1      its points
+``test-top-abort-commit-same-beat``         default             orders          14       1       1      its points
+``test-top-rx-replies``                     default             rx              13       0       0      shortest of its group
+``test-top-order-spec-abort``               default             orders          12       2       1      its points
+``test-top-syn-data``                       default             receive         12       0       0      shortest of its group
+``test-top-blocked-arms-stream``            default             tcp             11       1       1      its points
+``test-top-host-mss``                       default             protocol        10       0       0      shortest of its group
+``test-top-sustained-rate``                 default             reset           10       0       0      shortest of its group
+``test-top-open-close-scapy``               default             session         8        0       0      shortest of its group
+``test-top-ring-base-align``                default             release         7        0       0      shortest of its group
+``test-top-dupack3``                        default             tcp             6        0       0      shortest of its group
+``test-top-order-conservative-noinstr``     INSTR_EN=0          orders          6        4       0      its points
+``test-top-abort-commit-same-beat-nospec``  SPEC_EN=0           orders          5        0       0      shortest of its group
+``test-top-dma-register-bus-reset``         default             bus_reset2      5        1       1      shortest of its group
+``test-top-instr-registers-noinstr``        INSTR_EN=0          instr           5        0       0      shortest of its group
+==========================================  ==================  ==============  =======  ======  =====  =====================
+
+``make coverage-full`` ends with ``select.py --check`` on the committed list.
+The check fails when the list names a test that is no longer a top-level
+target, misses a group or configuration, or misses a point that the new run
+reaches, and it names each such point with the tests that reach it. Until
+the list is written again, ``make coverage`` also runs every top-level test
+whose group or configuration has no test in the list, and says so, so that a
+new group is measured from its first run.
 
 The top-level testbench under Verilator
 ---------------------------------------
@@ -136,6 +237,10 @@ at its peak, and the two models of the builds without speculation or
 instrumentation in about 330 s and 440 s of wall time each, all measured by
 ``make coverage`` within ``taskset -c 0,1 bash .ci/run``.
 
+Now that a model holds only the tests of its run, the model of the 25 chosen
+tests of the default build holds 78.2 MB of C++ in 271 files, against
+154.4 MB in 394 files for every test (see Run time).
+
 What is counted
 ---------------
 
@@ -182,127 +287,80 @@ code                                   reason
 Results
 -------
 
-In ``.ci/run`` on ``8acd0cb``, ``make coverage`` built 40 models and ran the
-231 test targets in 3,047 s on 8 cores. 230 passed, and
-``test-top-campaign-short`` failed a reach check (see the known issues), so
-it wrote no coverage. The merged figures of ``rtl/``, after the 37
-exclusions, are 99.0% of lines (5,800 of 5,859) and 97.9% of branches (2,870
-of 2,932), with 82 of 82 cover points hit. The runs below were made on older
-RTL.
+Both targets were run with six jobs on the shared machine, with other work
+running beside them, so their times are longer than on an idle machine.
 
-Before that, no single ``make coverage`` over the 110 test targets of the
-time had completed. The machine was shared with other work throughout, so
-each run used three jobs.
+======================  ===========  =====  =========  ======================  ======================  ============
+target                  commit       unit   top-level  lines                   branches                cover points
+                                     tests  tests
+======================  ===========  =====  =========  ======================  ======================  ============
+``make coverage-full``  ``d5cfffb``  153    78         99.0% (5,800 of 5,859)  97.9% (2,870 of 2,932)  82 of 82
+``make coverage``       ``3a415e8``  153    28         99.0% (5,800 of 5,859)  97.9% (2,870 of 2,932)  82 of 82
+======================  ===========  =====  =========  ======================  ======================  ============
 
-* The first run, over every test, was stopped after 45 minutes with 13 of its
-  46 models built, to leave time for the rest. It gave the compile figures
-  above.
-* ``make coverage COV_TESTS='$(TOP_TESTS)'`` ran the 66 top-level targets in
-  1,283 s, with 11 of its 14 models already built. 53 passed and 13 failed
-  under Verilator (see the known issues). A failed test writes no coverage.
-* ``make coverage COV_TESTS='$(UNIT_TESTS)'`` ran the 49 unit targets in
-  1,156 s, with 2 of its 33 models already built. Two known failures, no
-  other.
-* The two merged files were then merged with ``verilator_coverage`` and read
-  with ``dv/coverage/summary.py`` and ``points.py``, as ``make coverage``
-  does.
+In both runs every test passed but ``test-top-campaign-short``, which failed
+its reach check as listed in the known issues, and 37 points were excluded.
+The figures are the same as those of the run over every test in
+``.ci/run`` on ``8acd0cb``.
 
-=============  ====================  ====================  ====================
-unit           lines, all tests      branches, all tests   lines and branches,
-                                                           top-level tests
-=============  ====================  ====================  ====================
-checksum       94.6% (53/56)         100.0% (14/14)        94.5%, 100.0%
-common         100.0% (153/153)      100.0% (95/95)        100.0%, 100.0%
-host           99.2% (499/503)       96.2% (302/314)       96.0%, 91.1%
-instr          99.0% (379/383)       98.5% (191/194)       96.6%, 95.4%
-mac            100.0% (331/331)      99.1% (116/117)       100.0%, 97.4%
-order          100.0% (302/302)      98.4% (123/125)       95.4%, 94.4%
-patcher        98.1% (365/372)       99.5% (183/184)       97.6%, 97.8%
-rtx            95.9% (1286/1341)     95.2% (611/642)       94.0%, 91.9%
-rx             99.5% (639/642)       99.3% (300/302)       97.5%, 96.7%
-session        100.0% (199/199)      100.0% (112/112)      100.0%, 97.3%
-tcp            98.1% (686/699)       94.0% (331/352)       89.3%, 82.7%
-template       95.9% (393/410)       94.6% (194/205)       81.5%, 78.0%
-top            100.0% (5/5)          100.0% (5/5)          100.0%, 100.0%
-all of rtl/    98.0% (5290/5396)     96.8% (2577/2661)     94.3%, 91.5%
-=============  ====================  ====================  ====================
-
-The unit tests alone gave 96.2% of lines and 94.4% of branches.
-
-Complete run
-------------
-
-The first complete ``make coverage``, in a run of ``.ci/run`` on a clean
-clone (commit ``154b4cb``), ran every unit and top-level test. It gave 97.8%
-of lines (5,491 of 5,613) and 96.5% of branches (2,708 of 2,807) of
-``rtl/``, with 37 points excluded, and hit 80 of the 80 cover points. One
-test failed there, ``test-tcp_engine``, which passed in the simulator. Its
-stopped run wrote no coverage, so the ``tcp`` folder shows 91.6% of lines and
-87.1% of branches in that run. The step took 2,960 s on eight jobs. The
-figures below are from the two halves run before, which included the
-engine's unit test.
-
-The engine's test had lost two receive summaries to the Verilator fault
-described above, in two loops of its receive window tests. With those loops
-changed, ``make coverage COV_TESTS=test-tcp_engine`` passes the test and
-gives the ``tcp`` folder 98.0% of lines (783 of 799) and 93.2% of branches
-(399 of 428) from this test alone. That run holds none of the test plan's
-cover points, so the target ends with an error although no test failed. The
-complete run has not been repeated since.
+* ``make coverage-full`` took 1,897 s and 10,614 s of processor time. Two
+  earlier starts of the same run had been stopped, and the models that they
+  had compiled were reused, so this is not the time of a run from a clean
+  folder.
+* ``make coverage`` ran in the same folder, so every unit model was reused
+  and only the top-level models were verilated and compiled again. It took
+  741 s and 3,573 s of processor time.
 
 Cover points
 ------------
 
-The top-level run recorded every bin of the three cover groups, and 67 of
-the 74 were hit. The seven bins below were missed. The 13 tests that then
-failed under Verilator hold every order of a session with timestamps, so no
-such order was counted, which explains the five bins of the first two lines.
-
-* ``order_cg.timestamps.auto_1``
-* ``order_cg.lane_options`` with timestamps, all four lane and VLAN bins
-* ``order_cg.mode_code.auto_1_x_session_reset`` (a session reset of a
-  speculative order)
-* ``status_cg.rejection.no_blocks``
-
-The four cover properties of the unit checkers were all hit, so 71 of the 78
-cover points were hit over all tests.
-
-The last two bins had no known cause, so we added a test for each.
+Two bins were once reached by no test, ``order_cg.mode_code.auto_1_x_session_reset``
+(a session reset of a speculative order) and ``status_cg.rejection.no_blocks``.
 ``test-top-spec-session-reset`` resets a session while a speculative order
-is on the wire and while one waits, and ``test-top-order-reserve-full``
-runs the order reserve dry. Each was run alone under Verilator
-(``make COVERAGE=1 test-top-spec-session-reset`` and
-``make COVERAGE=1 test-top-order-reserve-full``), and ``points.py`` on the
-two coverage files, merged with ``verilator_coverage``, gave these hits.
-
-=============================================  =====  =================================
-bin                                            hits   test
-=============================================  =====  =================================
-``order_cg.mode_code.auto_1_x_session_reset``  3      ``test-top-spec-session-reset``
-``status_cg.rejection.no_blocks``              3      ``test-top-order-reserve-full``
-=============================================  =====  =================================
-
-Since the peer was fixed, the 13 tests pass under Verilator. Each was run on
-its own with ``make COVERAGE=1 test-top-<name>``, and together they hit the
-five bins of the first two lines. Neither these nor the two tests above have been part of a run over all
-tests, so the figures above do not include them.
-
-What was not run
-----------------
-
-* The tables below come from the two halves, merged by hand, before the 13
-  top-level tests ran under Verilator. The complete run above includes them.
+is on the wire and while one waits, and ``test-top-order-reserve-full`` runs
+the order reserve dry, to reach them. The cover points of every test are
+part of the choice of top-level tests like the RTL points, so a bin that
+only one test reaches keeps that test in ``make coverage``.
 
 Run time
 --------
 
-The complete run took 2,960 s on eight jobs. Earlier, its two halves took 1,283 s and
-1,156 s with three jobs on the loaded machine, most models of the top-level
-half already built. From these runs we expect about 30 minutes on an idle
-8-core machine. The twelve top-level models take
-about 80 minutes of processor time to verilate and compile, or 10 minutes on
-eight cores. The top-level tests took 52 minutes of processor time, 7 minutes
-on eight cores, but the longest one alone (``test-top-release-lookup``) ran
-for nearly 10 minutes on the loaded machine. The unit half took 1,156 s on three jobs. CI runs the proofs beside coverage on two of the eight
-cores, so the coverage step will take longer there, and CI as a whole will
-exceed its 30-minute aim.
+The table gives the processor time (user and system) of the builds of the
+coverage stage and the summed wall time of its tests, each measured by the
+target named in its row.
+
+=============================================  ==========  ================================
+part                                           processor   measured by
+                                               time
+=============================================  ==========  ================================
+verilation, top-level model of every test      470 s       ``make coverage-full``
+verilation, top-level model of the chosen      88 s        ``make coverage``
+tests
+compile, top-level model of every test         2,028 s     ``make coverage-full``
+(154.4 MB of C++, 394 files)
+compile, top-level model of the 25 chosen      955 s       ``make coverage``
+tests of the default build (78.2 MB, 271
+files)
+compile, model without instrumentation         439 s       ``make coverage``
+(2 tests)
+compile, unit model of the TCP engine          5,227 s     ``make coverage-full``, part of
+(106 MB, 497 files)                            or more     it compiled by an earlier start
+wall time of the 153 unit tests                1,361 s     ``make coverage-full``
+wall time of the 28 chosen tests               940 s       ``make coverage-full``
+=============================================  ==========  ================================
+
+The model of all tests was compiled at ``-O0`` in 1,403 s of processor time
+within ``taskset -c 0,1 bash .ci/run`` on ``8f3aaae``. The shorter compile of
+the chosen tests pays for ``-O1``, under which the top-level tests run several
+times faster.
+
+The other unit models took from 53 s to 424 s each where they were
+measured (19 of the 36, by ``make coverage-full`` and by a stopped
+``make coverage`` over every test on ``6c252e9``), and we estimate about
+4,000 s for all 36, so the
+unit models take about 9,000 s of processor time to compile from a clean folder,
+more than half of it for the TCP engine's testbench. Its test sequence is
+copied into the processes that call it, as in the top-level testbench, and
+its three tests then run for 4 s each. The whole of ``make coverage`` from a
+clean folder is therefore expected to take about 13,000 s of processor time,
+too much for CI on 2 cores (see the known issues).

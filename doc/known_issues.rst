@@ -277,24 +277,22 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-* CI time, limit 120 minutes on 2 cores and an aim of 30 minutes on 8. On
-  2 cores (``taskset -c 0,1 bash .ci/run`` on ``8f3aaae``, the current flow
-  on the RTL before the last retransmit buffer, template store and frame
-  builder changes) lint took 54 s, elab 3 s, mutants 249 s and test 839 s,
-  and formal ended after 919 s beside them. When the run was stopped at 120
-  minutes, ``make coverage`` had verilated its 40 models in 261 s, compiled
-  all of them, and run 8 of its 233 tests. On 8 cores (``bash .ci/run`` on
-  ``8acd0cb``, with that 2-core run on two of the cores for its first 25
-  minutes) the whole run took 3,365 s (56 minutes): lint 31 s, elab 4 s,
-  mutants 104 s, test 179 s, coverage 3,047 s, and formal 442 s beside them.
-  Coverage is the cost. The model of every top-level group holds 149 MB of
-  C++, 111 MB of it in the files of the test sequences, because Verilator
-  copies every task into each process that calls it (see the coverage note),
-  and it took 1,403 s of processor time to compile. Top-level tests ran for
-  30 s to 234 s each under Verilator on the two loaded cores, and the slice
-  of the campaign for 831 s on 8 cores, against 5 s to 27 s in ``make test``
-  of the 8-core run. The coverage tests start only once every model has
-  started to compile, and the longest test is not started first.
+* CI time, limit 90 minutes on 2 cores and an aim of 30 minutes on 8. The
+  whole ``.ci/run`` has not been timed since ``make coverage`` was cut to the
+  unit tests and the chosen top-level tests. On 2 cores
+  (``taskset -c 0,1 bash .ci/run`` on ``8f3aaae``) lint took 54 s, elab 3 s,
+  mutants 249 s and test 839 s, and formal ended after 919 s beside them, so
+  these stages take at most about 2,300 s of processor time. From the
+  processor times in the coverage note (Run time), ``make coverage`` from a
+  clean folder takes about 13,000 s, about 9,000 s of it to compile the unit
+  models and more than 5,200 s of that for the TCP engine's unit testbench
+  alone (106 MB of C++, because its test sequence is copied into each process
+  that calls it). That is about 15,000 s in all, or over 2 hours on 2 cores,
+  against about 9,000 s that fit in 75 minutes. The top-level share is now
+  small: the default build's model of its 25 chosen tests compiles in 955 s
+  against 2,028 s for every test, and the 28 chosen tests ran for 940 s. The TCP engine's testbench
+  needs the structure of the top-level one (each test in a process of its
+  own, or a testbench per group of tests) before CI can meet its limit.
 
 * Layout with the virtual port clock (``pnr-<unit>``, physical design
   note): the retransmit buffer misses hold at BC by 176.2 ps and setup at WC

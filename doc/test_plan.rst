@@ -1013,8 +1013,10 @@ Cover points
 The cover groups sit in ``tb_top``. The order and field groups are sampled
 from the scoreboard's outcomes, and the status group from every status beat.
 Verilator records each bin, the bins of crosses included, and ``make coverage``
-merges them over every top-level test and lists them one by one. A bin that no
-test hits fails the coverage target and is listed in the known issues.
+merges them over the unit tests and the chosen top-level tests and lists them
+one by one. The chosen tests reach every bin that the whole suite reaches
+(Coverage, Chosen top-level tests). A bin that no test hits fails the coverage
+target and is listed in the known issues.
 
 =============  ========================================================================
 group          points

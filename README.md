@@ -72,7 +72,8 @@ behaviour in `doc/specification.rst`, and the unit structure in
 make lint      # Verilator and slang on the three builds
 make test      # unit and top-level tests
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
-make coverage  # line and branch coverage
+make coverage  # line and branch coverage, unit tests and chosen top-level tests
+make coverage-full  # the same over every test, and a check of the chosen tests (not in CI)
 make formal    # SymbiYosys proofs
 make mutants   # planted-fault runs
 make campaign  # the 100,000-frame seeded campaign (not in CI)
@@ -83,12 +84,15 @@ make gate      # synthesized netlist from unknown state and one top-level test
 ```
 
 CI runs `bash .ci/run`, which installs tshark and scapy and runs
-`make lint`, `make elab`, `make mutants`, `make test` and `make coverage`
-(every unit and top-level test), with `make formal` beside them, and prints
-the time of each stage. The simulator keeps each compiled testbench in
-`build/sim_cache`, so the tests of one testbench compile it once, and
-`make coverage` builds one Verilator model of the top-level testbench per
-build configuration (`doc/coverage.rst`). Synthesis
+`make lint`, `make elab`, `make mutants`, `make test` and `make coverage`,
+with `make formal` beside them on one core in four, and prints the time of
+each stage. The simulator keeps each compiled testbench in `build/sim_cache`,
+so the tests of one testbench compile it once. `make coverage` runs every
+unit test and the top-level tests listed in `dv/coverage/top_tests.txt`, which
+together reach every line, branch and cover point that the whole suite
+reaches in `make coverage-full`, with one Verilator model of the top-level
+testbench per build configuration that holds only those tests
+(`doc/coverage.rst`). Synthesis
 and layout run unit by unit from one configuration and constraint file
 (`syn/config.mk`, `syn/mst_toe.sdc`), and the whole block is synthesized as
 well. `doc/physical.rst` has the details.
@@ -98,8 +102,9 @@ work. Every feature is built and every test passes in the simulator, but
 four checks of a release fail. The layouts of the retransmit buffer and the
 template store miss timing at their outputs after two attempts each, because
 their port clock latency entries leave no padding that meets both corners on
-paths from inputs or registers to outputs. CI exceeds its 120-minute limit
-on 2 cores, almost all of it in `make coverage`. The campaign's CI slice
+paths from inputs or registers to outputs. CI is expected to exceed its 90-minute limit
+on 2 cores, almost all of it in compiling the unit testbenches for
+`make coverage`. The campaign's CI slice
 fails a reach check under Verilator, and the TCP engine's split into modules
 has no equivalence proof. These, the other unmet targets and the checks not
 yet run are listed in `doc/known_issues.rst`.
@@ -121,12 +126,12 @@ Every figure names the make target that measured it.
 | RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign on `6c6f18b`, 47,532 of 48,705 predicted samples (seed 1) and 44,462 of 45,480 (seed 2) confirmed by SRTT and RTO reads, no read unmatched, and 6,421 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
 | tests | `test` | 231 tests (150 unit, 81 top-level), with every unit checker bound at the top level; all pass in the simulator in `.ci/run` on `8acd0cb`, and all but `test-top-campaign-short` under Verilator in its coverage run (listed) | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `8acd0cb` | none surviving |
-| line and branch coverage | `coverage` | 99.0 % lines, 97.9 % branches, 82 of 82 cover points hit, in `.ci/run` on `8acd0cb`, from every test that passed under Verilator | 90 % over every test, every cover point hit |
+| line and branch coverage | `coverage`, `coverage-full` | 99.0 % lines, 97.9 % branches, 82 of 82 cover points hit, both from `make coverage-full` on `d5cfffb` (every test) and from `make coverage` on `3a415e8` (every unit test and the 28 chosen top-level tests), with every test passing under Verilator but `test-top-campaign-short` (listed) | 90 %, every cover point hit |
 | synthesis of the whole block, slow corner, ports on the virtual clock | `synth-mst_toe` | on `e91e12b`: 481,266 cells (97,657 registers), 282,523.7 um2, met with 28 ps to spare by the layout estimate, which decides; the path report before repair gives -460.1 ps on the ISS hash round, which the TCP engine's own layout meets with 82.9 ps (Physical design, Whole block) | meet 2.56 ns |
 | layout of every unit, WC and BC, ports on a virtual clock with each unit's tree latency | `pnr-<unit>`, `pnr-nospec-<unit>` | 15 of 17 units and both no-speculation builds routed with no DRC and no negative slack, each proved equal to its RTL, the units changed since the last full set (scheduler, frame builder, TCP engine) laid out again on their final RTL; the retransmit buffer misses setup at WC by 25.7 ps and hold at BC by 176.2 ps on paths to its outputs (third run, both proofs pass), and the template store hold at BC by 26.6 ps at best (31.5 ps on its final RTL), both listed; hold buffers fell in 15 of 17 units, from 54.5 % to 19.7 % of the retransmit buffer's cells | every unit |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `e91e12b`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, all passed in `.ci/run` on `8acd0cb`; the RX FIFO's delivery checks are now proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
-| CI time | `bash .ci/run` | 56 minutes on 8 cores on `8acd0cb` (3,365 s, 3,047 of them in `make coverage`), while another run held two of the cores for its first 25 minutes; on 2 cores (`taskset -c 0,1`, on `8f3aaae`) stopped at 120 minutes with 225 of 233 coverage tests still to run (listed) | 30 minutes on 8 cores, within 120 on 2 |
+| CI time | `bash .ci/run` | 56 minutes on 8 cores on `8acd0cb` (3,365 s, 3,047 of them in `make coverage`), while another run held two of the cores for its first 25 minutes; on 2 cores (`taskset -c 0,1`, on `8f3aaae`) stopped at 120 minutes with 225 of 233 coverage tests still to run (listed), both with every top-level test in `make coverage`; not timed since `make coverage` runs the chosen top-level tests only | 30 minutes on 8 cores, within 90 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
