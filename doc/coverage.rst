@@ -56,6 +56,10 @@ measured this way, for example ``make COVERAGE=1 test-rx_parser``.
   refuses under other options. A top-level model of ``open_close`` alone took
   310 s of processor time to compile at ``-O0`` and 410 s at ``-O1``, and
   its test then ran for 21.3 s and 2.6 s of processor time.
+* A unit model of more than 50 MB of C++ (``COV_O0_BYTES``) is compiled at
+  ``-O0`` throughout. Only the TCP engine's testbench is that large (100 MB).
+  Its model took 914 s of processor time at ``-O0`` against 5,227 s or more
+  at ``-O1``, and a test then ran in 6.6 s against 4 s.
 * Each model's verilation and compile times and peak memory are written to
   ``verilate_time.txt`` in its folder and to ``models_time.txt``.
 * Testbench, checker and model files (``.sv``, ``.svh``) are not instrumented
@@ -287,29 +291,42 @@ code                                   reason
 Results
 -------
 
-Both targets were run with six jobs on the shared machine, with other work
-running beside them, so their times are longer than on an idle machine.
+``make coverage`` in ``.ci/run`` on ``aabf419`` ran on an otherwise idle
+machine with eight jobs. ``make coverage-full`` and the first ``make
+coverage`` were run with six jobs on the shared machine, with other work
+running beside them.
 
 ======================  ===========  =====  =========  ======================  ======================  ============
 target                  commit       unit   top-level  lines                   branches                cover points
                                      tests  tests
 ======================  ===========  =====  =========  ======================  ======================  ============
+``make coverage``       ``aabf419``  153    28         99.1% (5,819 of 5,873)  98.0% (2,888 of 2,947)  82 of 82
 ``make coverage-full``  ``d5cfffb``  153    78         99.0% (5,800 of 5,859)  97.9% (2,870 of 2,932)  82 of 82
 ``make coverage``       ``3a415e8``  153    28         99.0% (5,800 of 5,859)  97.9% (2,870 of 2,932)  82 of 82
 ======================  ===========  =====  =========  ======================  ======================  ============
 
-In both runs every test passed but ``test-top-campaign-short``, which failed
-its reach check as listed in the known issues, and 37 points were excluded.
-The figures are the same as those of the run over every test in
-``.ci/run`` on ``8acd0cb``.
+The run on ``aabf419`` holds the register port's change across ``rst``,
+whose lines and branches the unit test of the register front end reaches,
+and the campaign slice with an abort placed in each phase. Every one of its
+181 test targets passed, ``test-top-campaign-short`` included, and 37 points
+were excluded. In the two runs on the older commits every test passed but
+``test-top-campaign-short``, which then failed its reach check.
 
+* ``make coverage`` on ``aabf419`` took 1,512 s from a clean folder, within
+  a ``.ci/run`` of 1,925 s (known issues, CI time).
 * ``make coverage-full`` took 1,897 s and 10,614 s of processor time. Two
   earlier starts of the same run had been stopped, and the models that they
   had compiled were reused, so this is not the time of a run from a clean
   folder.
-* ``make coverage`` ran in the same folder, so every unit model was reused
-  and only the top-level models were verilated and compiled again. It took
-  741 s and 3,573 s of processor time.
+* ``make coverage`` on ``3a415e8`` ran in the same folder, so every unit
+  model was reused and only the top-level models were verilated and compiled
+  again. It took 741 s and 3,573 s of processor time.
+
+The chosen tests were computed on ``d5cfffb``. The register port tests
+added since then (``test-top-regs-rst-core`` and ``test-top-regs-rst-bus``)
+are not in that run, and ``make coverage-full`` has not been run to its end
+on a commit that holds them, so whether either test alone reaches a point
+was not checked.
 
 Cover points
 ------------
@@ -354,13 +371,14 @@ within ``taskset -c 0,1 bash .ci/run`` on ``8f3aaae``. The shorter compile of
 the chosen tests pays for ``-O1``, under which the top-level tests run several
 times faster.
 
-The other unit models took from 53 s to 424 s each where they were
-measured (19 of the 36, by ``make coverage-full`` and by a stopped
-``make coverage`` over every test on ``6c252e9``), and we estimate about
-4,000 s for all 36, so the
-unit models take about 9,000 s of processor time to compile from a clean folder,
-more than half of it for the TCP engine's testbench. Its test sequence is
-copied into the processes that call it, as in the top-level testbench, and
-its three tests then run for 4 s each. The whole of ``make coverage`` from a
-clean folder is therefore expected to take about 13,000 s of processor time,
-too much for CI on 2 cores (see the known issues).
+In ``.ci/run`` on ``aabf419``, from a clean folder, the 40 models of
+``make coverage`` took 6,517 s of user time to compile (``models_time.txt``),
+the top-level model of the default build 992 s of it and the TCP engine's
+unit model, now at ``-O0``, 787 s. Of the other unit models the retransmit
+buffer's took 433 s, the receive parser's 327 s and the register front
+end's 306 s, and most took 30 s to 200 s, while their tests ran for a few
+seconds. The tests ran for 2,450 s, 1,515 s of it in the unit tests and 935 s
+in the 28 top-level tests (514 s in the campaign slice). Compiling these
+unit models at ``-O0`` would save little: six of them took 21 % to 46 % less
+processor time at ``-O0`` than at ``-O1``. The whole run took 12,660 s of
+processor time, too much for CI on 2 cores (see the known issues).

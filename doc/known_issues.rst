@@ -294,26 +294,31 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-* CI time, limit 90 minutes on 2 cores and an aim of 30 minutes on 8. The
-  whole ``.ci/run`` has not been timed since ``make coverage`` was cut to the
-  unit tests and the chosen top-level tests. On 2 cores
-  (``taskset -c 0,1 bash .ci/run`` on ``8f3aaae``) lint took 54 s, elab 3 s,
-  mutants 249 s and test 839 s, and formal ended after 919 s beside them, so
-  these stages take at most about 2,300 s of processor time. From the
-  processor times in the coverage note (Run time), ``make coverage`` from a
-  clean folder takes about 13,000 s, about 9,000 s of it to compile the unit
-  models and more than 5,200 s of that for the TCP engine's unit testbench
-  alone (106 MB of C++, because its test sequence is copied into each process
-  that calls it). That is about 15,000 s in all, or over 2 hours on 2 cores,
-  against about 9,000 s that fit in 75 minutes. The top-level share is now
-  small: the default build's model of its 25 chosen tests compiles in 955 s
-  against 2,028 s for every test, and the 28 chosen tests ran for 940 s. The TCP engine's testbench
-  needs the structure of the top-level one (each test in a process of its
-  own, or a testbench per group of tests) before CI can meet its limit.
+* CI time, limit 90 minutes on 2 cores and an aim of 30 minutes on 8. On
+  8 cores ``bash .ci/run`` on ``aabf419`` took 1,925 s (32.1 minutes): lint
+  32 s, elab 4 s, mutants 138 s, test 239 s and coverage 1,512 s, with
+  formal (542 s) beside them. The earlier best was 56 minutes on ``8acd0cb``,
+  so the aim is missed after two attempts, by 2.1 minutes. The same run took
+  12,660 s of processor time (11,634 s user, 1,026 s system), so on 2 cores
+  it needs at least 105 minutes, over the limit. A run under
+  ``taskset -c 0,1`` on the same commit was stopped before its end, and the
+  stages that it finished are in the README. ``make coverage`` alone took about 10,400 s of processor time:
+  6,517 s to compile its 40 models, 2,450 s of tests and the verilation.
+  The remaining cost lies in the unit testbenches, whose models take 30 s
+  to 430 s each to compile for tests of a few seconds, and in the
+  top-level model of the default build (992 s). Meeting the limit needs
+  fewer or smaller unit models (for example one model for the unit
+  testbenches that share a unit, or test sequences that are not copied into
+  every process that calls them), not a further cut of the top-level tests.
 
 Unrun checks
 ------------
 
+* ``make pnr`` and ``make pnr-nospec`` were not run on the commit of the
+  last CI run (``aabf419``). Every unit was laid out on ``064ac1f``, and the
+  register front end again on ``4482cc9`` after its register port change.
+  Against ``aabf419`` the RTL of the units differs only in one comment line
+  of ``mst_dma.v``, and the constraint file and layout settings not at all.
 * The send MSS session register is checked by a unit test only
   (``test-session_table``). The send MSS check itself is also run at the top
   level by ``test-top-host-mss``.
