@@ -301,8 +301,11 @@ Unmet targets
   so the aim is missed after two attempts, by 2.1 minutes. The same run took
   12,660 s of processor time (11,634 s user, 1,026 s system), so on 2 cores
   it needs at least 105 minutes, over the limit. A run under
-  ``taskset -c 0,1`` on the same commit was stopped before its end, and the
-  stages that it finished are in the README. ``make coverage`` alone took about 10,400 s of processor time:
+  ``taskset -c 0,1`` on the same commit was stopped after 60 minutes. By
+  then lint (40 s), elab (3 s), mutants (258 s) and test (708 s) had passed,
+  formal had passed beside them in 1,242 s with one job, and ``make
+  coverage`` had compiled 11 of its 40 models and run 39 of its 181 tests in
+  43 minutes. ``make coverage`` alone took about 10,400 s of processor time:
   6,517 s to compile its 40 models, 2,450 s of tests and the verilation.
   The remaining cost lies in the unit testbenches, whose models take 30 s
   to 430 s each to compile for tests of a few seconds, and in the
