@@ -1111,16 +1111,10 @@ module tb_mst_axil_regs;
     check_config();
   endtask
 
-  // rst_bus ends a write that a region holds, and rst comes while the port waits for the region's
-  // answer. rst resets the region and ends the wait.
-  task automatic drain_reset_case(input integer bus_length, input integer length);
-    integer t, x, r, f;
-    integer first_b, first_r, logged;
-
-    phase = "rst while the port waits for a region after rst_bus";
-    reset_cases++;
-    target = 0;
-    step();
+  // A write to the session region that the region holds until region_hold[0] clears, with the
+  // response and request counts before it and the edge that takes both its parts
+  task automatic start_held_write(output integer first_b, output integer first_r,
+                                  output integer logged, output integer t);
     first_b = b_edges.size();
     first_r = r_edges.size();
     logged = region_log[0].size();
@@ -1134,6 +1128,19 @@ module tb_mst_axil_regs;
     t = now_edge;
     awvalid <= 1'b0;
     wvalid  <= 1'b0;
+  endtask
+
+  // rst_bus ends a write that a region holds, and rst comes while the port waits for the region's
+  // answer. rst resets the region and ends the wait.
+  task automatic drain_reset_case(input integer bus_length, input integer length);
+    integer t, x, r, f;
+    integer first_b, first_r, logged;
+
+    phase = "rst while the port waits for a region after rst_bus";
+    reset_cases++;
+    target = 0;
+    step();
+    start_held_write(first_b, first_r, logged, t);
     x = t + 4;
     to_edge(x - 1);
     bus_resets++;
@@ -1264,19 +1271,7 @@ module tb_mst_axil_regs;
     target = 0;
     step();
     ar_edges.delete();
-    first_b = b_edges.size();
-    first_r = r_edges.size();
-    logged = region_log[0].size();
-    region_hold[0] = 1;
-    awaddr  <= 20'h20100;
-    wdata   <= $urandom;
-    wstrb   <= 4'hf;
-    awvalid <= 1'b1;
-    wvalid  <= 1'b1;
-    step();
-    t = now_edge;
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
+    start_held_write(first_b, first_r, logged, t);
     x = t + 3;
     to_edge(x - 1);
     bus_resets++;
