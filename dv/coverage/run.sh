@@ -119,6 +119,39 @@ while read -r model; do
   set -- $model
   echo "$(du -s --apparent-size "$2" | cut -f1) $model"
 done <"$out/models.txt" | sort -rn -k1,1 | cut -d' ' -f2- >"$out/models_sorted.txt"
+
+# SHARED RUN-TIME OBJECTS
+# Each model links the run-time objects of Verilator, which took about 25 s of processor time a
+# model to compile. Models whose make would compile them by the same command share one copy: the
+# first such model builds them, and each other one copies them into its folder with their time
+# stamps before its own make runs, which then takes them as built. runtime.txt gives each model's
+# owner (a line number of models_sorted.txt) and the objects.
+runtime_key() {
+  local command
+  command=$(make --no-print-directory "$@" \
+    --eval='runtime-command: ; @echo $(OBJCACHE) $(CXX) $(OPT_GLOBAL) $(CXXFLAGS) $(CPPFLAGS)' runtime-command 2>/dev/null) ||
+    return 0
+  [ -z "$command" ] || echo "$command" | cksum | cut -d' ' -f1
+}
+runtime_objects() {
+  make --no-print-directory "$@" --eval='runtime-objects: ; @echo $(VK_GLOBAL_OBJS)' runtime-objects 2>/dev/null || true
+}
+declare -A runtime_owner=()
+number=0
+while read -r model; do
+  number=$((number + 1))
+  key=$(runtime_key $model)
+  objects=$(runtime_objects $model)
+  if [ -z "$key" ] || [ -z "$objects" ]; then
+    echo "$number - -"
+  elif [ -z "${runtime_owner[$key]:-}" ]; then
+    runtime_owner[$key]=$number
+    echo "$number $number $objects"
+  else
+    echo "$number ${runtime_owner[$key]} $objects"
+  fi
+done <"$out/models_sorted.txt" >"$out/runtime.txt"
+
 awk 'FILENAME == ARGV[1] { if ($0 !~ /^#/ && NF > 1) seconds[$1] = $2; next }
   FILENAME == ARGV[2] { top[$1] = $2; next }
   FILENAME == ARGV[3] { model[$1] = $2; next }
@@ -133,13 +166,26 @@ rm -f "$out/tests.txt" "$out/models_time.txt"
   while read -r model; do
     index=$((index + 1))
     set -- $model
-    echo "model$index:"
+    read -r _ owner objects < <(sed -n "${index}p" "$out/runtime.txt")
+    timer=%.0s
     if [ -x /usr/bin/time ]; then
-      printf '\t+@/usr/bin/time -a -o %s -f "%s %%e s wall, %%U s user, %%S s system, %%M kB" ' "$out/models_time.txt" "$2"
-    else
-      printf '\t+@'
+      timer=$(printf '/usr/bin/time -a -o %s -f "%%s %%%%e s wall, %%%%U s user, %%%%S s system, %%%%M kB" ' "$out/models_time.txt")
     fi
-    printf '$(MAKE) --no-print-directory %s\n' "$model"
+    if [ "$owner" = "$index" ]; then
+      echo "runtime$index:"
+      printf "\t+@$timer"'$(MAKE) --no-print-directory %s %s\n' "runtime:$2" "$model" "$objects"
+    fi
+    if [ "$owner" = - ]; then
+      echo "model$index:"
+    else
+      echo "model$index: runtime$owner"
+    fi
+    printf '\t+@'
+    if [ "$owner" != - ] && [ "$owner" != "$index" ]; then
+      owner_dir=$(sed -n "${owner}p" "$out/models_sorted.txt" | awk '{ print $2 }')
+      printf 'cp -p %s %s/ && ' "$(printf "$owner_dir/%s " $objects)" "$2"
+    fi
+    printf "$timer"'$(MAKE) --no-print-directory %s\n' "$2" "$model"
     awk -v obj="$2" '$2 == obj {print $1}' "$out/targets.txt" | while read -r target; do
       echo "$target: model$index"
     done
