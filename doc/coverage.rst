@@ -52,8 +52,10 @@ measured this way, for example ``make COVERAGE=1 test-rx_parser``.
   Toggle coverage is off. The C++ is compiled at ``-O1`` (``COV_OPT``
   overrides it), except the code that runs once at start (the ``__Slow``
   files), which is compiled at ``-O0``.
-* A unit model of up to 10 MB of C++ (``COV_O1_BYTES``) is compiled at
-  ``-O1`` throughout. A top-level model, and a unit model of more than
+* A unit model of up to 10 MB of C++ (``COV_O1_BYTES``) keeps ``-O1`` for
+  all but its ``__Slow`` files. Ten of the smallest are compiled as one file
+  (Verilator's ``__ALL.cpp``), ``__Slow`` code included, at ``-O1`` and with
+  no precompiled header. A top-level model, and a unit model of more than
   10 MB, compiles every file that defines a coroutine or exceeds 2 MB at
   ``-O0``. Such files hold the test sequences, and gcc takes several times
   longer on them at ``-O1``. A top-level model of ``open_close`` alone took
@@ -62,34 +64,37 @@ measured this way, for example ``make COVERAGE=1 test-rx_parser``.
   sequence is cheap to compile and may be slow to run. The decimal
   formatter's model (1.5 MB) took 58.8 s to compile at ``-O1`` against
   54.8 s with its coroutines at ``-O0``, and its test then ran for 6.6 s
-  against 108.9 s. The instrumentation's test ran for 3.7 s at ``-O1``,
+  against 108.9 s (by hand, with the options of ``make coverage``). The instrumentation's test ran for 3.7 s at ``-O1``,
   against 42 s to 47 s in the CI run on ``aabf419``.
 * The files compiled at ``-O0`` read the precompiled header of the
   ``__Slow`` files, which is built at ``-O0`` too, because gcc takes a
   precompiled header only under the options that built it. Without it each
   file spent about two seconds reading Verilator's headers, and the
   retransmit buffer's model took 484 s of processor time to compile instead
-  of 302 s.
+  of 302 s (by hand, with the options of ``make coverage``).
 * A unit model of more than 50 MB of C++ (``COV_O0_BYTES``) is compiled at
-  ``-O0`` throughout. Only the TCP engine's testbench is that large (100 MB).
+  ``-O0``, all but the run-time objects. Only the TCP engine's testbench is that large (100 MB).
   Its model took 914 s of processor time at ``-O0`` against 5,227 s or more
   at ``-O1``, and a test then ran in 6.6 s against 4 s.
 * Verilator splits the C++ of a unit model into files of about 20,000
   statements and that of a top-level model into files of about 5,000
   (``--output-split``). Each file costs gcc about a second to read the
   precompiled header, and the retransmit buffer's model took 184 s in 52
-  files against 302 s in 140. A file that defines a coroutine is compiled
+  files against 302 s in 140 (by hand). A file that defines a coroutine is compiled
   at ``-O0`` with all that it holds, so the top-level models keep the
   smaller files, which leave less of their per-cycle code at ``-O0``. With
-  the larger files their tests ran about 1.6 times as long as in the CI
-  run on ``aabf419``.
+  the larger files their tests ran about 1.6 times as long in a trial of
+  ``make coverage`` as in the CI run on ``aabf419``.
 * Each model links Verilator's run-time objects, which took about 25 s of
   processor time a model to compile. The models whose make would compile
-  them by the same command share one copy. That is every model but the
+  the same objects by the same command share one copy. That is every model but the
   model self-test, which is built without ``--timing``. The first of them
   builds the objects, and each other one copies them into its folder with
   their time stamps before its make runs, which then takes them as built.
-  ``runtime.txt`` in the output folder gives each model's owner.
+  A model verilated again after its objects were built compiles its own,
+  as its makefile is then newer. If the shared build fails, each model
+  compiles its own. ``runtime.txt`` in the output folder gives each model's
+  owner.
 * Each model's verilation and compile times and peak memory are written to
   ``verilate_time.txt`` in its folder and to ``models_time.txt``.
 * Testbench, checker and model files (``.sv``, ``.svh``) are not instrumented

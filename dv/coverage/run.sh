@@ -122,19 +122,20 @@ done <"$out/models.txt" | sort -rn -k1,1 | cut -d' ' -f2- >"$out/models_sorted.t
 
 # SHARED RUN-TIME OBJECTS
 # Each model links the run-time objects of Verilator, which took about 25 s of processor time a
-# model to compile. Models whose make would compile them by the same command share one copy: the
-# first such model builds them, and each other one copies them into its folder with their time
-# stamps before its own make runs, which then takes them as built. runtime.txt gives each model's
-# owner (a line number of models_sorted.txt) and the objects.
+# model to compile. Models whose make would compile the same objects by the same command share one
+# copy. The first such model builds them, and each other one copies them into its folder with their
+# time stamps before its own make runs, which then takes them as built. If that build fails, each
+# model compiles its own. runtime.txt gives each model's owner (a line number of models_sorted.txt,
+# or - for none) and the objects.
+runtime_objects() {
+  make --no-print-directory "$@" --eval='runtime-objects: ; @echo $(VK_GLOBAL_OBJS)' runtime-objects 2>/dev/null || true
+}
 runtime_key() {
   local command
   command=$(make --no-print-directory "$@" \
-    --eval='runtime-command: ; @echo $(OBJCACHE) $(CXX) $(OPT_GLOBAL) $(CXXFLAGS) $(CPPFLAGS)' runtime-command 2>/dev/null) ||
-    return 0
+    --eval='runtime-command: ; @echo $(OBJCACHE) $(CXX) $(OPT_GLOBAL) $(CXXFLAGS) $(CPPFLAGS) : $(VK_GLOBAL_OBJS)' \
+    runtime-command 2>/dev/null) || return 0
   [ -z "$command" ] || echo "$command" | cksum | cut -d' ' -f1
-}
-runtime_objects() {
-  make --no-print-directory "$@" --eval='runtime-objects: ; @echo $(VK_GLOBAL_OBJS)' runtime-objects 2>/dev/null || true
 }
 declare -A runtime_owner=()
 number=0
@@ -160,6 +161,10 @@ awk 'FILENAME == ARGV[1] { if ($0 !~ /^#/ && NF > 1) seconds[$1] = $2; next }
   "$seconds_file" "$out/tests_info.txt" "$out/targets.txt" "$out/models_sorted.txt" <(printf '%s\n' "${targets[@]}") |
   sort -s -rn -k1,1 >"$out/order.txt"
 rm -f "$out/tests.txt" "$out/models_time.txt"
+timer() {
+  [ ! -x /usr/bin/time ] ||
+    printf '/usr/bin/time -a -o %s -f "%s %%e s wall, %%U s user, %%S s system, %%M kB" ' "$out/models_time.txt" "$1"
+}
 {
   echo "all:"
   index=0
@@ -167,13 +172,9 @@ rm -f "$out/tests.txt" "$out/models_time.txt"
     index=$((index + 1))
     set -- $model
     read -r _ owner objects < <(sed -n "${index}p" "$out/runtime.txt")
-    timer=%.0s
-    if [ -x /usr/bin/time ]; then
-      timer=$(printf '/usr/bin/time -a -o %s -f "%%s %%%%e s wall, %%%%U s user, %%%%S s system, %%%%M kB" ' "$out/models_time.txt")
-    fi
     if [ "$owner" = "$index" ]; then
       echo "runtime$index:"
-      printf "\t+@$timer"'$(MAKE) --no-print-directory %s %s\n' "runtime:$2" "$model" "$objects"
+      printf '\t-+@%s$(MAKE) --no-print-directory %s %s\n' "$(timer "runtime:$2")" "$model" "$objects"
     fi
     if [ "$owner" = - ]; then
       echo "model$index:"
@@ -183,9 +184,9 @@ rm -f "$out/tests.txt" "$out/models_time.txt"
     printf '\t+@'
     if [ "$owner" != - ] && [ "$owner" != "$index" ]; then
       owner_dir=$(sed -n "${owner}p" "$out/models_sorted.txt" | awk '{ print $2 }')
-      printf 'cp -p %s %s/ && ' "$(printf "$owner_dir/%s " $objects)" "$2"
+      printf 'cp -p %s %s/ 2>/dev/null; ' "$(for object in $objects; do printf '%s ' "$owner_dir/$object"; done)" "$2"
     fi
-    printf "$timer"'$(MAKE) --no-print-directory %s\n' "$2" "$model"
+    printf '%s$(MAKE) --no-print-directory %s\n' "$(timer "$2")" "$model"
     awk -v obj="$2" '$2 == obj {print $1}' "$out/targets.txt" | while read -r target; do
       echo "$target: model$index"
     done

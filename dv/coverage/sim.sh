@@ -135,11 +135,11 @@ fi
 # The slow files hold the code that runs once at start, a third of the C++ of the top-level models.
 make_flags=(OPT_FAST="$optimize" OPT_SLOW=-O0 OPT_GLOBAL="$optimize")
 # Verilator splits the C++ into files of about this many statements. Each file costs gcc about a
-# second to read the precompiled header, so a unit model takes large files: the retransmit buffer's
+# second to read the precompiled header, so a unit model takes large files. The retransmit buffer's
 # took 184 s of processor time in 52 files against 302 s in 140. A file that defines a coroutine
 # is compiled at -O0 with all that it holds (see below), so the top-level models keep smaller files,
-# which leave less of the per-cycle code at -O0: with large files their tests ran about 1.6 times
-# longer.
+# which leave less of the per-cycle code at -O0. With large files their tests ran about 1.6 times
+# as long.
 split=20000
 [ "$top" != tb_top ] || split=5000
 verilate=(verilator --main --exe --timing --assert --coverage-line --coverage-user --no-coverage-toggle
@@ -150,12 +150,12 @@ verilate=(verilator --main --exe --timing --assert --coverage-line --coverage-us
 
 # Verilator inlines every task into the process that calls it, and each test runs in a process of
 # its own, which becomes one C++ coroutine of up to a few megabytes. Such files hold the test
-# sequence, not the per-cycle code. gcc takes several times longer on them at -O1, so in a model
-# of over 10 MB of C++ every file that defines a coroutine, and every file over 2 MB, is compiled
-# at -O0. Those files read the precompiled header of the slow files, which is built at -O0 as
-# well, as gcc takes a precompiled header only under the options that built it; without it each
-# file spent about two seconds reading the run-time headers. A smaller model is compiled at -O1
-# throughout: there the -O1 compile costs little, and the decimal formatter's tests, whose
+# sequence, not the per-cycle code. gcc takes several times longer on them at -O1, so in a top-level
+# model, and in a unit model of over 10 MB of C++, every file that defines a coroutine, and every
+# file over 2 MB, is compiled at -O0. Those files read the precompiled header of the slow files,
+# which is built at -O0 as well, as gcc takes a precompiled header only under the options that
+# built it. Without it each file spent about two seconds reading the run-time headers. A smaller
+# unit model keeps -O1, as its compile costs little there, and the decimal formatter's tests, whose
 # reference model works on strings, ran sixteen times faster (6.6 s against 108 s).
 verilate_model() {
   local timer=()
@@ -182,7 +182,7 @@ verilate_model() {
   fi
   { find "$build_dir/obj" -maxdepth 1 -name '*.cpp' -size +2M -printf '%f\n'
     grep -l '^VlCoroutine .*) {$' "$build_dir/obj"/*.cpp | xargs -r -n1 basename || true; } | sort -u |
-    sed "s/\(.*\)\.cpp\$/\1.o: override OPT_FAST = -O0\n\1.o: override VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)\n\1.o: V${top}__pch.h.slow.gch/" \
+    sed "s/\(.*\)\.cpp\$/\1.o: private override OPT_FAST = \$(OPT_SLOW)\n\1.o: private override VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)\n\1.o: V${top}__pch.h.slow.gch/" \
       >"$build_dir/obj/large.mk"
 }
 model_make=(-C "$build_dir/obj" -f "V$top.mk" -f large.mk "${make_flags[@]}")
