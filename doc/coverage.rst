@@ -326,19 +326,31 @@ code                                   reason
 Results
 -------
 
-``make coverage`` in ``.ci/run`` on ``aabf419`` ran on an otherwise idle
-machine with eight jobs. ``make coverage-full`` and the first ``make
-coverage`` were run with six jobs on the shared machine, with other work
-running beside them.
+``make coverage`` in ``.ci/run`` on ``1f829a5`` ran on an otherwise idle
+machine with eight jobs, and again under ``taskset -c 0,1`` with two.
+``make coverage-full`` on ``1f829a5`` and the runs on older commits but
+``aabf419`` were run with five or six jobs on the shared machine, with
+other work running beside them.
 
 ======================  ===========  =====  =========  ======================  ======================  ============
 target                  commit       unit   top-level  lines                   branches                cover points
                                      tests  tests
 ======================  ===========  =====  =========  ======================  ======================  ============
+``make coverage``       ``1f829a5``  153    28         99.1% (5,819 of 5,873)  98.0% (2,888 of 2,947)  82 of 82
+``make coverage-full``  ``1f829a5``  153    80         99.1% (5,819 of 5,873)  98.0% (2,888 of 2,947)  82 of 82
 ``make coverage``       ``aabf419``  153    28         99.1% (5,819 of 5,873)  98.0% (2,888 of 2,947)  82 of 82
 ``make coverage-full``  ``d5cfffb``  153    78         99.0% (5,800 of 5,859)  97.9% (2,870 of 2,932)  82 of 82
 ``make coverage``       ``3a415e8``  153    28         99.0% (5,800 of 5,859)  97.9% (2,870 of 2,932)  82 of 82
 ======================  ===========  =====  =========  ======================  ======================  ============
+
+On ``1f829a5`` every one of the 233 test targets of ``make coverage-full``
+passed under Verilator, and ``select.py --check`` found that the 28 chosen
+tests, with the unit tests, reach every one of the 3,480 points of that
+run, 100 of which only top-level tests reach. The list written on
+``d5cfffb`` therefore still holds. The register port tests added since then
+(``test-top-regs-rst-core`` and ``test-top-regs-rst-bus``) reach no point
+that the chosen tests and the unit tests miss. The run took 3,158 s with
+five jobs beside other work, and the chosen tests ran for 1,490 s of it.
 
 The run on ``aabf419`` holds the register port's change across ``rst``,
 whose lines and branches the unit test of the register front end reaches,
@@ -347,21 +359,17 @@ and the campaign slice with an abort placed in each phase. Every one of its
 were excluded. In the two runs on the older commits every test passed but
 ``test-top-campaign-short``, which then failed its reach check.
 
+* ``make coverage`` on ``1f829a5`` took 862 s from a clean folder on 8
+  cores and 2,547 s on 2 (see Run time).
 * ``make coverage`` on ``aabf419`` took 1,512 s from a clean folder, within
-  a ``.ci/run`` of 1,925 s (known issues, CI time).
-* ``make coverage-full`` took 1,897 s and 10,614 s of processor time. Two
-  earlier starts of the same run had been stopped, and the models that they
-  had compiled were reused, so this is not the time of a run from a clean
-  folder.
+  a ``.ci/run`` of 1,925 s.
+* ``make coverage-full`` on ``d5cfffb`` took 1,897 s and 10,614 s of
+  processor time. Two earlier starts of the same run had been stopped, and
+  the models that they had compiled were reused, so this is not the time of
+  a run from a clean folder.
 * ``make coverage`` on ``3a415e8`` ran in the same folder, so every unit
   model was reused and only the top-level models were verilated and compiled
   again. It took 741 s and 3,573 s of processor time.
-
-The chosen tests were computed on ``d5cfffb``. The register port tests
-added since then (``test-top-regs-rst-core`` and ``test-top-regs-rst-bus``)
-are not in that run, and ``make coverage-full`` has not been run to its end
-on a commit that holds them, so whether either test alone reaches a point
-was not checked.
 
 Cover points
 ------------
@@ -409,11 +417,24 @@ times faster.
 In ``.ci/run`` on ``aabf419``, from a clean folder, the 40 models of
 ``make coverage`` took 6,517 s of user time to compile (``models_time.txt``),
 the top-level model of the default build 992 s of it and the TCP engine's
-unit model, now at ``-O0``, 787 s. Of the other unit models the retransmit
-buffer's took 433 s, the receive parser's 327 s and the register front
-end's 306 s, and most took 30 s to 200 s, while their tests ran for a few
-seconds. The tests ran for 2,450 s, 1,515 s of it in the unit tests and 935 s
-in the 28 top-level tests (514 s in the campaign slice). Compiling these
-unit models at ``-O0`` would save little: six of them took 21 % to 46 % less
-processor time at ``-O0`` than at ``-O1``. The whole run took 12,660 s of
-processor time, too much for CI on 2 cores (see the known issues).
+unit model 787 s. Of the other unit models the retransmit buffer's took
+433 s, the receive parser's 327 s and the register front end's 306 s, while
+their tests ran for a few seconds. The tests ran for 2,450 s, 1,515 s of it
+in the unit tests. The whole run took 12,660 s of processor time, too much
+for CI on 2 cores.
+
+The compile rules above (``-O1`` for small unit models, the slow
+precompiled header for the ``-O0`` files, larger files for unit models and
+shared run-time objects) cut this. In ``.ci/run`` on ``1f829a5`` on 8 cores
+the 40 models took 3,411 s of user time and 364 s of system time to
+compile. Of user and system time together, the default build's top-level
+model took 830 s, the TCP engine's
+unit model 428 s, the top-level models without speculation and without
+instrumentation 379 s and 375 s, and no other model more than 135 s.
+Verilation took 317 s. The tests ran for 1,319 s, 480 s of it in the 153 unit
+tests, 839 s in the 28 top-level tests and 443 s of that in the campaign
+slice. The stage took 862 s of wall time. Under ``taskset -c 0,1`` on the
+same commit it took 2,547 s, in which the models took 3,084 s of user time
+and 339 s of system time to compile and the tests ran for 1,170 s. The
+whole of ``.ci/run`` then took 3,564 s (59.4 minutes) on 2 cores, within 90
+minutes, and 1,271 s (21.2 minutes) on 8.

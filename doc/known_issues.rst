@@ -286,7 +286,7 @@ Known limits and weaknesses
   the router alone, telling the two apart by the router's design database.
   A constraint line that synthesis cannot run is only a warning there, and
   ``make synth`` does not fail on it. No run of ``pnr-<unit>`` on
-  ``064ac1f`` logged one.
+  ``064ac1f`` or ``1f829a5`` logged one.
 * ``syn/signoff.tcl`` records the earliest register clock arrival at BC and
   the latest at WC, not the spread of each corner, so the physical design
   note cannot show where each reference register lies within one corner.
@@ -294,34 +294,11 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-* CI time, limit 90 minutes on 2 cores and an aim of 30 minutes on 8. On
-  8 cores ``bash .ci/run`` on ``aabf419`` took 1,925 s (32.1 minutes): lint
-  32 s, elab 4 s, mutants 138 s, test 239 s and coverage 1,512 s, with
-  formal (542 s) beside them. The earlier best was 56 minutes on ``8acd0cb``,
-  so the aim is missed after two attempts, by 2.1 minutes. The same run took
-  12,660 s of processor time (11,634 s user, 1,026 s system), so on 2 cores
-  it needs at least 105 minutes, over the limit. A run under
-  ``taskset -c 0,1`` on the same commit was stopped after 60 minutes. By
-  then lint (40 s), elab (3 s), mutants (258 s) and test (708 s) had passed,
-  formal had passed beside them in 1,242 s with one job, and ``make
-  coverage`` had compiled 11 of its 40 models and run 39 of its 181 tests in
-  43 minutes. ``make coverage`` alone took about 10,400 s of processor time:
-  6,517 s to compile its 40 models, 2,450 s of tests and the verilation.
-  The remaining cost lies in the unit testbenches, whose models take 30 s
-  to 430 s each to compile for tests of a few seconds, and in the
-  top-level model of the default build (992 s). Meeting the limit needs
-  fewer or smaller unit models (for example one model for the unit
-  testbenches that share a unit, or test sequences that are not copied into
-  every process that calls them), not a further cut of the top-level tests.
+No target is unmet at present.
 
 Unrun checks
 ------------
 
-* ``make pnr`` and ``make pnr-nospec`` were not run on the commit of the
-  last CI run (``aabf419``). Every unit was laid out on ``064ac1f``, and the
-  register front end again on ``4482cc9`` after its register port change.
-  Against ``aabf419`` the RTL of the units differs only in one comment line
-  of ``mst_dma.v``, and the constraint file and layout settings not at all.
 * The send MSS session register is checked by a unit test only
   (``test-session_table``). The send MSS check itself is also run at the top
   level by ``test-top-host-mss``.

@@ -333,7 +333,12 @@ Layout results
 Every unit in the table was laid out whole, at full size, by
 ``pnr-<block>`` (``pnr-nospec-<block>`` for the no-speculation build) with
 the constraints above, on ``064ac1f``, except the register front end,
-which was laid out on ``4482cc9`` after its register port change. Slacks are in picoseconds, from the
+which was laid out on ``4482cc9`` after its register port change. All of
+them were laid out again by ``make pnr`` and ``make pnr-nospec`` on
+``1f829a5``, the commit of the CI runs and the whole-block synthesis of the
+README's results, with the same RTL,
+constraints and settings, and every figure in the table and in the hold
+buffer table below came out the same, with both proofs passing again. Slacks are in picoseconds, from the
 extracted final layout. Cells after layout count standard cells without
 fill and taps, as ``syn/figures.py`` prints them. The equal column says
 whether both proofs of the target passed, the routed netlist against the
@@ -660,19 +665,21 @@ entry for it. On ``353ff9a``, the final RTL with the register port kept
 across ``rst``, and under the constraint file with the reference registers,
 it meets the clock by synthesis's estimate of the layout. The column for
 ``e91e12b`` gives the previous run, before the register port change.
+``make gate`` on ``1f829a5``, whose RTL and constraints equal those of
+``353ff9a``, gave the same figures in every row.
 
-=======================================  =============  =============  =================
-figure                                   ``353ff9a``    ``e91e12b``    target
-=======================================  =============  =============  =================
-cells                                    482,269        481,266        ``synth-mst_toe``
-registers                                97,657         97,657         ``synth-mst_toe``
-area, macros included                    282,612.8 um2  282,523.7 um2  ``synth-mst_toe``
-macros                                   100            100            ``synth-mst_toe``
-slack by the layout estimate             57 ps          28 ps          ``synth-mst_toe``
-worst path of the path report            -389.2 ps      -460.1 ps      ``synth-mst_toe``
-total negative slack of the path report  -329,303 ps    -113,883 ps    ``synth-mst_toe``
-gate-level checks                        passed         passed         ``gate``
-=======================================  =============  =============  =================
+=======================================  =============  =============  =============  =================
+figure                                   ``1f829a5``    ``353ff9a``    ``e91e12b``    target
+=======================================  =============  =============  =============  =================
+cells                                    482,269        482,269        481,266        ``synth-mst_toe``
+registers                                97,657         97,657         97,657         ``synth-mst_toe``
+area, macros included                    282,612.8 um2  282,612.8 um2  282,523.7 um2  ``synth-mst_toe``
+macros                                   100            100            100            ``synth-mst_toe``
+slack by the layout estimate             57 ps          57 ps          28 ps          ``synth-mst_toe``
+worst path of the path report            -389.2 ps      -389.2 ps      -460.1 ps      ``synth-mst_toe``
+total negative slack of the path report  -329,303 ps    -329,303 ps    -113,883 ps    ``synth-mst_toe``
+gate-level checks                        passed         passed         passed         ``gate``
+=======================================  =============  =============  =============  =================
 
 On ``353ff9a`` the worst path of the path report lies in the receive
 parser's option parser (``u_rx_parser.u_opts.cursor_reg`` to ``tsval_reg``),

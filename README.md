@@ -97,21 +97,19 @@ and layout run unit by unit from one configuration and constraint file
 (`syn/config.mk`, `syn/mst_toe.sdc`), and the whole block is synthesized as
 well. `doc/physical.rst` has the details.
 
-This is not release 1.0. Every feature is built and every test passes in
-the simulator, and every test that `make coverage` runs passes under
-Verilator. Every unit and both no-speculation builds route with no DRC
-violation and no negative slack at WC and BC, each proved equal to its RTL,
-and the whole block meets the clock in synthesis and passes `make gate`.
-Two things stop the release. CI needs about 105 minutes of two cores
-against the limit of 90, and 32 minutes on eight against the aim of 30,
-because of the compile of the unit testbenches' coverage models. The layouts
-were made on `064ac1f` (the register front end on `4482cc9`), whose RTL,
-constraints and layout settings equal the present ones but for one comment
-line, and not on the one commit of the other checks. The TCP engine's split
-into modules, on which the equivalence checker gave no answer, is proved by
+This is release 1.0, taken on `1f829a5`. On that commit `bash .ci/run`
+passed in 21.2 minutes on 8 cores and 59.4 minutes on 2
+(`taskset -c 0,1`), `make pnr` and `make pnr-nospec` laid out every unit
+and both no-speculation builds with every net routed, no DRC violation and
+no negative slack at WC and BC, each proved equal to its RTL,
+`make synth-mst_toe` met the clock and `make gate` passed. Every feature is
+built, every test passes in the simulator, and every test that
+`make coverage` runs passes under Verilator. The TCP engine's split into
+modules, on which the equivalence checker gave no answer, is proved by
 induction with yosys-abc from one start state
-(`equiv-split-dsec-mst_tcp_engine`). These, the other unmet targets and the
-checks not yet run are listed in `doc/known_issues.rst`.
+(`equiv-split-dsec-mst_tcp_engine`). The known limits and the checks not
+run are listed in `doc/known_issues.rst`. The commits after `1f829a5` change
+documents only.
 
 ## Measured results
 
@@ -128,14 +126,14 @@ Every figure names the make target that measured it.
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
 | checksum, length, decimal and stream errors | `campaign` | measured with seed 1 on `6dea4d3`: 0 in 100,004 order frames, and 0 stream errors, in both directions: 17,481,537 committed bytes compared with the peer's stream, and 10,264,305 bytes from the peer reached host memory exactly once. Statuses: `SENT` 99,708, `ABORTED` 7,990, `LATE_MISS` 392, `RANGE` 7,308, `REJ_WAITING` 7,208, `PROTOCOL` 7,483, none of the others. The engine's retransmit counters, 2,325, equal the data segments that tshark flags as retransmitted. With seed 2 on `6c6f18b`, before aborts were placed in each phase: 0 in 100,004 order frames, 0 stream errors, 17,706,446 bytes compared and 10,010,534 bytes to host memory, 2,161 retransmissions. CI runs the 3,000-frame slice `test-top-campaign-short`, which places an abort in each phase of a frame on purpose and passes with seeds 1, 2 and 3 on `6dea4d3`, both in the simulator and under Verilator (`COVERAGE=1`, in the model of all top-level groups) | 0 in 100,000 |
 | RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign, 48,316 of 49,474 predicted samples (seed 1, `6dea4d3`) and 44,462 of 45,480 (seed 2, `6c6f18b`) confirmed by SRTT and RTO reads, no read unmatched, and 6,433 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
-| tests | `test` | 233 tests (150 unit, 83 top-level), with every unit checker bound at the top level; all pass in the simulator in `.ci/run` on `aabf419`, and the 181 that `make coverage` runs (every unit test and 28 chosen top-level tests) all pass under Verilator in the same run. `test-top-campaign-short`, which places an abort in each phase of a frame, passes under Verilator with seeds 1, 2 and 3 on `6dea4d3` | all pass |
-| mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `aabf419` | none surviving |
-| line and branch coverage | `coverage`, `coverage-full` | 99.1 % lines (5,819 of 5,873), 98.0 % branches (2,888 of 2,947), 82 of 82 cover points hit, by `make coverage` in `.ci/run` on `aabf419` (every unit test and the 28 chosen top-level tests, all passing); 99.0 % lines, 97.9 % branches and 82 of 82 cover points by `make coverage-full` over every test on `d5cfffb`, in 1,897 s with six jobs on a shared machine, where the chosen tests were computed | 90 %, every cover point hit |
-| synthesis of the whole block, slow corner | `synth-mst_toe` | on `353ff9a`: 482,269 cells (97,657 registers), 282,612.8 um2, met with 57 ps to spare by the layout estimate, which decides; the path report before repair gives -389.2 ps in the receive parser's option parser, which the parser's own layout meets with 338.7 ps (Physical design, Whole block) | meet 2.56 ns |
-| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-nospec-<unit>` | on `064ac1f` (the register front end on `4482cc9`, after its register port change), all 17 units and both no-speculation builds routed with no DRC violation and no negative slack at WC or BC, and each was proved equal to its RTL. The least setup slack at WC is 74.5 ps (sequence accounting), and the least hold slack 4.6 ps at WC and 7.7 ps at BC (instrumentation). Hold buffers are at most 12.1 % of a unit's cells (template store) | every unit |
-| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `353ff9a`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
-| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, all passed in `.ci/run` on `aabf419`; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
-| CI time | `bash .ci/run` | 1,925 s (32.1 minutes) on 8 cores on `aabf419`: lint 32 s, elab 4 s, mutants 138 s, test 239 s, coverage 1,512 s, formal 542 s beside; 12,660 s of processor time, so at least 105 minutes on 2 cores (listed); on 2 cores (`taskset -c 0,1`, on `aabf419`) stopped after 60 minutes, with lint 40 s, elab 3 s, mutants 258 s and test 708 s done and formal (1,242 s, one job) passed beside them, and `make coverage` 43 minutes in, with 11 of its 40 models compiled and 39 of 181 tests run, all passing | 30 minutes on 8 cores, within 90 on 2 |
+| tests | `test` | 233 tests (150 unit, 83 top-level), with every unit checker bound at the top level; all pass in the simulator in `.ci/run` on `1f829a5`, and the 181 that `make coverage` runs (every unit test and 28 chosen top-level tests) all pass under Verilator in the same run, on 8 cores and on 2. `test-top-campaign-short`, which places an abort in each phase of a frame, passes under Verilator with seeds 1, 2 and 3 on `6dea4d3` | all pass |
+| mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `1f829a5` | none surviving |
+| line and branch coverage | `coverage`, `coverage-full` | 99.1 % lines (5,819 of 5,873), 98.0 % branches (2,888 of 2,947), 82 of 82 cover points hit, by `make coverage` in `.ci/run` on `1f829a5` (every unit test and the 28 chosen top-level tests, all passing), the same on 8 cores and on 2; the same figures by `make coverage-full` over all 233 tests on `1f829a5` (3,158 s with five jobs on a shared machine), every test passing under Verilator, and its check found that the chosen tests and the unit tests reach every point of that run (the list was written on `d5cfffb`) | 90 %, every cover point hit |
+| synthesis of the whole block, slow corner | `synth-mst_toe` | on `1f829a5`: 482,269 cells (97,657 registers), 282,612.8 um2, met with 57 ps to spare by the layout estimate, which decides; the path report before repair gives -389.2 ps in the receive parser's option parser, which the parser's own layout meets with 338.7 ps (Physical design, Whole block) | meet 2.56 ns |
+| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-nospec-<unit>` | on `1f829a5`, all 17 units and both no-speculation builds routed with no DRC violation and no negative slack at WC or BC, and each was proved equal to its RTL. The least setup slack at WC is 74.5 ps (sequence accounting), and the least hold slack 4.6 ps at WC and 7.7 ps at BC (instrumentation). Hold buffers are at most 12.1 % of a unit's cells (template store). Every figure equals that of the earlier layouts on `064ac1f` and `4482cc9` | every unit |
+| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `1f829a5`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
+| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, all passed in `.ci/run` on `1f829a5`, on 8 cores and on 2; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
+| CI time | `bash .ci/run` | on `1f829a5`, 1,271 s (21.2 minutes) on 8 cores: lint 38 s, elab 4 s, mutants 142 s, test 224 s, coverage 862 s, formal 537 s beside; 3,564 s (59.4 minutes) on 2 cores (`taskset -c 0,1`, the other six cores busy with layouts, synthesis and `make coverage-full`): lint 40 s, elab 4 s, mutants 235 s, test 738 s, coverage 2,547 s, formal 1,116 s beside with one job | 30 minutes on 8 cores, within 90 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
