@@ -128,6 +128,7 @@ code    name                    meaning
                                 window
 13      ``PROTOCOL``            FIELD or CTRL on a tag with no open order, or a field index
                                 that the template lacks. The beat is dropped
+14      ``REJ_THROTTLED``       ARM on a session whose throttle is enabled and has no token
 ======  ======================  ===========================================================
 
 Every ARM beat, accepted or rejected, takes the next order id, a 16-bit
@@ -322,45 +323,50 @@ taken on the first edge after both are low.
 Global registers
 ~~~~~~~~~~~~~~~~
 
-==========  ==================  ======  ====================  ==========================================
-offset      name                access  reset                 meaning
-==========  ==================  ======  ====================  ==========================================
-0x000       ``ID``              RO      0x4D535430
-0x004       ``VERSION``         RO      0x00010000
-0x008       ``BUILD``           RO      0x3F03                bit 0 ``SPEC_EN``, bit 1 ``INSTR_EN``,
-                                                              bits 15:8 sessions minus one
-0x00C       ``CONTROL``         RW      0                     bit 0 transmit enable, bit 1 receive enable
-0x010       ``LOCAL_MAC_LO``    RW      0                     MAC bits 31:0
-0x014       ``LOCAL_MAC_HI``    RW      0                     MAC bits 47:32 in bits 15:0
-0x018       ``LOCAL_IP``        RW      0
-0x01C       ``TICK_CYCLES``     RW      391                   timer tick in clock cycles (about 1 us)
-0x020       ``TS_PRESCALE``     RW      1000                  timer ticks per TCP timestamp tick
-0x024       ``RTO_INIT``        RW      1,000,000             timer ticks
-0x028       ``RTO_MIN``         RW      1,000,000             timer ticks
-0x02C       ``RTO_MAX``         RW      60,000,000            timer ticks
-0x030       ``DELACK_TICKS``    RW      40,000                timer ticks
-0x034       ``KEEPALIVE_IDLE``  RW      7,200,000             timestamp ticks, 0 disables
-0x038       ``MSL_TICKS``       RW      30,000                timestamp ticks
-0x03C       ``SYN_RETRIES``     RW      5                     bits 3:0
-0x040       ``STARVE_LIMIT``    RW      16                    order frames before one lower-class frame
-                                                              may go, 0 disables the guard
-0x044       ``ORDER_RESERVE``   RW      1024                  retransmit blocks kept for orders
-0x048       ``IRQ_STATUS``      W1C     0                     a cause set on the edge of its clear wins
-0x04C       ``IRQ_MASK``        RW      0
-0x050       ``CYCLE_LO``        RO                            cycle counter bits 31:0, latches the upper
-                                                              half
-0x054       ``CYCLE_HI``        RO                            latched bits 63:32
-0x058       ``ISS_KEY0``        WO      0                     ISS key bytes 3:0, byte 0 in bits 7:0
-0x05C       ``ISS_KEY1``        WO      0                     ISS key bytes 7:4
-0x060       ``ISS_KEY2``        WO      0                     ISS key bytes 11:8
-0x064       ``ISS_KEY3``        WO      0                     ISS key bytes 15:12
-==========  ==================  ======  ====================  ==========================================
+==========  ===================  ======  ====================  ==========================================
+offset      name                 access  reset                 meaning
+==========  ===================  ======  ====================  ==========================================
+0x000       ``ID``               RO      0x4D535430
+0x004       ``VERSION``          RO      0x00010000
+0x008       ``BUILD``            RO      0x3F03                bit 0 ``SPEC_EN``, bit 1 ``INSTR_EN``,
+                                                               bits 15:8 sessions minus one
+0x00C       ``CONTROL``          RW      0                     bit 0 transmit enable, bit 1 receive enable
+0x010       ``LOCAL_MAC_LO``     RW      0                     MAC bits 31:0
+0x014       ``LOCAL_MAC_HI``     RW      0                     MAC bits 47:32 in bits 15:0
+0x018       ``LOCAL_IP``         RW      0
+0x01C       ``TICK_CYCLES``      RW      391                   timer tick in clock cycles (about 1 us)
+0x020       ``TS_PRESCALE``      RW      1000                  timer ticks per TCP timestamp tick
+0x024       ``RTO_INIT``         RW      1,000,000             timer ticks
+0x028       ``RTO_MIN``          RW      1,000,000             timer ticks
+0x02C       ``RTO_MAX``          RW      60,000,000            timer ticks
+0x030       ``DELACK_TICKS``     RW      40,000                timer ticks
+0x034       ``KEEPALIVE_IDLE``   RW      7,200,000             timestamp ticks, 0 disables
+0x038       ``MSL_TICKS``        RW      30,000                timestamp ticks
+0x03C       ``SYN_RETRIES``      RW      5                     bits 3:0
+0x040       ``STARVE_LIMIT``     RW      16                    order frames before one lower-class frame
+                                                               may go, 0 disables the guard
+0x044       ``ORDER_RESERVE``    RW      1024                  retransmit blocks kept for orders
+0x048       ``IRQ_STATUS``       W1C     0                     a cause set on the edge of its clear wins
+0x04C       ``IRQ_MASK``         RW      0
+0x050       ``CYCLE_LO``         RO                            cycle counter bits 31:0, latches the upper
+                                                               half
+0x054       ``CYCLE_HI``         RO                            latched bits 63:32
+0x058       ``ISS_KEY0``         WO      0                     ISS key bytes 3:0, byte 0 in bits 7:0
+0x05C       ``ISS_KEY1``         WO      0                     ISS key bytes 7:4
+0x060       ``ISS_KEY2``         WO      0                     ISS key bytes 11:8
+0x064       ``ISS_KEY3``         WO      0                     ISS key bytes 15:12
+0x068       ``THR_TICK_CYCLES``  RW      391                   throttle tick in clock cycles, bits 15:0,
+                                                               64 or more
+==========  ===================  ======  ====================  ==========================================
 
 An undefined offset or a write to a read-only register gets ``SLVERR`` and
 reads as 0. A read of a write-only register is answered ``OKAY`` with 0, so
 the ISS key cannot be read back. The specification gives the ISS that the key
 enters. A key write takes effect for the open commands taken after its
 response. ``irq`` is the registered OR of ``IRQ_STATUS`` and ``IRQ_MASK``.
+A write of ``THR_TICK_CYCLES`` below 64 gets ``SLVERR`` and changes nothing.
+A valid write takes effect on the edge on which ``s_axil_bvalid`` of the
+write rises.
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -457,9 +463,10 @@ latest 64 cycles after the last word of the frame is received.
 Session registers
 ~~~~~~~~~~~~~~~~~
 
-256 bytes per session from 0x10000. The writable registers can be changed
-only while the session is CLOSED. A write at any other time gets ``SLVERR``
-and changes nothing.
+256 bytes per session from 0x10000. The writable registers other than the
+throttle's (``THR_*``) can be changed only while the session is CLOSED. A
+write at any other time gets ``SLVERR`` and changes nothing. The throttle's
+registers can be written in every state.
 
 ======  ======  ===============================================================
 offset  access  meaning
@@ -473,6 +480,11 @@ offset  access  meaning
 0x14    RW      receive quota in bytes, bits 23:0
 0x18    RW      next hop IP, 0 for an on-link peer
 0x1C    RW      bit 0 the session's 4-tuple takes part in receive matching
+0x20    RW      ``THR_EN``: bit 0 enables the session's message-rate throttle
+0x24    RW      ``THR_BURST``: bucket size in tokens, bits 9:0, 1 to 1,023, reset 16
+0x28    RW      ``THR_PERIOD``: throttle ticks per token, bits 15:0, 1 to 65,535,
+                reset 1,000
+0x2C    RW      ``THR_HOST``: bit 0, host segments of the session take tokens too
 0x40    RO      TCP state (0 CLOSED to 10 TIME-WAIT, RFC 9293 order)
 0x44    RO      SND.UNA
 0x48    RO      RCV.NXT
@@ -489,6 +501,7 @@ offset  access  meaning
 0x6C    RO      ``HOST_BYTES``: payload bytes of those segments, 32 bits, wraps
 0x70    RO      ``HOST_DESCRIPTORS``: transmit descriptors of the session that
                 the DMA finished with any status, 32 bits, wraps
+0x74    RO      ``THR_TOKENS``: the throttle's free count, bits 9:0
 ======  ======  ===============================================================
 
 ``HOST_SEGMENTS``, ``HOST_BYTES`` and ``HOST_DESCRIPTORS`` are cleared by
@@ -498,6 +511,14 @@ from the edge after the one on which it finishes, which for a segment is the
 edge on which the retransmit buffer takes its last payload beat. A segment
 whose session the engine resets between its header and its last beat counts
 in none of them. The specification gives the rules.
+
+A write of ``THR_BURST`` outside 1 to 1,023 or of ``THR_PERIOD`` of 0 gets
+``SLVERR`` and changes nothing. Write strobes merge into the old value before
+the check. A valid ``THR_*`` write takes effect on edge b - 1, where b is
+the edge on which ``s_axil_bvalid`` of the write rises. ``THR_TOKENS``
+returns the free count as it stands a few edges after the read's address is
+taken. The specification (Orders, Message-rate throttle) gives how the
+registers act and what a write does when it meets other changes on its edge.
 
 Frame headers after a write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -614,9 +635,9 @@ Counters
 
 From 0x60000, 0x40 bytes per session, two words per counter. Counter i of
 session s is at s times 0x40 plus i times 8, low word first. The counters are
-0 arms, 1 commits, 2 aborts, 3 late-field misses and 4 retransmits, 48 bits
-each. Reading the low word captures all 48 bits and the high word returns the
-captured upper bits, so a value is never torn. A read returns the value
+0 arms, 1 commits, 2 aborts, 3 late-field misses, 4 retransmits and 5
+throttled ARMs (status ``REJ_THROTTLED``), 48 bits each. Reading the low
+word captures all 48 bits and the high word returns the captured upper bits, so a value is never torn. A read returns the value
 before any increment that is still in the update pipeline on that edge.
 
 ======  ======  =================================================

@@ -200,8 +200,8 @@ Order life
 An order opens when an ARM is accepted. The ARM is rejected, with its own
 status code and no other effect, if the tag is busy, the session is not
 ESTABLISHED or CLOSE-WAIT or has a close pending, the template is not valid,
-there is no block credit in the order reserve, or the session already has an
-order waiting for its window.
+there is no block credit in the order reserve, the session already has an
+order waiting for its window, or the session's throttle has no token.
 
 An order starts when all of these hold:
 
@@ -295,7 +295,8 @@ Status codes at the arm
 ``REJ_TAG`` is decided on the edge of the ARM. The other checks are made on
 the edge after it, in this order: the session is being reset
 (``SESSION_RESET``), ``REJ_SESSION``, ``REJ_TEMPLATE``, ``REJ_WAITING``,
-``REJ_BLOCKS``. An ARM that carries an abort ends ``ABORTED``. An ARM that
+``REJ_THROTTLED``, ``REJ_BLOCKS``. A throttled ARM reserves no block. An ARM
+that carries an abort ends ``ABORTED``. An ARM that
 carries a commit on a template with late fields ends ``LATE_MISS``. For a
 frame already on the wire, a strategy abort or session reset takes precedence
 over ``RANGE``, which takes precedence over ``LATE_MISS``. ``PROTOCOL`` is
@@ -317,6 +318,92 @@ arrive before the commit. Template commit does not refuse it.
 A tag is free for an ARM accepted on any edge after the one that queues the
 order's final status beat. That beat leaves on the following edge or later, so
 a strategy that waits for it never finds the tag busy.
+
+Message-rate throttle
+~~~~~~~~~~~~~~~~~~~~~
+
+Exchanges cap the message rate of each session, so every session has a token
+bucket. A throttled ARM is refused at its check, before any byte leaves,
+instead of being queued and sent stale. The throttle is part of every build,
+with or without ``SPEC_EN`` and ``INSTR_EN``.
+
+Each session has a free count F (0 to 1,023), a period countdown D, a host
+credit C (0 or 1) and a host phase bit. Its holds are its open orders that
+took a token (each marks its order slot) and its prepared host frame if that
+took one. The session's level is F + C + holds. The registers are ``THR_EN``,
+``THR_BURST`` (B), ``THR_PERIOD`` and ``THR_HOST`` of each session, and the
+global ``THR_TICK_CYCLES``. The interface document gives their offsets.
+
+Tokens move as follows. Every change below takes effect on the edge named,
+and the changes of one edge combine exactly:
+
+* An ARM is checked on the edge after it is accepted. On a session with
+  ``THR_EN`` set and F = 0 it ends ``REJ_THROTTLED``. An ARM that passes
+  every check and opens an order moves one token from F to a hold on its
+  check edge. An ARM that ends on its check edge for any cause (a reject, an
+  abort that it carries, a commit that it carries on a template with late
+  fields) takes no token. With ``THR_EN`` clear an order takes no token and
+  marks no hold.
+* An order that ends ``SENT`` spends its token: the hold ends and nothing
+  returns. Every other end of an order that holds a token returns it to F on
+  the edge of the end. Several orders of one session can end on one edge,
+  and each returns its own token.
+* With ``THR_EN`` and ``THR_HOST`` set, a host segment of the session is
+  prepared only when C = 1 or F is at least 1, and never on an edge on which
+  an ARM of the session is checked. Preparation takes the credit if C = 1 and
+  a token of F otherwise, and the prepared frame holds it. The token is spent
+  when the frame starts. A preparation that is cancelled or dropped returns
+  it to F. A host segment that waits for a token is passed over like one
+  that waits for the window, but it raises no blocked event, so it never
+  starts the persist timer.
+* Retransmissions and control segments take no token.
+
+The refill runs from the throttle tick. A tick counter, cleared by ``rst``,
+counts edges. On an edge on which the counter's next value would reach
+``THR_TICK_CYCLES`` the counter returns to 0 and the tick fires. With the
+register unchanged since ``rst``, the tick therefore fires on every edge
+whose timestamp is a multiple of ``THR_TICK_CYCLES``. A scan visits session
+s on edge t + 1 + s after the tick on edge t. A visit to a session with
+``THR_EN`` clear does nothing. Otherwise a visit that finds D = 1 (or 0)
+reloads D with ``THR_PERIOD`` and makes a refill, and any other visit
+decrements D. A refill adds one token if the level before the edge is below
+B, and is lost otherwise. A token added on edge v is seen by the check of an
+ARM accepted on edge v or later.
+
+A host segment of a session waits when ``THR_EN`` and ``THR_HOST`` are set,
+the session has a host segment queued and not prepared, and C = 0. Every
+refill made while a host segment waits toggles the phase bit, and one made
+with the phase bit set goes to C instead of F. So every second refilled
+token is kept for the host segments, which ARMs never take, and neither a
+flood of ARMs nor a queue of host segments starves the other. Every other
+refill goes to F.
+
+Level and bounds. Takes and returns move tokens between F, C and the holds
+and leave the level unchanged. Only a refill raises it, and only spends and
+the clamp below lower it, so 0 <= F and F + C + holds <= B hold at every edge
+unless a write lowered B below the holds. Then F and C are 0 until enough
+holds end.
+
+Loads and writes:
+
+* ``rst`` clears every F, D, C, phase bit and hold and every ``THR_*``
+  register, which disables every throttle.
+* The edge after an active or passive open of the session is answered
+  without error, and the edge of a write that sets ``THR_EN`` from 0 to 1,
+  load F with B less the holds (0 if the holds exceed B), D with
+  ``THR_PERIOD`` and C and the phase bit with 0. Holds taken while
+  ``THR_EN`` was clear are not marked, so they never return a token.
+* A write of ``THR_PERIOD`` loads D with the new value on its edge. The
+  visit on that edge, if any, has already made its refill decision from the
+  old D.
+* A write of ``THR_BURST`` applies on its edge after every other change of
+  that edge. If the level then exceeds the new B, F is lowered first, to no
+  less than 0, and then C.
+* A write that clears ``THR_EN`` stops the checks, takes, and refills of the
+  session. Marked holds still end as above.
+
+The ``THR_*`` registers can be written while the session is open. The
+interface document gives the edge on which a write takes effect.
 
 Templates and late fields
 -------------------------

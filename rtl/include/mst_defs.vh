@@ -90,6 +90,7 @@ localparam [3:0] MST_ST_REJ_TEMPLATE = 4'd10;  // template not valid
 localparam [3:0] MST_ST_REJ_BLOCKS   = 4'd11;  // order reserve exhausted
 localparam [3:0] MST_ST_REJ_WAITING  = 4'd12;  // session already has an order waiting for its window
 localparam [3:0] MST_ST_PROTOCOL     = 4'd13;  // FIELD or CTRL without an open order, or unknown field
+localparam [3:0] MST_ST_REJ_THROTTLED = 4'd14; // session throttle enabled and out of tokens
 
 // TCP STATES
 localparam integer MST_STATE_W       = 4;
@@ -141,6 +142,16 @@ localparam [2:0] MST_CMD_CREDIT      = 3'd5;   // RX credit return, bytes in the
 localparam [1:0] MST_FK_BIN_BE       = 2'd0;
 localparam [1:0] MST_FK_BIN_LE       = 2'd1;
 localparam [1:0] MST_FK_ASCII        = 2'd2;
+
+// MESSAGE-RATE THROTTLE
+localparam integer MST_THR_COUNT_W   = 10;    // free count and burst, 1 to 1,023
+localparam integer MST_THR_PERIOD_W  = 16;    // throttle ticks per token
+localparam [1:0] MST_THR_SEL_EN      = 2'd0;  // configuration write selects
+localparam [1:0] MST_THR_SEL_BURST   = 2'd1;
+localparam [1:0] MST_THR_SEL_PERIOD  = 2'd2;
+localparam [1:0] MST_THR_SEL_HOST    = 2'd3;
+localparam [9:0] MST_THR_BURST_RESET = 10'd16;
+localparam [15:0] MST_THR_PERIOD_RESET = 16'd1000;
 
 // REGISTER REGIONS (AXI4-Lite byte addresses)
 localparam [19:0] MST_REG_GLOBAL     = 20'h00000;
