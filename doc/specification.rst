@@ -372,8 +372,9 @@ ARM accepted on edge v or later.
 
 A host segment of a session waits when ``THR_EN`` and ``THR_HOST`` are set,
 the session has a host segment queued and not prepared, and C = 0. Every
-refill made while a host segment waits toggles the phase bit, and one made
-with the phase bit set goes to C instead of F. So every second refilled
+refill made while a host segment waits toggles the phase bit, whether it adds
+a token or is lost, and a token added with the phase bit set goes to C
+instead of F. So every second refilled
 token is kept for the host segments, which ARMs never take, and neither a
 flood of ARMs nor a queue of host segments starves the other. Every other
 refill goes to F.
@@ -382,12 +383,13 @@ Level and bounds. Takes and returns move tokens between F, C and the holds
 and leave the level unchanged. Only a refill raises it, and only spends and
 the clamp below lower it, so 0 <= F and F + C + holds <= B hold at every edge
 unless a write lowered B below the holds. Then F and C are 0 until enough
-holds end.
+holds end, and a returned token that would take the level above B is
+dropped.
 
 Loads and writes:
 
-* ``rst`` clears every F, D, C, phase bit and hold and every ``THR_*``
-  register, which disables every throttle.
+* ``rst`` clears every F, D, C, phase bit and hold and returns the ``THR_*``
+  registers to their reset values, so every throttle is disabled.
 * The edge after an active or passive open of the session is answered
   without error, and the edge of a write that sets ``THR_EN`` from 0 to 1,
   load F with B less the holds (0 if the holds exceed B), D with
