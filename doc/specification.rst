@@ -364,7 +364,8 @@ and the changes of one edge combine exactly:
 
 The refill runs from the throttle tick. A tick counter, cleared by ``rst``,
 counts edges. On an edge on which the counter's next value would reach
-``THR_TICK_CYCLES`` the counter returns to 0 and the tick fires. With the
+``THR_TICK_CYCLES`` or pass it (after a write that lowered it) the counter
+returns to 0 and the tick fires. With the
 register unchanged since ``rst``, the tick therefore fires on every edge
 whose timestamp is a multiple of ``THR_TICK_CYCLES``. A scan visits session
 s on edge t + 1 + s after the tick on edge t. A visit to a session with
@@ -377,8 +378,8 @@ ARM accepted on edge v or later.
 A host segment of a session waits when ``THR_EN`` and ``THR_HOST`` are set,
 the session has a host segment queued and not prepared, and C = 0. Every
 refill made while a host segment waits toggles the phase bit, whether it adds
-a token or is lost, and a token added with the phase bit set goes to C
-instead of F. So every second refilled
+a token or is lost, and a token added while the phase bit is set (before
+its toggle on that edge) goes to C instead of F. So every second refilled
 token is kept for the host segments, which ARMs never take, and neither a
 flood of ARMs nor a queue of host segments starves the other. Every other
 refill goes to F.
