@@ -46,6 +46,7 @@ order/mst_order_spec.v
 order/mst_order_arm.v
 order/mst_order_pick.v
 order/mst_order_report.v
+order/mst_order_throttle.v
 order/mst_order_ctrl.v
 patcher/mst_dec_fmt.v
 patcher/mst_patcher.v

@@ -3,4 +3,5 @@ mst_order_spec.v
 mst_order_arm.v
 mst_order_pick.v
 mst_order_report.v
+mst_order_throttle.v
 mst_order_ctrl.v

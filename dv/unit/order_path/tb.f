@@ -20,6 +20,7 @@
 ../../../rtl/order/mst_order_arm.v
 ../../../rtl/order/mst_order_pick.v
 ../../../rtl/order/mst_order_report.v
+../../../rtl/order/mst_order_throttle.v
 ../../../rtl/order/mst_order_ctrl.v
 ../../../rtl/patcher/mst_dec_fmt.v
 ../../../rtl/patcher/mst_patcher.v
