@@ -9,6 +9,7 @@ mst_instr_trace_chk.sv
 mst_mac_rx_chk.sv
 mst_mac_tx_chk.sv
 mst_order_ctrl_chk.sv
+mst_order_throttle_chk.sv
 mst_patcher_chk.sv
 mst_ram_banked_chk.sv
 mst_ram_queued_chk.sv
