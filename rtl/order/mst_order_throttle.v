@@ -53,39 +53,39 @@ module mst_order_throttle #(
   localparam [SW-1:0] LAST_SESSION = LAST_INDEX[SW-1:0];
 
   // CONFIGURATION REGISTERS
-  reg  [SESSIONS-1:0] en_reg;
-  reg  [SESSIONS-1:0] host_en_reg;
-  reg  [      CW-1:0] burst_reg        [0:SESSIONS-1];
-  reg  [      PW-1:0] period_reg       [0:SESSIONS-1];
+  reg [SESSIONS-1:0] en_reg;
+  reg [SESSIONS-1:0] host_en_reg;
+  reg [CW-1:0] burst_reg[0:SESSIONS-1];
+  reg [PW-1:0] period_reg[0:SESSIONS-1];
 
   // BUCKETS
   // free_reg still holds the token of the take registered in take_reg, and hold_reg has no bit
   // for it yet, so the take reaches the per-session logic one edge later and off the ARM path.
-  reg  [      CW-1:0] free_reg         [0:SESSIONS-1];
-  reg  [      PW-1:0] countdown_reg    [0:SESSIONS-1];
-  reg  [SESSIONS-1:0] credit_reg;
-  reg  [SESSIONS-1:0] phase_reg;
-  reg  [SESSIONS-1:0] zero_reg;  // free_reg is 0
-  reg  [SESSIONS-1:0] one_reg;  // free_reg is 1
-  reg  [SESSIONS-1:0] over_reg;  // holds above THR_BURST after a lowering write
+  reg [CW-1:0] free_reg[0:SESSIONS-1];
+  reg [PW-1:0] countdown_reg[0:SESSIONS-1];
+  reg [SESSIONS-1:0] credit_reg;
+  reg [SESSIONS-1:0] phase_reg;
+  reg [SESSIONS-1:0] zero_reg;  // free_reg is 0
+  reg [SESSIONS-1:0] one_reg;  // free_reg is 1
+  reg [SESSIONS-1:0] over_reg;  // holds above THR_BURST after a lowering write
 
   // HOLDS
-  reg  [   SLOTS-1:0] hold_reg;
-  reg                 host_hold_reg;
-  reg  [      SW-1:0] host_session_reg;
-  reg                 take_reg;
-  reg  [      SW-1:0] take_session_reg;
-  reg  [         1:0] take_tag_reg;
+  reg [SLOTS-1:0] hold_reg;
+  reg host_hold_reg;
+  reg [SW-1:0] host_session_reg;
+  reg take_reg;
+  reg [SW-1:0] take_session_reg;
+  reg [1:0] take_tag_reg;
 
   // TICK AND SCAN
-  reg  [        15:0] tick_count_reg;
-  reg                 scan_reg;
-  reg  [      SW-1:0] scan_session_reg;
+  reg [15:0] tick_count_reg;
+  reg scan_reg;
+  reg [SW-1:0] scan_session_reg;
 
   genvar g;
 
   // SLOT SESSIONS
-  wire [      SW-1:0] slot_sess        [0:SLOTS-1];
+  wire [SW-1:0] slot_sess[0:SLOTS-1];
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
       assign slot_sess[g] = slot_session[g*SW+:SW];
