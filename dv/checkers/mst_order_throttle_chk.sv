@@ -157,6 +157,72 @@ module mst_order_throttle_chk #(
     end
   endgenerate
 
+  // GHOST TOKENS
+  // The checker keeps its own holds and a count of each session's tokens: refills add one,
+  // spends take one, a load sets THR_BURST or the holds, and a lowering write or a return over
+  // the burst brings the count down to the larger of the two.
+  logic [3:0] g_held;
+  logic g_host_held;
+  int g_host_session;
+  int g_tokens[SESSIONS];
+  logic [3:0] g_held_next;
+  logic g_host_grab;
+  logic g_host_next;
+  int g_host_session_next;
+  int g_tokens_next[SESSIONS];
+
+  always_comb begin
+    int spends;
+    int holds_next;
+    int cap;
+    g_held_next = g_held & ~slot_end;
+    if (chk_valid && chk_take && en_reg[chk_session]) g_held_next[chk_tag] = 1'b1;
+    g_host_grab = host_take && en_reg[host_take_session] && host_en_reg[host_take_session];
+    g_host_next = g_host_grab || (g_host_held && !host_return && !host_spend);
+    g_host_session_next = g_host_grab ? int'(host_take_session) : g_host_session;
+    for (int s = 0; s < SESSIONS; s++) begin
+      spends = int'(host_spend && g_host_held && g_host_session == s);
+      holds_next = int'(g_host_next && g_host_session_next == s);
+      for (int i = 0; i < 4; i++) begin
+        spends += int'(slot_end[i] && slot_end_sent[i] && g_held[i] && slot_session[i*SW+:SW] == s);
+        holds_next += int'(g_held_next[i] && slot_session[i*SW+:SW] == s);
+      end
+      g_tokens_next[s] = g_tokens[s] + int'(refill_added && scan_session_reg == s) - spends;
+      cap = (int'(burst_reg[s]) > holds_next) ? int'(burst_reg[s]) : holds_next;
+      if (g_tokens_next[s] > cap || loaded[s]) g_tokens_next[s] = cap;
+      if (burst_written[s]) begin
+        cap = (int'(cfg_wr_data[9:0]) > holds_next) ? int'(cfg_wr_data[9:0]) : holds_next;
+        if (g_tokens_next[s] > cap) g_tokens_next[s] = cap;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      g_held <= 4'd0;
+      g_host_held <= 1'b0;
+      g_host_session <= 0;
+      for (int s = 0; s < SESSIONS; s++) g_tokens[s] <= 0;
+    end else begin
+      g_held <= g_held_next;
+      g_host_held <= g_host_next;
+      g_host_session <= g_host_session_next;
+      for (int s = 0; s < SESSIONS; s++) g_tokens[s] <= g_tokens_next[s];
+    end
+  end
+
+  a_holds_tracked :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_held == g_held && host_hold_reg == g_host_held &&
+      (!g_host_held || int'(host_session_reg) == g_host_session));
+
+  generate
+    for (genvar s = 0; s < SESSIONS; s++) begin : g_ghost
+      a_tokens_conserved :
+      assert property (@(posedge clk) disable iff (rst) level[s] == g_tokens[s]);
+    end
+  endgenerate
+
   // COVER
   int level_visit;
   int returns_most;
