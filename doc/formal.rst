@@ -1,9 +1,9 @@
 Formal proofs of the units
 ==========================
 
-We prove four units with SymbiYosys, each at the smallest size that still
-shows the property: the common FIFO, order control, the receive payload FIFO
-and the AXI isolation stage. The sequence accounting proof that the
+We prove five units with SymbiYosys, each at the smallest size that still
+shows the property: the common FIFO, order control, the receive payload FIFO,
+the AXI isolation stage and the message-rate throttle. The sequence accounting proof that the
 specification asks for runs beside them.
 
 Each unit has a harness in ``dv/formal/<unit>`` that drives every input of the
@@ -30,7 +30,7 @@ Running
 job. A single job runs as ``make formal-unit-<unit>.<task>`` (for example
 ``make formal-unit-fifo.ram4``), with its log in
 ``build/formal/<unit>_<task>.log``. The jobs are independent and
-single-threaded, so ``make -j`` runs them side by side, and the five longest
+single-threaded, so ``make -j`` runs them side by side, and the six longest
 are started first.
 
 Common FIFO
@@ -327,6 +327,87 @@ open. The checker keeps a reference SND.NXT and SND.UNA per session and
 asserts that the unit's registers and read ports equal them, that aborted
 frames never move SND.NXT, and that the usable window is exact.
 
+Message-rate throttle
+---------------------
+
+``mst_order_throttle`` is proved with 2 sessions, its four order slots and
+one host frame. Every input is free in every cycle, including
+``THR_TICK_CYCLES`` from 2 to 65,535, every ``THR_BURST`` from 1 to 1,023 and
+every ``THR_PERIOD`` above 0. The neighbours keep these rules:
+
+* an ARM is checked only on a free slot, whose session input is the ARM's
+  session from the check on, and it takes a token only when
+  ``chk_throttled`` is low,
+* an order ends only while its slot is open, and a slot keeps its session
+  until it ends,
+* the scheduler holds one prepared host frame, ends it with a return or a
+  spend, and prepares one only where ``host_ok`` is high.
+
+The harness keeps its own copy of ``THR_EN``, ``THR_HOST``, ``THR_BURST`` and
+the holds, and a ghost count of tokens per session. A refill that the unit
+adds raises the count by one, and every spend of a held token lowers it by
+one. An open or an enable load sets it to ``THR_BURST`` or to the holds,
+whichever is larger. After every edge the count is brought down to the
+larger of ``THR_BURST`` and the holds, first with the old ``THR_BURST`` and
+then, on a ``THR_BURST`` write, with the new one. This covers the clamp of a
+lowering write and the returns that meet a session over its burst, which
+are dropped so that F and C stay 0 until enough holds end.
+
+The unit registers an accepted take for one edge before it reaches the free
+count, so the harness counts that token as a hold and not as free, as the
+ARM check sees it. The properties are:
+
+* F is never below 0,
+* F + C + holds is at most ``THR_BURST``, or the holds exceed
+  ``THR_BURST`` and F and C are both 0,
+* F + C + holds equals the ghost count on every edge, so no token is created
+  or lost,
+* a refill is added only while the ghost count is below ``THR_BURST``.
+
+``order_throttle.prove`` passes by k-induction at depth 1. The helper
+invariants that make it inductive are proved with it: the unit's hold bits,
+host hold and configuration equal the harness's copies, a registered take
+belongs to an open slot of its session that has no hold bit yet, a held slot
+is open, and the flags ``zero_reg``, ``one_reg`` and ``over_reg`` agree with
+the count and the holds.
+
+=============================================  ==================================
+property                                       checker assertion
+=============================================  ==================================
+F never below 0                                ``a_free_not_negative``
+level within ``THR_BURST``, F and C 0 over it  ``a_level_in_burst``
+level equals the ghost count                   ``a_tokens_conserved``
+hold bits follow takes and ends                ``a_holds_tracked``
+refill only below ``THR_BURST``                ``a_no_refill_at_burst``
+count flags and the over-burst flag            ``a_count_flags``, ``a_over_flag``
+=============================================  ==================================
+
+``order_throttle.cover`` limits ``THR_BURST`` writes to 3, ``THR_PERIOD`` to
+3 and ``THR_TICK_CYCLES`` to 4, so that refills come within a few edges
+(smtbmc, depth 24):
+
+=========================================================  ====
+case                                                       step
+=========================================================  ====
+a take on the edge of a lowering ``THR_BURST`` write         3
+a refill lost at the burst                                 4
+a refill that brings the level to the burst                5
+two returns to one session on one edge                     5
+a return while the session is over its burst               5
+a refill to the host credit                                7
+a host frame prepared from the credit                      8
+=========================================================  ====
+
+The proof leaves out the following, which the unit test checks against its
+reference model at 64 sessions:
+
+* when the scan visits a session, the countdown and the choice of F or C for
+  a refill (the harness takes the refill from the unit),
+* that ``chk_throttled`` and ``host_ok`` are low only when they must be. The
+  proof does show that a take or host preparation they allow never drives F
+  below 0,
+* the read-back registers.
+
 Results
 -------
 
@@ -337,7 +418,8 @@ current RTL, and the other rows from the run after the ``rst_bus`` change,
 whose RTL and harnesses have not changed since. Every run shared the 8 cores
 with other work (a load of 25 to 75), so the run times are far above those
 of an idle machine. ``rx_fifo.prove`` took 183 s of processor time for its
-210 s.
+210 s. The throttle rows are from one run of both jobs at a
+load of about 37.
 
 ========================  ================================  ======================  ===============  ===========  ===========
 job                       properties                        size                    engine, depth    result       run time
@@ -386,6 +468,11 @@ axi_iso.cover8            ``rst`` with eight write bursts   eight write bursts o
                           open, and all of them drained     up to 2 beats
 seq_acct.prove            sequence accounting checker       2 sessions, 8-bit       smtbmc           proved       692 s
                                                             sequence space          k-induction, 2
+order_throttle.prove      bounds, token conservation,       2 sessions, 4 slots,    smtbmc           proved       203 s
+                          refill below the burst            bursts up to 1,023      k-induction, 1
+order_throttle.cover      take at a lowering write, lost    2 sessions, bursts      smtbmc, 24       all reached  9 s
+                          refill, returns over the burst,   up to 3
+                          refill and take of the credit
 ========================  ================================  ======================  ===============  ===========  ===========
 
 The k-induction proofs carry helper
@@ -405,6 +492,20 @@ second at step 4, which is why its depth is 6 and not the 3 that the
 induction needs. We also inverted
 several of the new concurrent assertions in their unit tests, and each one
 fired.
+
+Four edited copies of the throttle each left ``order_throttle.prove``
+unproved, and a bounded run of the same harness (depth 24, the cover
+task's limits) found each fault from reset:
+
+==============================================================  ===========================  ====
+edit                                                            first failing assertion      step
+==============================================================  ===========================  ====
+a refill added with the level at ``THR_BURST``                  refill only below the burst  3
+a take on the edge of a lowering write clamps F to 0, not to    F never below 0              4
+the take's token
+a return counted for an order that ends ``SENT``                ghost count                  4
+returns over the burst reach F in full                          bounds and ghost count       5
+==============================================================  ===========================  ====
 
 Bounded proofs
 --------------
@@ -504,6 +605,10 @@ What is not proved
   three beats of a segment. The row accounting is unbounded at 128 rows.
 * The quiet bound of the isolation stage is proved only for bursts of up to 8
   beats.
+* The throttle is proved at 2 sessions. The refill timing, the choice of F
+  or C for a refill, and that ``chk_throttled`` and ``host_ok`` allow every
+  take they should are checked only by ``test-order_throttle`` at 64
+  sessions.
 * Order ids wrap after 65,536 ARMs. An order kept open across that many ARMs
   on other tags shares its id with a new one, so the tracked-order check is
   only meaningful within a bounded run.
