@@ -81,10 +81,30 @@ Simulator faults
 Missing features
 ----------------
 
-No feature of the specification is missing.
+* Message-rate throttle. The throttle unit (``mst_order_throttle``) and its
+  unit test, checker and proof are in, but order control, the session and
+  global registers, the scheduler and the instrumentation do not use it yet.
+  The block therefore has no ``THR_*`` registers, never answers
+  ``REJ_THROTTLED`` and has no ``throttled`` counter.
 
 Known limits and weaknesses
 ---------------------------
+
+* The specification's throttle section leaves some cases open, and the
+  throttle unit, its unit test's model, the checker and the proof decide
+  them as follows. A return that meets a session whose holds exceed
+  ``THR_BURST`` is dropped, so F and C stay 0 until the holds fall to
+  ``THR_BURST``, as the level bound requires. A load takes the holds after
+  the edge, the ARM take of that edge included, and the ``THR_BURST`` before
+  a write of the same edge, which then clamps. The ARM check, the take and
+  the refill use ``THR_EN`` as it stands before an ``EN`` write of their
+  edge. A host segment is refused on the edge of an ARM check of its session
+  even when C is 1, as the specification says. A refill goes to C only while
+  a host segment waits, and a refill lost at the burst still toggles the
+  phase bit. The tick fires when the next count reaches or passes
+  ``THR_TICK_CYCLES``, so lowering the register below the count gives a tick
+  on the next edge. The top-level reference model must take the same
+  readings.
 
 * A single-session order stream gives the slot after each order to a waiting
   host segment, because the next order of the session is held until its

@@ -1262,6 +1262,21 @@ test-tx_sched-requeue   a retransmit request and an ACK request withdrawn while 
                         event, so the event meets the second frame started, prepared, being issued
                         or not yet raised. The case runs in its own target, apart from
                         ``test-tx_sched``
+test-order_throttle     chk_throttled, every host_ok bit and the read-back on every edge against a
+                        model of the token rules in the testbench, written from the specification.
+                        Random ARM checks and takes, order ends alone and four at once with and
+                        without SENT, host frames taken, returned and spent, configuration writes
+                        and opens are driven with every change able to meet the others on one edge,
+                        at THR_TICK_CYCLES 64 with periods of 1 to 3 ticks, at 391, and with the
+                        tick register changed in traffic. One phase lines ARMs, ends and writes up
+                        with the scan's visit of a session. Directed cases: an ARM on the edge
+                        after the last take is refused and one on the edge after a refill accepted,
+                        two and four returns on one edge, a burst lowered below four holds and on
+                        the edge of a take, unmarked orders across an enable, and a host segment
+                        that meets an ARM on the last token. Reset in traffic and a check on the
+                        first edge after it. The run fails if any kind of event, such as refills to
+                        the credit or drops over the burst, is seen too rarely. The ``-random``
+                        targets start from a random state
 ======================  ===========================================================================
 
 The DMA driver of ``test-rtx_buf`` behaves as the DMA does under either
@@ -1508,3 +1523,16 @@ their value only. ``make test`` on that RTL passed 230 of 233 targets. The
 three seeds of ``test-hdr_write`` failed because their testbench never
 asserted ``rst_bus``, which now resets the port's handshake. With
 ``rst_bus`` asserted at power-on they pass.
+
+The message-rate throttle unit was added with its unit test, checker and
+proof, and the block does not use it yet. On its RTL we ran the four
+``test-order_throttle`` targets, ``test-order_path`` and
+``test-top-order-conservative`` with the new checker bound, and all pass.
+``test-order_throttle`` also passes under Verilator (``COVERAGE=1``), where
+it reaches 89 of 89 lines and 65 of 65 branches of the unit and all 6 cover
+points of its checker. We ran 22 one-line edits of copies of the unit
+against ``test-order_throttle`` with seeds 1 and 2. Twenty failed both
+times. The two that passed are equivalent to the unit: one picks between two
+equal values, and the other changes ``zero_reg`` only on an edge on which a
+registered take of the session makes the check refuse anyway. The other
+targets were not run on this change by us.
