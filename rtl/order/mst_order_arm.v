@@ -3,8 +3,9 @@ module mst_order_arm (
     // SLOTS
     input wire [ 3:0] slot_arming,
     input wire [ 3:0] slot_live,
-    input wire [23:0] session,      // slot i in bits 6i+5:6i
+    input wire [23:0] session,       // slot i in bits 6i+5:6i
     input wire [ 3:0] wnd_wait,
+    input wire        thr_throttled, // the arming slot's session has no token
 
     // SESSION STATE
     input wire [63:0] eng_sendable,
@@ -68,7 +69,7 @@ module mst_order_arm (
 
   // CHECKS
   wire arm_checks_ok = arming_any && !arming_reset && eng_sendable[arming_session] &&
-      tpl_meta_valid && !arming_waiting;
+      tpl_meta_valid && !arming_waiting && !thr_throttled;
   assign arm_blocks = (tpl_meta_len > ONE_BLOCK_BYTES) ? 2'd2 : 2'd1;
   assign arm_ok = arm_checks_ok && rtb_rsv_ok;
 
@@ -77,6 +78,7 @@ module mst_order_arm (
     else if (!eng_sendable[arming_session]) arm_code = MST_ST_REJ_SESSION;
     else if (!tpl_meta_valid) arm_code = MST_ST_REJ_TEMPLATE;
     else if (arming_waiting) arm_code = MST_ST_REJ_WAITING;
+    else if (thr_throttled) arm_code = MST_ST_REJ_THROTTLED;
     else arm_code = MST_ST_REJ_BLOCKS;
   end
 

@@ -100,7 +100,31 @@ module mst_order_ctrl #(
     input  wire        pt_done_valid,
     input  wire [ 1:0] pt_done_tag,
     input  wire        pt_done_good,
-    input  wire [ 3:0] pt_done_code
+    input  wire [ 3:0] pt_done_code,
+
+    // THROTTLE
+    input  wire [15:0] cfg_thr_tick_cycles,
+    input  wire        thr_wr_valid,
+    input  wire [ 5:0] thr_wr_session,
+    input  wire [ 1:0] thr_wr_sel,
+    input  wire [15:0] thr_wr_data,
+    input  wire        thr_open_valid,
+    input  wire [ 5:0] thr_open_session,
+    input  wire [ 5:0] thr_rd_session,
+    output wire        thr_rd_en,
+    output wire        thr_rd_host,
+    output wire [ 9:0] thr_rd_burst,
+    output wire [15:0] thr_rd_period,
+    output wire [ 9:0] thr_rd_tokens,
+    input  wire [63:0] rtb_host_pending,
+    output wire [63:0] thr_host_ok,
+    input  wire        sch_thr_take,
+    input  wire [ 5:0] sch_thr_take_session,
+    input  wire        sch_thr_return,
+    input  wire        sch_thr_spend,
+
+    // INSTRUMENTATION
+    input wire ins_evt_hold  // the event queue presents no event in this cycle
 );
 
   `include "mst_defs.vh"
@@ -204,12 +228,14 @@ module mst_order_ctrl #(
   wire arm_ok;
   wire [3:0] arm_code;
   wire [1:0] arm_blocks;
+  wire thr_throttled;
 
   mst_order_arm u_arm (
       .slot_arming      (slot_arming),
       .slot_live        (slot_live),
       .session          (session_vec),
       .wnd_wait         (wnd_wait_reg),
+      .thr_throttled    (thr_throttled),
       .eng_sendable     (eng_sendable),
       .eng_reset_stb    (eng_reset_stb),
       .eng_reset_session(eng_reset_session),
@@ -624,6 +650,7 @@ module mst_order_ctrl #(
       .arm_commit             (arm_commit_reg),
       .arm_abort              (arm_abort_reg),
       .cycle_count_low        (cycle_count_low),
+      .evt_hold               (ins_evt_hold),
       .m_strat_status_valid   (m_strat_status_valid),
       .m_strat_status_tag     (m_strat_status_tag),
       .m_strat_status_order_id(m_strat_status_order_id),
@@ -641,6 +668,54 @@ module mst_order_ctrl #(
       .ord_evt_arm_time       (ord_evt_arm_time),
       .evt_count              (evt_count),
       .evt_overflow           (evt_overflow)
+  );
+
+  // THROTTLE
+  // The arming slot takes a token only when its order outlives the check edge, and the slots
+  // that end hand back or spend theirs. An ARMING slot that ends was never given one.
+  reg [SLOTS-1:0] thr_slot_end;
+  reg [SLOTS-1:0] thr_slot_end_sent;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      thr_slot_end[i] = final_valid[i] && (state_reg[i] == SLOT_OPEN || state_reg[i] == SLOT_ACTIVE);
+      thr_slot_end_sent[i] = thr_slot_end[i] && final_code[i] == MST_ST_SENT;
+    end
+  end
+
+  wire thr_chk_take = arming_any && arm_ok && !final_valid[arming_tag];
+
+  mst_order_throttle #(
+      .SESSIONS(MST_SESSIONS)
+  ) u_throttle (
+      .clk              (clk),
+      .rst              (rst),
+      .cfg_tick_cycles  (cfg_thr_tick_cycles),
+      .cfg_wr_valid     (thr_wr_valid),
+      .cfg_wr_session   (thr_wr_session),
+      .cfg_wr_sel       (thr_wr_sel),
+      .cfg_wr_data      (thr_wr_data),
+      .open_valid       (thr_open_valid),
+      .open_session     (thr_open_session),
+      .rd_session       (thr_rd_session),
+      .rd_en            (thr_rd_en),
+      .rd_host          (thr_rd_host),
+      .rd_burst         (thr_rd_burst),
+      .rd_period        (thr_rd_period),
+      .rd_tokens        (thr_rd_tokens),
+      .chk_valid        (arming_any),
+      .chk_tag          (arming_tag),
+      .chk_session      (arming_session),
+      .chk_throttled    (thr_throttled),
+      .chk_take         (thr_chk_take),
+      .slot_end         (thr_slot_end),
+      .slot_end_sent    (thr_slot_end_sent),
+      .slot_session     (session_vec),
+      .host_pending     (rtb_host_pending),
+      .host_ok          (thr_host_ok),
+      .host_take        (sch_thr_take),
+      .host_take_session(sch_thr_take_session),
+      .host_return      (sch_thr_return),
+      .host_spend       (sch_thr_spend)
   );
 
   // OUTPUTS

@@ -8,6 +8,7 @@ module mst_order_mpq #(
     input  wire                       rst,
     input  wire [           PUSH-1:0] push_valid,
     input  wire [     PUSH*WIDTH-1:0] push_data,
+    input  wire                       hold,        // keep the presented entry for another cycle
     output wire                       m_valid,
     output wire [          WIDTH-1:0] m_data,
     output wire [$clog2(DEPTH+1)-1:0] count,
@@ -33,7 +34,9 @@ module mst_order_mpq #(
   reg dropped;
   reg [PTR_W-1:0] write_ptr[0:PUSH-1];
   reg [PUSH-1:0] write_en;
-  wire pop = (count_reg != {COUNT_W{1'b0}});
+  // A held entry stays in the output register, so nothing new is read behind it.
+  wire keep = out_valid_reg && hold;
+  wire pop = (count_reg != {COUNT_W{1'b0}}) && !keep;
   integer k;
   always @(*) begin
     accepted = {COUNT_W{1'b0}};
@@ -73,12 +76,12 @@ module mst_order_mpq #(
       wr_ptr_reg    <= wr_ptr_reg + accepted[PTR_W-1:0];
       rd_ptr_reg    <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
       count_reg     <= count_reg + accepted - {{(COUNT_W - 1) {1'b0}}, pop};
-      out_valid_reg <= pop;
+      out_valid_reg <= pop || keep;
       overflow_reg  <= dropped;
     end
   end
 
-  assign m_valid  = out_valid_reg;
+  assign m_valid  = out_valid_reg && !hold;
   assign m_data   = out_data_reg;
   assign count    = count_reg;
   assign overflow = overflow_reg;

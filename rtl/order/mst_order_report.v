@@ -30,6 +30,7 @@ module mst_order_report #(
     input wire [3:0] arm_abort,
 
     input wire [23:0] cycle_count_low,
+    input wire        evt_hold,         // the event queue presents nothing in this cycle
 
     // STATUS QUEUE
     output wire                              m_strat_status_valid,
@@ -182,6 +183,7 @@ module mst_order_report #(
       .rst(rst),
       .push_valid(status_push),
       .push_data(status_data),
+      .hold(1'b0),
       .m_valid(m_strat_status_valid),
       .m_data({
         m_strat_status_tag, m_strat_status_order_id, m_strat_status_session, m_strat_status_code
@@ -234,6 +236,7 @@ module mst_order_report #(
           .rst(rst),
           .push_valid(evt_push_reg),
           .push_data(evt_data_reg),
+          .hold(evt_hold),
           .m_valid(ord_evt_valid),
           .m_data({
             ord_evt_arm_time,
@@ -260,7 +263,7 @@ module mst_order_report #(
       assign evt_overflow     = 1'b0;
 
       /* verilator lint_off UNUSEDSIGNAL */
-      wire events_unused = ^{evt_push, evt_data, cycle_count_low};
+      wire events_unused = ^{evt_push, evt_data, cycle_count_low, evt_hold};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
