@@ -23,6 +23,13 @@ module mst_tx_sched (
     output wire [ 5:0] sch_host_session,
     input  wire [10:0] rtb_host_head_len,
 
+    // THROTTLE
+    input  wire [63:0] thr_host_ok,
+    output wire        sch_thr_take,
+    output wire [ 5:0] sch_thr_take_session,
+    output wire        sch_thr_return,
+    output wire        sch_thr_spend,
+
     // SEQUENCE ACCOUNTING
     output wire [ 5:0] sch_uw_session,
     input  wire [16:0] sqa_uw_bytes,
@@ -168,6 +175,11 @@ module mst_tx_sched (
   wire [5:0] window_session = prep_host ? prep_session_reg : host_cand_session_reg;
   wire window_fits = {6'd0, rtb_host_head_len} <= sqa_uw_bytes;
   wire host_check = !prep_host && host_cand_valid_reg && rtb_host_pending[host_cand_session_reg];
+
+  // A candidate without a token is passed over like one short of window, but it raises no
+  // BLOCKED event, because the persist timer would probe a window that is open.
+  wire token_ok = thr_host_ok[host_cand_session_reg];
+  wire host_ready = window_fits && token_ok;
   reg host_fit_reg;
   reg [5:0] host_fit_session_reg;
   reg [63:0] host_blocked_reg;  // BLOCKED already raised for this blocking
@@ -229,9 +241,18 @@ module mst_tx_sched (
   wire               issue_retx = prep_free && !issue_arp && !issue_rsp && !ctrl_kind_valid &&
       retx_cand_valid_reg && retx_eligible[retx_cand_session_reg];
   wire               issue_host = prep_free && !issue_arp && !issue_rsp && !ctrl_kind_valid &&
-      !issue_retx && host_fit_reg && host_eligible[host_fit_session_reg];
+      !issue_retx && host_fit_reg && host_eligible[host_fit_session_reg] &&
+      thr_host_ok[host_fit_session_reg];
 
   assign sch_rsp_take = issue_rsp;
+
+  // HOST TOKENS
+  // The prepared host frame holds a token from its preparation edge to its start, cancel or drop.
+  wire prep_host_class = prep_class_reg == MST_CLASS_HOST;
+  assign sch_thr_take         = issue_host;
+  assign sch_thr_take_session = host_fit_session_reg;
+  assign sch_thr_return       = prep_host_class && (cancel_now || prep_valid_reg && bld_prep_drop);
+  assign sch_thr_spend        = prep_host_class && start_now;
 
   // HOLDOFF AFTER A SERVED FRAME
   reg [HOLDOFF_W-1:0] holdoff_count_reg;
@@ -436,7 +457,7 @@ module mst_tx_sched (
       ctrl_cand_session_reg <= ctrl_pick_index;
       retx_cand_valid_reg   <= retx_pick_valid;
       retx_cand_session_reg <= retx_pick_index;
-      if (!host_cand_valid_reg || host_check && !window_fits || issue_host ||
+      if (!host_cand_valid_reg || host_check && !host_ready || issue_host ||
           !rtb_host_pending[host_cand_session_reg]) begin
         host_cand_valid_reg   <= host_pick_valid;
         host_cand_session_reg <= host_pick_index;
@@ -445,7 +466,7 @@ module mst_tx_sched (
         end
       end
       if (!prep_host) begin
-        host_fit_reg         <= host_check && window_fits && !issue_host;
+        host_fit_reg         <= host_check && host_ready && !issue_host;
         host_fit_session_reg <= host_cand_session_reg;
       end else begin
         host_fit_reg <= 1'b0;
