@@ -363,6 +363,27 @@ module mst_toe #(
   wire [           3:0] ord_slot_kill;
   wire [          15:0] ord_slot_kill_code;
 
+  // THROTTLE
+  wire [          15:0] cfg_thr_tick_cycles;
+  wire                  thr_wr_valid;
+  wire [           5:0] thr_wr_session;
+  wire [           1:0] thr_wr_sel;
+  wire [          15:0] thr_wr_data;
+  wire                  hsc_open_valid;
+  wire [           5:0] hsc_open_session;
+  wire [           5:0] thr_rd_session;
+  wire                  thr_rd_en;
+  wire                  thr_rd_host;
+  wire [           9:0] thr_rd_burst;
+  wire [          15:0] thr_rd_period;
+  wire [           9:0] thr_rd_tokens;
+  wire [  SESSIONS-1:0] thr_host_ok;
+  wire                  sch_thr_take;
+  wire [           5:0] sch_thr_take_session;
+  wire                  sch_thr_return;
+  wire                  sch_thr_spend;
+  wire                  ins_evt_hold;
+
   // PATCHER
   wire [           3:0] pt_rc_busy;
   wire [           3:0] pt_rc_fail;
@@ -1285,7 +1306,27 @@ module mst_toe #(
       .pt_done_valid          (pt_done_valid),
       .pt_done_tag            (pt_done_tag),
       .pt_done_good           (pt_done_good),
-      .pt_done_code           (pt_done_code)
+      .pt_done_code           (pt_done_code),
+      .cfg_thr_tick_cycles    (cfg_thr_tick_cycles),
+      .thr_wr_valid           (thr_wr_valid),
+      .thr_wr_session         (thr_wr_session),
+      .thr_wr_sel             (thr_wr_sel),
+      .thr_wr_data            (thr_wr_data),
+      .thr_open_valid         (hsc_open_valid),
+      .thr_open_session       (hsc_open_session),
+      .thr_rd_session         (thr_rd_session),
+      .thr_rd_en              (thr_rd_en),
+      .thr_rd_host            (thr_rd_host),
+      .thr_rd_burst           (thr_rd_burst),
+      .thr_rd_period          (thr_rd_period),
+      .thr_rd_tokens          (thr_rd_tokens),
+      .rtb_host_pending       (rtb_host_pending),
+      .thr_host_ok            (thr_host_ok),
+      .sch_thr_take           (sch_thr_take),
+      .sch_thr_take_session   (sch_thr_take_session),
+      .sch_thr_return         (sch_thr_return),
+      .sch_thr_spend          (sch_thr_spend),
+      .ins_evt_hold           (ins_evt_hold)
   );
 
   // PATCHER
@@ -1369,6 +1410,11 @@ module mst_toe #(
       .rtb_host_pending     (rtb_host_pending),
       .sch_host_session     (sch_host_session),
       .rtb_host_head_len    (rtb_host_head_len),
+      .thr_host_ok          (thr_host_ok),
+      .sch_thr_take         (sch_thr_take),
+      .sch_thr_take_session (sch_thr_take_session),
+      .sch_thr_return       (sch_thr_return),
+      .sch_thr_spend        (sch_thr_spend),
       .sch_uw_session       (sch_uw_session),
       .sqa_uw_bytes         (sqa_sch_uw_bytes),
       .sqa_uw_idle          (sqa_sch_uw_idle),
@@ -1821,6 +1867,21 @@ module mst_toe #(
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_arsize  = AXI_SIZE_16;
   assign m_axi_arburst = AXI_BURST_INCR;
+
+  // THROTTLE REGISTERS
+  // The throttle's registers are not connected yet, so every throttle stays disabled.
+  assign cfg_thr_tick_cycles = 16'd391;
+  assign thr_wr_valid = 1'b0;
+  assign thr_wr_session = 6'd0;
+  assign thr_wr_sel = 2'd0;
+  assign thr_wr_data = 16'd0;
+  assign hsc_open_valid = 1'b0;
+  assign hsc_open_session = 6'd0;
+  assign thr_rd_session = 6'd0;
+  assign ins_evt_hold = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire thr_rd_unused = ^{thr_rd_en, thr_rd_host, thr_rd_burst, thr_rd_period, thr_rd_tokens};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // INSTRUMENTATION
   generate
