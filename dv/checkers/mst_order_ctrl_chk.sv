@@ -28,7 +28,20 @@ module mst_order_ctrl_chk (
     input wire       evt_overflow,
     input wire [1:0] s_strat_tag,
     input wire [1:0] m_strat_status_tag,
-    input wire [15:0] m_strat_status_order_id
+    input wire [15:0] m_strat_status_order_id,
+    input wire       ord_evt_valid,
+    input wire       ins_evt_hold,
+    input wire [3:0] slot_arming,
+    input wire [3:0] slot_live,
+    input wire       arming_any,
+    input wire [1:0] arming_tag,
+    input wire       arm_ok,
+    input wire [3:0] arm_code,
+    input wire [3:0] final_valid,
+    input wire       thr_throttled,
+    input wire       thr_chk_take,
+    input wire [3:0] thr_slot_end,
+    input wire [3:0] thr_slot_end_sent
 );
 
   localparam [1:0] OP_ARM = 2'd0;
@@ -51,10 +64,12 @@ module mst_order_ctrl_chk (
   a_status_code :
   assert property (@(posedge clk) disable iff (rst)
       m_strat_status_valid |-> m_strat_status_code <= 4'd4 ||
-      (m_strat_status_code >= 4'd8 && m_strat_status_code <= 4'd13));
+      (m_strat_status_code >= 4'd8 && m_strat_status_code <= 4'd14));
 
   // EVENT QUEUE
   // The ready rule leaves room for every event still owed after an accepted beat.
+  a_no_event_while_held :
+  assert property (@(posedge clk) disable iff (rst) ins_evt_hold |-> !ord_evt_valid);
   a_no_event_overflow :
   assert property (@(posedge clk) disable iff (rst) !evt_overflow);
   a_event_count :
@@ -180,6 +195,47 @@ module mst_order_ctrl_chk (
   a_tracked_one_final :
   assert property (@(posedge clk) disable iff (rst) track_state == 2'd3 |-> !track_beat);
 
+  // THROTTLE CHECK
+  localparam [3:0] ST_REJ_THROTTLED = 4'd14;
+
+  a_take_at_check :
+  assert property (@(posedge clk) disable iff (rst) thr_chk_take |-> arming_any && arm_ok);
+  a_take_not_throttled :
+  assert property (@(posedge clk) disable iff (rst) thr_chk_take |-> !thr_throttled);
+  a_take_unless_ended :
+  assert property (@(posedge clk) disable iff (rst)
+      arming_any && arm_ok |-> thr_chk_take == !final_valid[arming_tag]);
+  a_throttled_reserves_nothing :
+  assert property (@(posedge clk) disable iff (rst) arming_any && thr_throttled |-> !ord_rsv_req);
+  a_throttled_opens_nothing :
+  assert property (@(posedge clk) disable iff (rst) arming_any && thr_throttled |-> !ord_open_valid);
+  a_throttled_code :
+  assert property (@(posedge clk) disable iff (rst)
+      arming_any && !arm_ok && arm_code == ST_REJ_THROTTLED |-> thr_throttled);
+  a_blocks_after_throttle :
+  assert property (@(posedge clk) disable iff (rst)
+      ord_rsv_req |-> !thr_throttled);
+
+  // TOKEN OWNERS
+  // Every order that outlives its check edge took a token, so the open and started slots are
+  // exactly those that hold one, and only they report an end to the throttle.
+  logic [3:0] took;
+  always_ff @(posedge clk) begin
+    if (rst) took <= 4'd0;
+    else took <= (took & ~thr_slot_end) | (thr_chk_take ? (4'b0001 << arming_tag) : 4'b0000);
+  end
+
+  a_holders_are_open_slots :
+  assert property (@(posedge clk) disable iff (rst) took == (slot_live & ~slot_arming));
+  a_end_of_holder :
+  assert property (@(posedge clk) disable iff (rst) (thr_slot_end & ~took) == 4'd0);
+  a_end_is_final :
+  assert property (@(posedge clk) disable iff (rst) (thr_slot_end & ~final_valid) == 4'd0);
+  a_sent_is_end :
+  assert property (@(posedge clk) disable iff (rst) (thr_slot_end_sent & ~thr_slot_end) == 4'd0);
+  a_no_end_of_arming :
+  assert property (@(posedge clk) disable iff (rst) (thr_slot_end & slot_arming) == 4'd0);
+
   // PROTOCOL ID OF A TAG UNUSED SINCE RESET
   logic [3:0] used_tag;
   always_ff @(posedge clk) begin
@@ -223,5 +279,18 @@ bind mst_order_ctrl mst_order_ctrl_chk u_chk (
     .evt_overflow         (evt_overflow),
     .s_strat_tag          (s_strat_tag),
     .m_strat_status_tag   (m_strat_status_tag),
-    .m_strat_status_order_id(m_strat_status_order_id)
+    .m_strat_status_order_id(m_strat_status_order_id),
+    .ord_evt_valid        (ord_evt_valid),
+    .ins_evt_hold         (ins_evt_hold),
+    .slot_arming          (slot_arming),
+    .slot_live            (slot_live),
+    .arming_any           (arming_any),
+    .arming_tag           (arming_tag),
+    .arm_ok               (arm_ok),
+    .arm_code             (arm_code),
+    .final_valid          (final_valid),
+    .thr_throttled        (thr_throttled),
+    .thr_chk_take         (thr_chk_take),
+    .thr_slot_end         (thr_slot_end),
+    .thr_slot_end_sent    (thr_slot_end_sent)
 );

@@ -7,6 +7,11 @@ module mst_tx_sched_chk (
     input wire         sch_order_ok,
     input wire [511:0] eng_ctrl_req,
     input wire [ 63:0] rtb_host_pending,
+    input wire [ 63:0] thr_host_ok,
+    input wire         sch_thr_take,
+    input wire [  5:0] sch_thr_take_session,
+    input wire         sch_thr_return,
+    input wire         sch_thr_spend,
     input wire         mtx_link_ready,
     input wire         mtx_next_lane4,
     input wire         sch_prep_stb,
@@ -41,6 +46,7 @@ module mst_tx_sched_chk (
 );
 
   localparam [1:0] CLASS_CTRL = 2'd1;
+  localparam [1:0] CLASS_HOST = 2'd3;
   localparam [2:0] CTRL_FIN = 3'd3;
 
   // ORDER PROMISE
@@ -117,6 +123,37 @@ module mst_tx_sched_chk (
   a_expiry_spares_sent :
   assert property (@(posedge clk) disable iff (rst)
       holdoff_expire && flight_count_reg != 2'd0 && !flight_reply_reg |-> !flight_held);
+
+  // HOST TOKENS
+  // A host frame takes its token at preparation and hands it back or spends it exactly once.
+  reg host_held;
+  always @(posedge clk) begin
+    if (rst) host_held <= 1'b0;
+    else if (sch_thr_take) host_held <= 1'b1;
+    else if (sch_thr_return || sch_thr_spend) host_held <= 1'b0;
+  end
+
+  wire prep_is_host = prep_valid_reg && prep_class_reg == CLASS_HOST;
+
+  a_take_where_ok :
+  assert property (@(posedge clk) disable iff (rst) sch_thr_take |-> thr_host_ok[sch_thr_take_session]);
+  a_take_prepares_host :
+  assert property (@(posedge clk) disable iff (rst)
+      sch_thr_take |=> sch_prep_stb && sch_prep_class == CLASS_HOST &&
+      sch_prep_session == $past(sch_thr_take_session));
+  a_host_prep_took :
+  assert property (@(posedge clk) disable iff (rst)
+      sch_prep_stb && sch_prep_class == CLASS_HOST |-> $past(sch_thr_take));
+  a_one_host_hold :
+  assert property (@(posedge clk) disable iff (rst) sch_thr_take |-> !host_held);
+  a_release_of_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      (sch_thr_return || sch_thr_spend) |-> host_held && !(sch_thr_return && sch_thr_spend));
+  a_hold_is_prepared_host :
+  assert property (@(posedge clk) disable iff (rst) host_held == prep_is_host);
+  a_host_start_spends :
+  assert property (@(posedge clk) disable iff (rst)
+      sch_start |-> $past(sch_thr_spend) == $past(prep_class_reg == CLASS_HOST));
 
   // RESET
   a_quiet_in_reset :
