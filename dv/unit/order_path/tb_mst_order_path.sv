@@ -40,6 +40,13 @@ module tb_mst_order_path #(
   localparam int ST_REJ_BLOCKS = 11;
   localparam int ST_REJ_WAITING = 12;
   localparam int ST_PROTOCOL = 13;
+  localparam int ST_REJ_THROTTLED = 14;
+
+  localparam int THR_SEL_EN = 0;
+  localparam int THR_SEL_BURST = 1;
+  localparam int THR_SEL_PERIOD = 2;
+  localparam int THR_SEL_HOST = 3;
+  localparam int THR_TICK = 64;
 
   localparam int FK_BE = 0;
   localparam int FK_LE = 1;
@@ -171,6 +178,25 @@ module tb_mst_order_path #(
   wire [8:0] pt_payload_len;
   wire [1:0] pt_tag;
   wire [5:0] pt_session;
+  logic thr_wr_valid;
+  logic [5:0] thr_wr_session;
+  logic [1:0] thr_wr_sel;
+  logic [15:0] thr_wr_data;
+  logic thr_open_valid;
+  logic [5:0] thr_open_session;
+  logic [5:0] thr_rd_session;
+  wire thr_rd_en;
+  wire thr_rd_host;
+  wire [9:0] thr_rd_burst;
+  wire [15:0] thr_rd_period;
+  wire [9:0] thr_rd_tokens;
+  logic [63:0] rtb_host_pending;
+  wire [63:0] thr_host_ok;
+  logic sch_thr_take;
+  logic [5:0] sch_thr_take_session;
+  logic sch_thr_return;
+  logic sch_thr_spend;
+  logic ins_evt_hold;
 
   always #1.28 clk = ~clk;
 
@@ -294,7 +320,27 @@ module tb_mst_order_path #(
       .pt_done_valid          (pt_done_valid),
       .pt_done_tag            (pt_done_tag),
       .pt_done_good           (pt_done_good),
-      .pt_done_code           (pt_done_code)
+      .pt_done_code           (pt_done_code),
+      .cfg_thr_tick_cycles    (16'(THR_TICK)),
+      .thr_wr_valid           (thr_wr_valid),
+      .thr_wr_session         (thr_wr_session),
+      .thr_wr_sel             (thr_wr_sel),
+      .thr_wr_data            (thr_wr_data),
+      .thr_open_valid         (thr_open_valid),
+      .thr_open_session       (thr_open_session),
+      .thr_rd_session         (thr_rd_session),
+      .thr_rd_en              (thr_rd_en),
+      .thr_rd_host            (thr_rd_host),
+      .thr_rd_burst           (thr_rd_burst),
+      .thr_rd_period          (thr_rd_period),
+      .thr_rd_tokens          (thr_rd_tokens),
+      .rtb_host_pending       (rtb_host_pending),
+      .thr_host_ok            (thr_host_ok),
+      .sch_thr_take           (sch_thr_take),
+      .sch_thr_take_session   (sch_thr_take_session),
+      .sch_thr_return         (sch_thr_return),
+      .sch_thr_spend          (sch_thr_spend),
+      .ins_evt_hold           (ins_evt_hold)
   );
 
   mst_patcher #(
@@ -854,8 +900,8 @@ module tb_mst_order_path #(
   // Final events must repeat the status beats in the same order, and a rejected ARM's event carries
   // the edge of its ARM.
   always @(posedge clk) begin
-    if (!rst && ord_evt_valid && ord_evt_kind == 3'd5 && ord_evt_status >= ST_REJ_TAG &&
-        ord_evt_status <= ST_REJ_WAITING) begin
+    if (!rst && ord_evt_valid && ord_evt_kind == 3'd5 && (ord_evt_status >= ST_REJ_TAG &&
+        ord_evt_status <= ST_REJ_WAITING || ord_evt_status == ST_REJ_THROTTLED)) begin
       reject_times_checked++;
       if (!arm_edge_of_id.exists(int'(ord_evt_order_id))) begin
         errors++;
@@ -911,8 +957,8 @@ module tb_mst_order_path #(
     end else begin
       if (s_strat_valid && s_strat_ready && s_strat_op == 2'(OP_ARM)) arm_beats++;
       if (ord_open_valid) open_pulses++;
-      if (m_strat_status_valid && m_strat_status_code >= ST_REJ_TAG &&
-          m_strat_status_code <= ST_REJ_WAITING)
+      if (m_strat_status_valid && (m_strat_status_code >= ST_REJ_TAG &&
+          m_strat_status_code <= ST_REJ_WAITING || m_strat_status_code == ST_REJ_THROTTLED))
         arm_rejects++;
     end
   end
@@ -1133,6 +1179,8 @@ module tb_mst_order_path #(
   localparam int S_LANES = 5;
   localparam int S_QUEUE = 6;
   localparam int S_VLAN = 7;
+  localparam int S_THR = 8;  // conservative, throttled
+  localparam int S_THR_SPEC = 9;  // speculative, throttled
   localparam int T_PLAIN = 0;
   localparam int T_FIX = 1;
   localparam int T_SLOT = 2;
@@ -1153,7 +1201,7 @@ module tb_mst_order_path #(
     add_field(t, 1, FK_ASCII, 12, 9, 2, 9_999_999);
     add_field(t, 2, FK_LE, 31, 2, 0, 30_000);
     add_field(t, 3, FK_BE, 40, 2, 0, 32_767);
-    for (int s = 1; s <= 7; s++) load_template(s, T_PLAIN, t);
+    for (int s = 1; s <= 9; s++) load_template(s, T_PLAIN, t);
 
     fix = {
       "8=FIX.4.2",
@@ -1202,6 +1250,7 @@ module tb_mst_order_path #(
     t.slot_en  = 1;
     t.slot_off = 61;
     for (int s = 1; s <= 2; s++) load_template(s, T_SLOT, t);
+    load_template(S_THR_SPEC, T_SLOT, t);
 
     // one template per byte lane of the binary field
     for (int k = 0; k < 8; k++) begin
@@ -1333,6 +1382,231 @@ module tb_mst_order_path #(
     end
     idle(4);
   endtask
+
+  // THROTTLE
+  // Expected free counts follow the token rules of the specification. Only the refill case
+  // lets the throttle tick change a count, so every other count is exact.
+  task automatic thr_write(input int session, input int sel, input int data);
+    @(negedge clk);
+    thr_wr_valid = 1'b1;
+    thr_wr_session = 6'(session);
+    thr_wr_sel = 2'(sel);
+    thr_wr_data = 16'(data);
+    @(negedge clk);
+    thr_wr_valid = 1'b0;
+  endtask
+
+  task automatic check_tokens(input int session, input int expected, input string what);
+    @(negedge clk);
+    thr_rd_session = 6'(session);
+    repeat (3) @(negedge clk);
+    check({what, ": free tokens"}, thr_rd_tokens, expected);
+  endtask
+
+  task automatic host_pulse(input int kind, input int session);
+    @(negedge clk);
+    sch_thr_take = kind == 0;
+    sch_thr_take_session = 6'(session);
+    sch_thr_return = kind == 1;
+    sch_thr_spend = kind == 2;
+    @(negedge clk);
+    sch_thr_take = 1'b0;
+    sch_thr_return = 1'b0;
+    sch_thr_spend = 1'b0;
+  endtask
+
+  task automatic reset_session(input int session);
+    @(negedge clk);
+    eng_reset_stb = 1'b1;
+    eng_reset_session = 6'(session);
+    @(negedge clk);
+    eng_reset_stb = 1'b0;
+  endtask
+
+  task automatic test_throttle();
+    int credits_before;
+    int tokens;
+    longint leave;
+
+    // a bucket of three with no refill within the test
+    thr_write(S_THR, THR_SEL_BURST, 3);
+    thr_write(S_THR, THR_SEL_PERIOD, 16'hffff);
+    thr_write(S_THR, THR_SEL_EN, 1);
+    check_tokens(S_THR, 3, "throttle enabled");
+    check("THR_EN read back", thr_rd_en, 1);
+    check("THR_BURST read back", thr_rd_burst, 3);
+    check("THR_PERIOD read back", thr_rd_period, 16'hffff);
+    check("THR_HOST read back", thr_rd_host, 0);
+
+    // three ARMs take the tokens and an ARM on the next edge finds none
+    for (int tag = 0; tag < 4; tag++) arm(tag, S_THR, T_PLAIN);
+    check("throttled ARMs on consecutive edges", orders[3].arm_edge - orders[0].arm_edge, 3);
+    expect_status(3, ST_REJ_THROTTLED, "ARM one edge after the last token is taken",
+                  orders[3].arm_edge + 1);
+    check_tokens(S_THR, 0, "three open orders");
+    credits_before = credits;
+    arm(3, S_THR, T_PLAIN);
+    expect_status(3, ST_REJ_THROTTLED, "ARM on an empty bucket");
+    check("order blocks of a throttled ARM", credits, credits_before);
+
+    // every end but SENT returns the token
+    ctrl(0, 0, 1);
+    expect_status(0, ST_ABORTED, "abort of a throttled order");
+    check_tokens(S_THR, 1, "after an abort");
+    ctrl(1, 1, 0);
+    expect_status(1, ST_LATE_MISS, "throttled commit with fields missing");
+    check_tokens(S_THR, 2, "after a late miss");
+    field(2, 0, -1_000_001);
+    expect_status(2, ST_RANGE, "range failure of a throttled order");
+    check_tokens(S_THR, 3, "after a range failure");
+
+    // a larger bucket, loaded by enabling the throttle again
+    thr_write(S_THR, THR_SEL_BURST, 4);
+    check_tokens(S_THR, 3, "burst raised");
+    thr_write(S_THR, THR_SEL_EN, 0);
+    thr_write(S_THR, THR_SEL_EN, 1);
+    check_tokens(S_THR, 4, "enabled again with no order open");
+
+    // four orders cut by one session reset return four tokens on one edge
+    for (int tag = 0; tag < 4; tag++) arm(tag, S_THR, T_PLAIN);
+    check_tokens(S_THR, 0, "four open orders");
+    reset_session(S_THR);
+    for (int tag = 0; tag < 4; tag++) expect_status(tag, ST_SESS_RESET, "throttled session reset");
+    check_tokens(S_THR, 4, "four orders cut by one session reset");
+
+    // SENT spends the token
+    arm(0, S_THR, T_PLAIN);
+    send_fields(0, 1);
+    expect_frame(0, 1, "throttled order sent", leave);
+    expect_status(0, ST_SENT, "throttled order sent");
+    check_tokens(S_THR, 3, "a sent order spends its token");
+
+    // an ARM that ends on its check edge takes no token
+    arm(1, S_THR, T_PLAIN, 0, 1);
+    expect_status(1, ST_ABORTED, "throttled ARM carrying an abort");
+    arm(1, S_THR, T_PLAIN, 1, 0);
+    expect_status(1, ST_LATE_MISS, "throttled ARM carrying a commit");
+    arm(1, S_THR, T_NONE);
+    expect_status(1, ST_REJ_TEMPLATE, "throttled ARM on an invalid template");
+    arm(1, S_THR, T_PLAIN);
+    ctrl(1, 0, 1);
+    check("abort beat on the check edge", last_accept, orders[1].arm_edge + 1);
+    expect_status(1, ST_ABORTED, "abort on the check edge", orders[1].arm_edge + 1);
+    check_tokens(S_THR, 3, "orders that end on their check edge");
+
+    // a spent bucket throttles
+    for (int tag = 0; tag < 3; tag++) arm(tag, S_THR, T_PLAIN);
+    for (int tag = 0; tag < 3; tag++) send_fields(tag, 1);
+    for (int tag = 0; tag < 3; tag++) expect_frame(tag, 1, "throttled burst", leave);
+    for (int tag = 0; tag < 3; tag++) expect_status(tag, ST_SENT, "throttled burst");
+    check_tokens(S_THR, 0, "burst sent");
+    arm(3, S_THR, T_PLAIN);
+    expect_status(3, ST_REJ_THROTTLED, "ARM after the bucket is spent");
+
+    // a session open loads the bucket
+    @(negedge clk);
+    thr_open_valid = 1'b1;
+    thr_open_session = 6'(S_THR);
+    @(negedge clk);
+    thr_open_valid = 1'b0;
+    check_tokens(S_THR, 4, "session open");
+
+    // an order opened with the throttle disabled holds no token and returns none
+    thr_write(S_THR, THR_SEL_EN, 0);
+    arm(0, S_THR, T_PLAIN);
+    check_tokens(S_THR, 4, "ARM with the throttle disabled");
+    thr_write(S_THR, THR_SEL_EN, 1);
+    check_tokens(S_THR, 4, "enabled with an unmarked order open");
+    arm(1, S_THR, T_PLAIN);
+    check_tokens(S_THR, 3, "a marked order");
+    thr_write(S_THR, THR_SEL_EN, 0);
+    thr_write(S_THR, THR_SEL_EN, 1);
+    check_tokens(S_THR, 3, "enabled again with one marked order open");
+    ctrl(0, 0, 1);
+    expect_status(0, ST_ABORTED, "abort of an unmarked order");
+    check_tokens(S_THR, 3, "an unmarked order returns nothing");
+    ctrl(1, 0, 1);
+    expect_status(1, ST_ABORTED, "abort of a marked order");
+    check_tokens(S_THR, 4, "a marked order returns its token");
+
+    // host frames through order control's throttle ports
+    thr_write(S_THR, THR_SEL_HOST, 1);
+    check_tokens(S_THR, 4, "host segments throttled");
+    check("THR_HOST read back", thr_rd_host, 1);
+    check("host frame may be prepared", thr_host_ok[S_THR], 1);
+    arm(2, S_THR, T_PLAIN);
+    @(negedge clk);
+    check("no host preparation on the check edge of an ARM", thr_host_ok[S_THR], 0);
+    @(negedge clk);
+    check("host preparation after the check edge", thr_host_ok[S_THR], 1);
+    host_pulse(0, S_THR);
+    check_tokens(S_THR, 2, "host frame prepared");
+    host_pulse(1, S_THR);
+    check_tokens(S_THR, 3, "host frame cancelled");
+    host_pulse(0, S_THR);
+    host_pulse(2, S_THR);
+    check_tokens(S_THR, 2, "host frame started");
+    for (int tag = 0; tag < 2; tag++) arm(tag, S_THR, T_PLAIN);
+    check_tokens(S_THR, 0, "bucket taken by orders");
+    check("no host frame on an empty bucket", thr_host_ok[S_THR], 0);
+    thr_write(S_THR, THR_SEL_HOST, 0);
+    check_tokens(S_THR, 0, "host segments free again");
+    check("host frame of a session without THR_HOST", thr_host_ok[S_THR], 1);
+    for (int tag = 0; tag < 3; tag++) ctrl(tag, 0, 1);
+    for (int tag = 0; tag < 3; tag++) expect_status(tag, ST_ABORTED, "orders of the host case");
+    check_tokens(S_THR, 3, "after the host case");
+
+    // refills every tick never fill past the burst while orders hold tokens
+    thr_write(S_THR, THR_SEL_BURST, 2);
+    check_tokens(S_THR, 2, "burst lowered");
+    thr_write(S_THR, THR_SEL_PERIOD, 1);
+    for (int tag = 0; tag < 2; tag++) arm(tag, S_THR, T_PLAIN);
+    idle(4 * THR_TICK);
+    check_tokens(S_THR, 0, "two orders held across refills");
+    arm(2, S_THR, T_PLAIN);
+    expect_status(2, ST_REJ_THROTTLED, "ARM while the holds fill the burst");
+    ctrl(0, 0, 1);
+    expect_status(0, ST_ABORTED, "abort across refills");
+    idle(4 * THR_TICK);
+    check_tokens(S_THR, 1, "one order held across refills");
+    send_fields(1, 1);
+    expect_frame(1, 1, "order sent across refills", leave);
+    expect_status(1, ST_SENT, "order sent across refills");
+    idle(4 * THR_TICK);
+    check_tokens(S_THR, 2, "refilled after the spend");
+    thr_write(S_THR, THR_SEL_EN, 0);
+
+    // arm to start unchanged on a throttled speculative session, and a frame aborted on the
+    // wire returns its token
+    thr_write(S_THR_SPEC, THR_SEL_BURST, 8);
+    thr_write(S_THR_SPEC, THR_SEL_PERIOD, 16'hffff);
+    thr_write(S_THR_SPEC, THR_SEL_EN, 1);
+    for (int lane = 0; lane < 2; lane++) begin
+      test_basic(S_THR_SPEC, T_SLOT, lane, "throttled speculative");
+      test_basic(S_THR_SPEC, T_PLAIN, lane, "throttled plain");
+    end
+    check_tokens(S_THR_SPEC, 4, "four throttled orders sent");
+    arm(2, S_THR_SPEC, T_SLOT);
+    field(2, 0, 9);
+    idle(3);
+    ctrl(2, 0, 1);
+    if (SPEC_EN != 0) expect_frame(2, 0, "throttled abort on the wire", leave);
+    expect_status(2, ST_ABORTED, "throttled abort on the wire");
+    check_tokens(S_THR_SPEC, 4, "a frame aborted on the wire returns its token");
+    thr_write(S_THR_SPEC, THR_SEL_EN, 0);
+    idle(4);
+  endtask
+
+  // EVENT QUEUE HOLDS
+  // The instrumentation holds the event queue for at most one cycle in any two.
+  bit evt_hold_on = 0;
+  int evt_holds_met = 0;
+  always @(negedge clk) begin
+    ins_evt_hold = evt_hold_on && !ins_evt_hold && $urandom_range(1) == 1;
+  end
+  always @(posedge clk) begin
+    if (ins_evt_hold && u_ord.u_report.g_events.u_events.out_valid_reg) evt_holds_met++;
+  end
 
   // EVENT FLOOD
   // Every beat of the burst ends its order at once, and most give two events, so the event queue
@@ -1487,7 +1761,7 @@ module tb_mst_order_path #(
     bld_tpl_rd_addr = 12'd0;
     eng_sendable = 64'hffff_ffff_ffff_ffef;  // session 4 closed
     eng_data_ok = eng_sendable;
-    stb_spec_mode = 64'h0000_0000_0000_00aa;  // sessions 1, 3, 5 and 7 speculative
+    stb_spec_mode = 64'h0000_0000_0000_02aa;  // sessions 1, 3, 5, 7 and 9 speculative
     eng_reset_stb = 1'b0;
     eng_reset_session = 6'd0;
     mtx_next_lane4 = 1'b0;
@@ -1503,6 +1777,19 @@ module tb_mst_order_path #(
     bld_payload_pos = 7'd0;
     bld_csum_pos = 7'd0;
     bld_tcp_sum = 16'd0;
+    thr_wr_valid = 1'b0;
+    thr_wr_session = 6'd0;
+    thr_wr_sel = 2'd0;
+    thr_wr_data = 16'd0;
+    thr_open_valid = 1'b0;
+    thr_open_session = 6'd0;
+    thr_rd_session = 6'd0;
+    rtb_host_pending = 64'd0;
+    sch_thr_take = 1'b0;
+    sch_thr_take_session = 6'd0;
+    sch_thr_return = 1'b0;
+    sch_thr_spend = 1'b0;
+    ins_evt_hold = 1'b0;
     for (int s = 0; s < 64; s++) begin
       uw[s] = 65535;
       vlan_on[s] = (s == S_CONS || s == S_VLAN);
@@ -1513,6 +1800,7 @@ module tb_mst_order_path #(
     check("ready low in reset", s_strat_ready, 0);
     check("usable-window index known in reset", $isunknown(ord_uw_session), 0);
     rst = 1'b0;
+    evt_hold_on = 1;
 
     load_all_templates();
 
@@ -1791,6 +2079,9 @@ module tb_mst_order_path #(
       idle(4);
     end
 
+    // MESSAGE-RATE THROTTLE
+    test_throttle();
+
     // CHECKSUM THAT SUMS TO 0xFFFF
     test_ffff(50);
 
@@ -1872,6 +2163,12 @@ module tb_mst_order_path #(
     $display("measured commit to ord_start (conservative, idle link): %0d edges", cons_start_max);
     $display("measured commit to start word (conservative, idle link): %0d cycles, target %0d",
              cons_latency_max, CONS_TARGET);
+    checks++;
+    if (evt_holds_met == 0) begin
+      errors++;
+      $error("the event queue was never held with an event to present");
+    end
+    $display("event queue held with an event presented: %0d cycles", evt_holds_met);
     $display("PASS tb_mst_order_path checks=%0d", checks);
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
     $finish;

@@ -80,8 +80,59 @@ module tb_mst_tx_sched;
   logic [5:0] bld_txe_session = 0;
   logic [2:0] bld_txe_kind = 0;
   logic [2:0] bld_txe_ctrl = 0;
+  wire [63:0] thr_host_ok;
+  wire sch_thr_take;
+  wire [5:0] sch_thr_take_session;
+  wire sch_thr_return;
+  wire sch_thr_spend;
 
   mst_tx_sched u_dut (.*);
+
+  // THROTTLE MODEL
+  // A throttled session lets a host frame be prepared only while it has a token. The prepared
+  // frame holds the token until it starts (spent) or is cancelled or dropped (returned).
+  // thr_check stands for an ARM of the session in its check, which holds host preparation back.
+  bit thr_on[SESSIONS];
+  int thr_tokens[SESSIONS];
+  bit thr_check[SESSIONS];
+  int thr_takes = 0;
+  int thr_returns = 0;
+  int thr_spends = 0;
+  bit thr_held = 0;
+  int thr_held_session = 0;
+  bit thr_held_token = 0;
+
+  for (genvar s = 0; s < SESSIONS; s++) begin : g_thr_ok
+    assign thr_host_ok[s] = !thr_on[s] || thr_tokens[s] > 0 && !thr_check[s];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      thr_held = 0;
+    end else begin
+      if (sch_thr_take) begin
+        thr_takes++;
+        if (!thr_host_ok[sch_thr_take_session])
+          fail($sformatf("host token of session %0d taken where none may be", sch_thr_take_session));
+        if (thr_held) fail("second host token held");
+        thr_held = 1;
+        thr_held_session = sch_thr_take_session;
+        thr_held_token = thr_on[sch_thr_take_session];
+        if (thr_held_token) thr_tokens[sch_thr_take_session]--;
+      end
+      if (sch_thr_return || sch_thr_spend) begin
+        if (!thr_held) fail("host token returned or spent without a hold");
+        if (sch_thr_return && sch_thr_spend) fail("host token returned and spent together");
+        if (sch_thr_return) begin
+          thr_returns++;
+          if (thr_held_token) thr_tokens[thr_held_session]++;
+        end else begin
+          thr_spends++;
+        end
+        thr_held = 0;
+      end
+    end
+  end
 
   // RETRANSMIT BUFFER AND SEQUENCE ACCOUNTING MODELS
   int host_count[SESSIONS];
@@ -120,6 +171,7 @@ module tb_mst_tx_sched;
   int prep_wait;
   start_t prep;
   bit drop_enable = 0;
+  bit drop_next = 0;  // drop the next host or retransmission lookup
   int drops = 0;
   bit running = 0;
   int remaining = 0;
@@ -173,9 +225,10 @@ module tb_mst_tx_sched;
         end
         WAIT:
         if (prep_wait == 1) begin
-          if (drop_enable && $urandom_range(0, 9) == 0) begin
+          if (drop_next || drop_enable && $urandom_range(0, 9) == 0) begin
             prep_state    <= IDLE;
             bld_prep_drop <= 1;
+            drop_next     <= 0;
             drops++;
           end else begin
             prep_state <= READY;
@@ -586,6 +639,112 @@ module tb_mst_tx_sched;
     head_len[22] = 100;
   endtask
 
+  function automatic int host_starts(int session, int from);
+    int count = 0;
+    for (int i = from; i < starts.size(); i++) begin
+      if (starts[i].cls == MST_CLASS_HOST && starts[i].session == session) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int host_preps(int session, int from);
+    int count = 0;
+    for (int i = from; i < preps.size(); i++) begin
+      if (preps[i].cls == MST_CLASS_HOST && preps[i].session == session) count++;
+    end
+    return count;
+  endfunction
+
+  // A host segment of a throttled session waits for a token with its window open and nothing in
+  // flight. It is never prepared and raises no BLOCKED event until a token comes, and each of its
+  // frames takes one token, which a cancel or a drop hands back and a start spends.
+  task automatic test_host_token();
+    int session = 50;
+    int first_start;
+    int first_prep;
+    int takes_before = thr_takes;
+    int returns_before = thr_returns;
+    int spends_before = thr_spends;
+    int blocked_before = blocked_events[50];
+    int cancels_before = cancels;
+    wait_quiet();
+    first_start = starts.size();
+    first_prep = preps.size();
+    thr_on[session] = 1;
+    thr_tokens[session] = 0;
+    head_len[session] = 100;
+    usable[session] = 65535;
+    idle_flight[session] = 1;
+    // another session's host segment goes past the waiting one
+    host_count[session] = 1;
+    host_count[51] = 1;
+    wait_cycles(400);
+    check_eq("no host frame without a token", host_preps(session, first_prep), 0);
+    check_eq("host frame of an unthrottled session passes the waiting one",
+             host_starts(51, first_start), 1);
+    check_eq("no BLOCKED for a token wait", blocked_events[session] - blocked_before, 0);
+    check_eq("no token taken while none is free", thr_takes - takes_before, 1);
+    check_eq("the unthrottled frame's take took no token", thr_tokens[session], 0);
+
+    // a token arrives, the frame takes and spends it
+    thr_tokens[session] = 1;
+    wait_cycles(100);
+    check_eq("host frame once a token is free", host_starts(session, first_start), 1);
+    check_eq("tokens after the first frame", thr_tokens[session], 0);
+    check_eq("takes after the first frame", thr_takes - takes_before, 2);
+    check_eq("spends after the first frame", thr_spends - spends_before, 2);
+    wait_quiet();
+
+    // a prepared frame cancelled by a closing window returns its token
+    force mtx_link_ready = 0;
+    thr_tokens[session] = 1;
+    host_count[session] = 1;
+    while (prep_state != READY) @(negedge clk);
+    check_eq("token held by the prepared frame", thr_tokens[session], 0);
+    usable[session] = 10;
+    release mtx_link_ready;
+    wait_cycles(60);
+    check_eq("prepared host frame cancelled", cancels - cancels_before, 1);
+    check_eq("cancelled frame returned its token", thr_returns - returns_before, 1);
+    check_eq("tokens after the cancel", thr_tokens[session], 1);
+    check_eq("a short window still raises BLOCKED", blocked_events[session] - blocked_before, 1);
+    usable[session] = 65535;
+    wait_quiet();
+    check_eq("frame after the cancel spent the token", thr_tokens[session], 0);
+    check_eq("host frames after the cancel", host_starts(session, first_start), 2);
+
+    // ARM checks of the session on every second edge: a frame found ready at its candidate
+    // check meets one at its preparation, where it must wait
+    thr_tokens[session] = 1;
+    host_count[session] = 1;
+    for (int n = 0; n < 80; n++) begin
+      thr_check[session] = n % 2;
+      @(negedge clk);
+    end
+    thr_check[session] = 0;
+    wait_quiet();
+    check_eq("host frames after the ARM checks", host_starts(session, first_start), 3);
+
+    // a dropped lookup returns its token, and the segment waits for the next one
+    thr_tokens[session] = 0;
+    host_count[session] = 1;
+    drop_next = 1;
+    wait_cycles(100);
+    check_eq("no host frame prepared before the token", drop_next, 1);
+    thr_tokens[session] = 1;
+    while (drop_next) @(negedge clk);
+    wait_cycles(2);
+    check_eq("dropped lookup returned its token", thr_returns - returns_before, 2);
+    wait_quiet();
+    check_eq("host frames after the drop", host_starts(session, first_start), 4);
+    check_eq("tokens after the drop", thr_tokens[session], 0);
+    check_eq("takes of the token test", thr_takes - takes_before, 7);
+    check_eq("spends of the token test", thr_spends - spends_before, 5);
+    check_eq("no BLOCKED but the short window's", blocked_events[session] - blocked_before, 1);
+    thr_on[session] = 0;
+    idle_flight[session] = 0;
+  endtask
+
   task automatic test_round_robin();
     int first = starts.size();
     int count[3] = '{0, 0, 0};
@@ -818,8 +977,17 @@ module tb_mst_tx_sched;
       if ($urandom_range(0, 200) == 0) begin
         for (int s = 0; s < SESSIONS; s++) usable[s] = 65535;
       end
+      // throttles on the top eight sessions, with tokens handed out now and then
+      if ($urandom_range(0, 150) == 0) begin
+        int s = $urandom_range(56, 63);
+        thr_on[s] = !thr_on[s];
+      end
+      if ($urandom_range(0, 40) == 0) thr_tokens[$urandom_range(56, 63)]++;
+      for (int s = 56; s < 64; s++) thr_check[s] = $urandom_range(0, 2) == 0;
     end
+    for (int s = 56; s < 64; s++) thr_check[s] = 0;
     drop_enable = 0;
+    for (int s = 0; s < SESSIONS; s++) thr_on[s] = 0;
     ord_busy = 0;
     for (int s = 0; s < SESSIONS; s++) usable[s] = 65535;
     // retransmissions that the buffer dropped stay masked until the engine drops the request
@@ -901,6 +1069,8 @@ module tb_mst_tx_sched;
     $display("%0d: slot test done, %0d frames so far", cycle, starts.size());
     test_host_requeue();
     $display("%0d: host requeue done, %0d frames so far", cycle, starts.size());
+    test_host_token();
+    $display("%0d: host token done, %0d frames so far", cycle, starts.size());
     random_traffic(20_000);
     $display("%0d: random traffic 20_000 done, %0d frames so far", cycle, starts.size());
     test_reset();
@@ -910,6 +1080,8 @@ module tb_mst_tx_sched;
 
     $display("frames started %0d, descriptor drops %0d, cancels %0d", starts.size(), drops,
              cancels);
+    $display("host tokens taken %0d, returned %0d, spent %0d", thr_takes, thr_returns, thr_spends);
+    check_true("host tokens taken in the random traffic", thr_takes > 10 && thr_returns > 0);
     $display("control request to scheduler start: %0d cycles, order pending to start: %0d cycles",
              latency_ctrl, latency_order);
     finish_test("tb_mst_tx_sched");
