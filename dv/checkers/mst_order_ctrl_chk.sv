@@ -208,7 +208,8 @@ module mst_order_ctrl_chk (
   a_throttled_reserves_nothing :
   assert property (@(posedge clk) disable iff (rst) arming_any && thr_throttled |-> !ord_rsv_req);
   a_throttled_opens_nothing :
-  assert property (@(posedge clk) disable iff (rst) arming_any && thr_throttled |-> !ord_open_valid);
+  assert property (@(posedge clk) disable iff (rst)
+      arming_any && thr_throttled |-> !ord_open_valid);
   a_throttled_code :
   assert property (@(posedge clk) disable iff (rst)
       arming_any && !arm_ok && arm_code == ST_REJ_THROTTLED |-> thr_throttled);

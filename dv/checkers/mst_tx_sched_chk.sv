@@ -136,7 +136,8 @@ module mst_tx_sched_chk (
   wire prep_is_host = prep_valid_reg && prep_class_reg == CLASS_HOST;
 
   a_take_where_ok :
-  assert property (@(posedge clk) disable iff (rst) sch_thr_take |-> thr_host_ok[sch_thr_take_session]);
+  assert property (@(posedge clk) disable iff (rst)
+      sch_thr_take |-> thr_host_ok[sch_thr_take_session]);
   a_take_prepares_host :
   assert property (@(posedge clk) disable iff (rst)
       sch_thr_take |=> sch_prep_stb && sch_prep_class == CLASS_HOST &&
