@@ -43,7 +43,21 @@ module mst_order_ctrl_formal #(
     input wire        pt_done_good,
     input wire [ 3:0] pt_done_code,
     input wire [23:0] cycle_count_low,
-    input wire        track_pick
+    input wire        track_pick,
+    input wire [15:0] cfg_thr_tick_cycles,
+    input wire        thr_wr_valid,
+    input wire [ 5:0] thr_wr_session,
+    input wire [ 1:0] thr_wr_sel,
+    input wire [15:0] thr_wr_data,
+    input wire        thr_open_valid,
+    input wire [ 5:0] thr_open_session,
+    input wire [ 5:0] thr_rd_session,
+    input wire [63:0] rtb_host_pending,
+    input wire        sch_thr_take,
+    input wire [ 5:0] sch_thr_take_session,
+    input wire        sch_thr_return,
+    input wire        sch_thr_spend,
+    input wire        ins_evt_hold
 );
 
   localparam [1:0] OP_ARM = 2'd0;
@@ -95,6 +109,12 @@ module mst_order_ctrl_formal #(
   wire [ 3:0] ord_slot_commit;
   wire [ 3:0] ord_slot_kill;
   wire [15:0] ord_slot_kill_code;
+  wire        thr_rd_en;
+  wire        thr_rd_host;
+  wire [ 9:0] thr_rd_burst;
+  wire [15:0] thr_rd_period;
+  wire [ 9:0] thr_rd_tokens;
+  wire [63:0] thr_host_ok;
 
   mst_order_ctrl dut (.*);
 
@@ -292,6 +312,27 @@ module mst_order_ctrl_formal #(
     end
   end
 
+  // THROTTLE CHECK AND TOKEN OWNERS
+  // The throttle's answer is free, so these hold for every answer that it can give.
+  reg [3:0] took_reg = 4'd0;
+  always @(posedge clk) begin
+    if (rst) took_reg <= 4'd0;
+    else
+      took_reg <= (took_reg & ~dut.thr_slot_end) |
+          (dut.thr_chk_take ? (4'b0001 << dut.arming_tag) : 4'b0000);
+  end
+
+  always @(posedge clk) begin
+    if (past_valid && !rst && BASE_CHECKS != 0) begin
+      if (dut.thr_chk_take) assert (dut.arming_any && dut.arm_ok && !dut.thr_throttled);
+      if (dut.arming_any && dut.thr_throttled) assert (!ord_rsv_req && !ord_open_valid);
+      assert (took_reg == (ord_tmpl_busy & ~dut.slot_arming));
+      assert ((dut.thr_slot_end & ~took_reg) == 4'd0);
+      assert ((dut.thr_slot_end_sent & ~dut.thr_slot_end) == 4'd0);
+      if (ins_evt_hold) assert (!ord_evt_valid);
+    end
+  end
+
   // RULES AS WRITTEN
   // The strategy sees a tag busy until its final status beat, and PROTOCOL carries order id 0.
   reg [3:0] spec_busy_reg = 4'd0;
@@ -352,6 +393,7 @@ module mst_order_ctrl_formal #(
       cover (track_state == TRACK_DONE);
       cover (dut.status_count >= 4'd5);
       cover (ord_tmpl_busy == 4'hf && ord_start);
+      cover (m_strat_status_valid && m_strat_status_code == 4'd14);
     end
   end
 
