@@ -15,11 +15,11 @@ module mst_axil_regs #(
 ) (
     input  wire             clk,
     input  wire             rst,
-    input  wire             rst_bus,             // resets the handshake, with the host interconnect
+    input  wire             rst_bus,              // resets the handshake with the host interconnect
     // AXI4-Lite slave
     input  wire [     19:0] s_axil_awaddr,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      2:0] s_axil_awprot,       // every access is treated alike
+    input  wire [      2:0] s_axil_awprot,        // every access is treated alike
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire             s_axil_awvalid,
     output wire             s_axil_awready,
@@ -32,7 +32,7 @@ module mst_axil_regs #(
     input  wire             s_axil_bready,
     input  wire [     19:0] s_axil_araddr,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      2:0] s_axil_arprot,       // every access is treated alike
+    input  wire [      2:0] s_axil_arprot,        // every access is treated alike
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire             s_axil_arvalid,
     output wire             s_axil_arready,
@@ -83,7 +83,7 @@ module mst_axil_regs #(
     output wire             cfg_rx_enable,
     output wire [     47:0] cfg_local_mac,
     output wire [     31:0] cfg_local_ip,
-    output wire [    127:0] cfg_iss_key,         // byte i in bits 8i+7:8i
+    output wire [    127:0] cfg_iss_key,          // byte i in bits 8i+7:8i
     output wire [     15:0] cfg_tick_cycles,
     output wire [     15:0] cfg_ts_prescale,
     output wire [     31:0] cfg_rto_init,
@@ -95,6 +95,7 @@ module mst_axil_regs #(
     output wire [      3:0] cfg_syn_retries,
     output wire [      7:0] cfg_starve_limit,
     output wire [     11:0] cfg_order_reserve,
+    output wire [     15:0] cfg_thr_tick_cycles,
     output wire [     63:0] cycle_count,
     // interrupts
     input  wire [IRQ_W-1:0] irq_cause,
@@ -130,6 +131,7 @@ module mst_axil_regs #(
   localparam [11:0] OFS_ISS_KEY1 = 12'h05c;
   localparam [11:0] OFS_ISS_KEY2 = 12'h060;
   localparam [11:0] OFS_ISS_KEY3 = 12'h064;
+  localparam [11:0] OFS_THR_TICK_CYCLES = 12'h068;
 
   // CONSTANTS AND RESET VALUES
   localparam [31:0] ID_VALUE = 32'h4d535430;  // "MST0"
@@ -149,6 +151,8 @@ module mst_axil_regs #(
   localparam [3:0] SYN_RETRIES_RESET = 4'd5;
   localparam [7:0] STARVE_LIMIT_RESET = 8'd16;
   localparam [11:0] ORDER_RESERVE_RESET = 12'd1024;
+  localparam [15:0] THR_TICK_CYCLES_RESET = 16'd391;
+  localparam [15:0] THR_TICK_CYCLES_MIN = 16'd64;
   localparam [31:0] CYCLE_LO_WRAP = 32'hfffffffe;
 
   // REGION DECODE
@@ -223,6 +227,7 @@ module mst_axil_regs #(
   reg [        3:0] syn_retries_reg;
   reg [        7:0] starve_limit_reg;
   reg [       11:0] order_reserve_reg;
+  reg [       15:0] thr_tick_cycles_reg;
   reg [  IRQ_W-1:0] irq_status_reg;
   reg [  IRQ_W-1:0] irq_mask_reg;
   reg               irq_reg;
@@ -425,6 +430,7 @@ module mst_axil_regs #(
       OFS_SYN_RETRIES: global_rdata[3:0] = syn_retries_reg;
       OFS_STARVE_LIMIT: global_rdata[7:0] = starve_limit_reg;
       OFS_ORDER_RESERVE: global_rdata[11:0] = order_reserve_reg;
+      OFS_THR_TICK_CYCLES: global_rdata[15:0] = thr_tick_cycles_reg;
       OFS_IRQ_STATUS: global_rdata[IRQ_W-1:0] = irq_status_reg;
       OFS_IRQ_MASK: global_rdata[IRQ_W-1:0] = irq_mask_reg;
       OFS_CYCLE_LO: begin
@@ -451,9 +457,12 @@ module mst_axil_regs #(
   wire [31:0] mac_lo_pending = mac_staged_reg ? mac_lo_staged_reg : mac_lo_reg;
   wire [31:0] global_old = key_offset ? iss_key_reg[key_index] :
       (offset == OFS_LOCAL_MAC_LO) ? mac_lo_pending : global_rdata;
-  wire global_error = !global_known || (cur_we_reg && !global_writable);
-  wire global_store = global_write && !global_error;
   wire [31:0] global_wvalue = (global_old & ~wmask) | (w_data_reg & wmask);
+
+  // A throttle tick below the minimum is refused after the merge, so the register never holds one.
+  wire thr_tick_low = offset == OFS_THR_TICK_CYCLES && global_wvalue[15:0] < THR_TICK_CYCLES_MIN;
+  wire global_error = !global_known || (cur_we_reg && (!global_writable || thr_tick_low));
+  wire global_store = global_write && !global_error;
   wire [IRQ_W-1:0] irq_ones = w_data_reg[IRQ_W-1:0] & wmask[IRQ_W-1:0];
   wire [IRQ_W-1:0] irq_clear = (global_store && offset == OFS_IRQ_STATUS) ? irq_ones : {IRQ_W{1'b0}};
   // a cause on the clearing edge wins
@@ -461,48 +470,50 @@ module mst_axil_regs #(
 
   always @(posedge clk) begin
     if (rst) begin
-      control_reg        <= 2'b00;
-      mac_lo_reg         <= 32'd0;
-      mac_hi_reg         <= 16'd0;
-      local_ip_reg       <= 32'd0;
-      tick_cycles_reg    <= TICK_CYCLES_RESET;
-      ts_prescale_reg    <= TS_PRESCALE_RESET;
-      rto_init_reg       <= RTO_INIT_RESET;
-      rto_min_reg        <= RTO_MIN_RESET;
-      rto_max_reg        <= RTO_MAX_RESET;
-      delack_ticks_reg   <= DELACK_TICKS_RESET;
-      keepalive_idle_reg <= KEEPALIVE_IDLE_RESET;
-      msl_ticks_reg      <= MSL_TICKS_RESET;
-      syn_retries_reg    <= SYN_RETRIES_RESET;
-      starve_limit_reg   <= STARVE_LIMIT_RESET;
-      order_reserve_reg  <= ORDER_RESERVE_RESET;
-      irq_status_reg     <= {IRQ_W{1'b0}};
-      irq_mask_reg       <= {IRQ_W{1'b0}};
-      irq_reg            <= 1'b0;
+      control_reg         <= 2'b00;
+      mac_lo_reg          <= 32'd0;
+      mac_hi_reg          <= 16'd0;
+      local_ip_reg        <= 32'd0;
+      tick_cycles_reg     <= TICK_CYCLES_RESET;
+      ts_prescale_reg     <= TS_PRESCALE_RESET;
+      rto_init_reg        <= RTO_INIT_RESET;
+      rto_min_reg         <= RTO_MIN_RESET;
+      rto_max_reg         <= RTO_MAX_RESET;
+      delack_ticks_reg    <= DELACK_TICKS_RESET;
+      keepalive_idle_reg  <= KEEPALIVE_IDLE_RESET;
+      msl_ticks_reg       <= MSL_TICKS_RESET;
+      syn_retries_reg     <= SYN_RETRIES_RESET;
+      starve_limit_reg    <= STARVE_LIMIT_RESET;
+      order_reserve_reg   <= ORDER_RESERVE_RESET;
+      thr_tick_cycles_reg <= THR_TICK_CYCLES_RESET;
+      irq_status_reg      <= {IRQ_W{1'b0}};
+      irq_mask_reg        <= {IRQ_W{1'b0}};
+      irq_reg             <= 1'b0;
     end else begin
       irq_status_reg <= irq_status_next;
       irq_reg        <= |(irq_status_reg & irq_mask_reg);
       if (global_store) begin
         case (offset)
-          OFS_CONTROL:        control_reg <= global_wvalue[1:0];
+          OFS_CONTROL:         control_reg <= global_wvalue[1:0];
           OFS_LOCAL_MAC_HI: begin
             mac_hi_reg <= global_wvalue[15:0];
             mac_lo_reg <= mac_lo_pending;
           end
-          OFS_LOCAL_IP:       local_ip_reg <= global_wvalue;
-          OFS_TICK_CYCLES:    tick_cycles_reg <= global_wvalue[15:0];
-          OFS_TS_PRESCALE:    ts_prescale_reg <= global_wvalue[15:0];
-          OFS_RTO_INIT:       rto_init_reg <= global_wvalue;
-          OFS_RTO_MIN:        rto_min_reg <= global_wvalue;
-          OFS_RTO_MAX:        rto_max_reg <= global_wvalue;
-          OFS_DELACK_TICKS:   delack_ticks_reg <= global_wvalue;
-          OFS_KEEPALIVE_IDLE: keepalive_idle_reg <= global_wvalue;
-          OFS_MSL_TICKS:      msl_ticks_reg <= global_wvalue;
-          OFS_SYN_RETRIES:    syn_retries_reg <= global_wvalue[3:0];
-          OFS_STARVE_LIMIT:   starve_limit_reg <= global_wvalue[7:0];
-          OFS_ORDER_RESERVE:  order_reserve_reg <= global_wvalue[11:0];
-          OFS_IRQ_MASK:       irq_mask_reg <= global_wvalue[IRQ_W-1:0];
-          default:            ;
+          OFS_LOCAL_IP:        local_ip_reg <= global_wvalue;
+          OFS_TICK_CYCLES:     tick_cycles_reg <= global_wvalue[15:0];
+          OFS_TS_PRESCALE:     ts_prescale_reg <= global_wvalue[15:0];
+          OFS_RTO_INIT:        rto_init_reg <= global_wvalue;
+          OFS_RTO_MIN:         rto_min_reg <= global_wvalue;
+          OFS_RTO_MAX:         rto_max_reg <= global_wvalue;
+          OFS_DELACK_TICKS:    delack_ticks_reg <= global_wvalue;
+          OFS_KEEPALIVE_IDLE:  keepalive_idle_reg <= global_wvalue;
+          OFS_MSL_TICKS:       msl_ticks_reg <= global_wvalue;
+          OFS_SYN_RETRIES:     syn_retries_reg <= global_wvalue[3:0];
+          OFS_STARVE_LIMIT:    starve_limit_reg <= global_wvalue[7:0];
+          OFS_ORDER_RESERVE:   order_reserve_reg <= global_wvalue[11:0];
+          OFS_THR_TICK_CYCLES: thr_tick_cycles_reg <= global_wvalue[15:0];
+          OFS_IRQ_MASK:        irq_mask_reg <= global_wvalue[IRQ_W-1:0];
+          default:             ;
         endcase
       end
     end
@@ -646,43 +657,44 @@ module mst_axil_regs #(
   // OUTPUTS
   // ---------------------------------------------------------------------------
 
-  assign s_axil_bvalid      = bvalid_reg;
-  assign s_axil_bresp       = bresp_reg;
-  assign s_axil_rvalid      = rvalid_reg;
-  assign s_axil_rresp       = rresp_reg;
-  assign s_axil_rdata       = rdata_reg;
+  assign s_axil_bvalid       = bvalid_reg;
+  assign s_axil_bresp        = bresp_reg;
+  assign s_axil_rvalid       = rvalid_reg;
+  assign s_axil_rresp        = rresp_reg;
+  assign s_axil_rdata        = rdata_reg;
 
-  assign reg_req            = req_reg;
-  assign reg_we             = cur_we_reg;
-  assign reg_addr           = cur_addr_reg;
-  assign reg_wdata          = w_data_reg;
-  assign reg_wstrb          = w_strb_reg;
-  assign reg_sel_arp        = req_reg && cur_region_reg[R_ARP];
-  assign reg_sel_session    = req_reg && cur_region_reg[R_SESSION];
-  assign reg_sel_command    = req_reg && cur_region_reg[R_COMMAND];
-  assign reg_sel_template   = req_reg && cur_region_reg[R_TEMPLATE];
-  assign reg_sel_counter    = req_reg && cur_region_reg[R_COUNTER];
-  assign reg_sel_trace      = req_reg && cur_region_reg[R_TRACE];
-  assign reg_sel_dma        = req_reg && cur_region_reg[R_DMA];
-  assign reg_sel_rx         = req_reg && cur_region_reg[R_RX];
+  assign reg_req             = req_reg;
+  assign reg_we              = cur_we_reg;
+  assign reg_addr            = cur_addr_reg;
+  assign reg_wdata           = w_data_reg;
+  assign reg_wstrb           = w_strb_reg;
+  assign reg_sel_arp         = req_reg && cur_region_reg[R_ARP];
+  assign reg_sel_session     = req_reg && cur_region_reg[R_SESSION];
+  assign reg_sel_command     = req_reg && cur_region_reg[R_COMMAND];
+  assign reg_sel_template    = req_reg && cur_region_reg[R_TEMPLATE];
+  assign reg_sel_counter     = req_reg && cur_region_reg[R_COUNTER];
+  assign reg_sel_trace       = req_reg && cur_region_reg[R_TRACE];
+  assign reg_sel_dma         = req_reg && cur_region_reg[R_DMA];
+  assign reg_sel_rx          = req_reg && cur_region_reg[R_RX];
 
-  assign cfg_tx_enable      = control_reg[0];
-  assign cfg_rx_enable      = control_reg[1];
-  assign cfg_local_mac      = {mac_hi_reg, mac_lo_reg};
-  assign cfg_local_ip       = local_ip_reg;
-  assign cfg_iss_key        = {iss_key_reg[3], iss_key_reg[2], iss_key_reg[1], iss_key_reg[0]};
-  assign cfg_tick_cycles    = tick_cycles_reg;
-  assign cfg_ts_prescale    = ts_prescale_reg;
-  assign cfg_rto_init       = rto_init_reg;
-  assign cfg_rto_min        = rto_min_reg;
-  assign cfg_rto_max        = rto_max_reg;
-  assign cfg_delack_ticks   = delack_ticks_reg;
-  assign cfg_keepalive_idle = keepalive_idle_reg;
-  assign cfg_msl_ticks      = msl_ticks_reg;
-  assign cfg_syn_retries    = syn_retries_reg;
-  assign cfg_starve_limit   = starve_limit_reg;
-  assign cfg_order_reserve  = order_reserve_reg;
-  assign cycle_count        = {cycle_hi_reg, cycle_lo_reg};
-  assign irq                = irq_reg;
+  assign cfg_tx_enable       = control_reg[0];
+  assign cfg_rx_enable       = control_reg[1];
+  assign cfg_local_mac       = {mac_hi_reg, mac_lo_reg};
+  assign cfg_local_ip        = local_ip_reg;
+  assign cfg_iss_key         = {iss_key_reg[3], iss_key_reg[2], iss_key_reg[1], iss_key_reg[0]};
+  assign cfg_tick_cycles     = tick_cycles_reg;
+  assign cfg_ts_prescale     = ts_prescale_reg;
+  assign cfg_rto_init        = rto_init_reg;
+  assign cfg_rto_min         = rto_min_reg;
+  assign cfg_rto_max         = rto_max_reg;
+  assign cfg_delack_ticks    = delack_ticks_reg;
+  assign cfg_keepalive_idle  = keepalive_idle_reg;
+  assign cfg_msl_ticks       = msl_ticks_reg;
+  assign cfg_syn_retries     = syn_retries_reg;
+  assign cfg_starve_limit    = starve_limit_reg;
+  assign cfg_order_reserve   = order_reserve_reg;
+  assign cfg_thr_tick_cycles = thr_tick_cycles_reg;
+  assign cycle_count         = {cycle_hi_reg, cycle_lo_reg};
+  assign irq                 = irq_reg;
 
 endmodule

@@ -80,6 +80,7 @@ module tb_mst_axil_regs;
   wire    [        3:0] cfg_syn_retries;
   wire    [        7:0] cfg_starve_limit;
   wire    [       11:0] cfg_order_reserve;
+  wire    [       15:0] cfg_thr_tick_cycles;
   wire    [       63:0] cycle_count;
 
   mst_axil_regs #(
@@ -160,6 +161,7 @@ module tb_mst_axil_regs;
       .cfg_syn_retries   (cfg_syn_retries),
       .cfg_starve_limit  (cfg_starve_limit),
       .cfg_order_reserve (cfg_order_reserve),
+      .cfg_thr_tick_cycles(cfg_thr_tick_cycles),
       .cycle_count       (cycle_count),
       .irq_cause         (irq_cause),
       .irq               (irq[0])
@@ -249,6 +251,7 @@ module tb_mst_axil_regs;
       .cfg_syn_retries   (),
       .cfg_starve_limit  (),
       .cfg_order_reserve (),
+      .cfg_thr_tick_cycles(),
       .cycle_count       (),
       .irq_cause         (irq_cause),
       .irq               (irq[1])
@@ -362,6 +365,7 @@ module tb_mst_axil_regs;
     global_model[12'h040] = '{16, 32'hff, 1};
     global_model[12'h044] = '{1024, 32'hfff, 1};
     global_model[12'h04c] = '{0, 32'hffff, 1};
+    global_model[12'h068] = '{391, 32'hffff, 1};
     // write-only ISS key, read as 0 and kept in key_model
     for (int k = 0; k < 4; k++) begin
       global_model[12'h058+4*k] = '{0, 32'hffffffff, 1};
@@ -481,6 +485,12 @@ module tb_mst_axil_regs;
         mac_staged_value = ((mac_staged ? mac_staged_value : global_model[offset].value) &
                             ~strobe_mask(strb)) | (data & strobe_mask(strb));
         mac_staged = 1;
+      end else if (offset == 12'h068) begin
+        // THR_TICK_CYCLES: the merged field must be 64 or more, else nothing changes
+        automatic bit [31:0] merged = (global_model[offset].value & ~strobe_mask(strb)) |
+            (data & strobe_mask(strb));
+        expected_resp = merged[15:0] < 64 ? SLVERR : OKAY;
+        if (expected_resp == OKAY) global_model[offset].value = merged & global_model[offset].mask;
       end else begin
         if (offset == 12'h014 && mac_staged) begin
           global_model[12'h010].value = mac_staged_value;
@@ -569,7 +579,8 @@ module tb_mst_axil_regs;
         || cfg_msl_ticks !== global_model[12'h038].value
         || cfg_syn_retries !== global_model[12'h03c].value[3:0]
         || cfg_starve_limit !== global_model[12'h040].value[7:0]
-        || cfg_order_reserve !== global_model[12'h044].value[11:0])
+        || cfg_order_reserve !== global_model[12'h044].value[11:0]
+        || cfg_thr_tick_cycles !== global_model[12'h068].value[15:0])
       $error("configuration outputs differ from the register model");
     checks++;
   endtask
@@ -578,7 +589,7 @@ module tb_mst_axil_regs;
     case ($urandom_range(
         0, 9
     ))
-      0, 1, 2: return {8'h00, 4'h0, 6'($urandom_range(0, 26)), 2'($urandom)};
+      0, 1, 2: return {8'h00, 4'h0, 6'($urandom_range(0, 27)), 2'($urandom)};
       3: return {8'h01, 12'($urandom)};
       4: return 20'h10000 | 20'($urandom) & 20'h0ffff;
       5: return 20'h20000 | 20'($urandom) & 20'h1ffff;
@@ -691,6 +702,31 @@ module tb_mst_axil_regs;
     mac_bvalid_before = bvalid[0];
     mac_rst_before = rst;
     if (awvalid && awready[0]) aw_taken = awaddr;
+  end
+
+  // THR_TICK_CYCLES CHANGES
+  // The throttle tick takes a written value on the edge on which the response of its write
+  // rises, and its reset value on a rst edge.
+  bit [15:0] tick_before = 16'd391;
+  bit tick_rst_before = 1;
+  bit tick_bvalid_before = 0;
+  integer tick_commits = 0;
+
+  always @(posedge clk) begin
+    if (!rst && !(tick_rst_before && cfg_thr_tick_cycles == 16'd391) &&
+        cfg_thr_tick_cycles !== tick_before) begin
+      checks++;
+      tick_commits++;
+      if (!(bvalid[0] && !tick_bvalid_before && aw_taken[19:12] == 8'h00 &&
+            aw_taken[11:2] == 10'h01a))
+        $error("THR_TICK_CYCLES changed to %0d away from the response of its write (%s)",
+               cfg_thr_tick_cycles, phase);
+      if (cfg_thr_tick_cycles < 16'd64)
+        $error("THR_TICK_CYCLES holds %0d, below the minimum of 64", cfg_thr_tick_cycles);
+    end
+    tick_before = cfg_thr_tick_cycles;
+    tick_bvalid_before = bvalid[0];
+    tick_rst_before = rst;
   end
 
   // ---------------------------------------------------------------------------
@@ -1405,13 +1441,13 @@ module tb_mst_axil_regs;
 
     // reset values
     phase = "reset values";
-    for (int offset = 0; offset < 12'h068; offset += 4) check_read(offset);
+    for (int offset = 0; offset < 12'h06c; offset += 4) check_read(offset);
     check_config();
 
     // every register with random data and strobes
     phase = "every register with random data and strobes";
     repeat (20) begin
-      for (int offset = 0; offset < 12'h068; offset += 4) begin
+      for (int offset = 0; offset < 12'h06c; offset += 4) begin
         check_write(offset, $urandom, 4'($urandom), $urandom_range(0, 3));
         check_read(offset);
       end
@@ -1420,8 +1456,8 @@ module tb_mst_axil_regs;
 
     // undefined offsets and unmapped space
     phase = "undefined offsets and unmapped space";
-    check_read(20'h00068);
-    check_write(20'h00068, 32'h1, 4'hf);
+    check_read(20'h0006c);
+    check_write(20'h0006c, 32'h1, 4'hf);
     check_write(20'h00ffc, 32'h1, 4'hf);
     check_read(20'h03000);
     check_write(20'h0f000, 32'h1, 4'hf);
@@ -1465,6 +1501,34 @@ module tb_mst_axil_regs;
       endcase
       check_config();
     end
+
+    // THR_TICK_CYCLES: the range check on the merged field, and the edge of each change
+    phase = "THR_TICK_CYCLES";
+    check_write(20'h00068, 32'd64, 4'hf);
+    check_write(20'h00068, 32'd63, 4'hf);
+    check_write(20'h00068, 32'd0, 4'hf);
+    check_write(20'h00068, 32'd65535, 4'hf);
+    check_write(20'h00068, 32'h0001_0000, 4'hf);
+    check_write(20'h00068, 32'hffff_0040, 4'hf);
+    check_read(20'h00068);
+    check_write(20'h00068, 32'h0000_0140, 4'hf);
+    check_write(20'h00068, 32'h0000_0010, 4'b0001);
+    check_read(20'h00068);
+    check_write(20'h00068, 32'h0000_0040, 4'hf);
+    check_write(20'h00068, 32'h0000_4010, 4'b0001);
+    check_read(20'h00068);
+    check_write(20'h00068, 32'h0000_0100, 4'hf);
+    check_write(20'h00068, 32'h0000_0000, 4'b0010);
+    check_write(20'h00068, 32'h0000_0000, 4'b0000);
+    check_read(20'h00068);
+    check_config();
+    repeat (200) begin
+      check_write(20'h00068, $urandom_range(0, 1) ? $urandom_range(0, 127) : $urandom,
+                  4'($urandom), $urandom_range(0, 2));
+      if ($urandom_range(0, 3) == 0) check_read(20'h00068);
+      check_config();
+    end
+    if (tick_commits < 60) $error("only %0d THR_TICK_CYCLES changes seen", tick_commits);
 
     // interrupts: causes, mask, write one to clear, cause on the clearing edge
     phase = "interrupts";
