@@ -10,6 +10,9 @@ module mst_session_table_chk (
     input logic arp_reg_ack,
     input logic arp_reg_err,
     input logic stb_cam_wr_valid,
+    input logic thr_wr_valid,
+    input logic [1:0] thr_wr_sel,
+    input logic [15:0] thr_wr_data,
     input logic [5:0] bld_stb_session,
     input logic [511:0] stb_hop_match,
     input logic [255:0] arp_ips,
@@ -61,8 +64,41 @@ module mst_session_table_chk (
   assert property (@(posedge clk) disable iff (rst) stb_cam_wr_valid |=> !stb_cam_wr_valid)
   else $error("CAM write longer than one cycle");
 
+  // THROTTLE WRITES
+  localparam logic [1:0] SEL_EN = 2'd0;
+  localparam logic [1:0] SEL_BURST = 2'd1;
+  localparam logic [1:0] SEL_PERIOD = 2'd2;
+  localparam logic [1:0] SEL_HOST = 2'd3;
+
+  // A throttle write leaves two edges after its request, so the throttle loads it on the edge
+  // before the answer is sampled, and it is never refused.
+  a_thr_write_owed :
+  assert property (@(posedge clk) disable iff (rst) thr_wr_valid |-> $past(
+      reg_req && reg_sel_session, 2
+  ))
+  else $error("throttle write without a session register request");
+
+  a_thr_write_answered :
+  assert property (@(posedge clk) disable iff (rst) thr_wr_valid |=> session_reg_ack && !session_reg_err)
+  else $error("throttle write not answered OKAY on the next edge");
+
+  a_thr_burst_range :
+  assert property (@(posedge clk) disable iff (rst)
+                   thr_wr_valid && thr_wr_sel == SEL_BURST |-> thr_wr_data >= 16'd1 && thr_wr_data <= 16'd1023)
+  else $error("THR_BURST write of %0d", thr_wr_data);
+
+  a_thr_period_range :
+  assert property (@(posedge clk) disable iff (rst) thr_wr_valid && thr_wr_sel == SEL_PERIOD |-> thr_wr_data != 16'd0)
+  else $error("THR_PERIOD write of 0");
+
+  a_thr_bit_range :
+  assert property (@(posedge clk) disable iff (rst)
+                   thr_wr_valid && (thr_wr_sel == SEL_EN || thr_wr_sel == SEL_HOST) |-> thr_wr_data <= 16'd1)
+  else $error("THR_EN or THR_HOST write of %0d", thr_wr_data);
+
   a_quiet_after_reset :
-  assert property (@(posedge clk) rst |=> !session_reg_ack && !arp_reg_ack && !stb_cam_wr_valid)
+  assert property (@(posedge clk) rst |=> !session_reg_ack && !arp_reg_ack && !stb_cam_wr_valid &&
+                   !thr_wr_valid)
   else $error("session table output active right after reset");
 
 endmodule

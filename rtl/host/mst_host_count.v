@@ -35,6 +35,10 @@ module mst_host_count #(
     input wire        command_reg_ack,
     input wire        command_reg_err,
 
+    // SESSION OPENS
+    output wire       hsc_open_valid,
+    output wire [5:0] hsc_open_session,
+
     // STATUS READ PORT, ONE CYCLE LIKE THE ENGINE'S
     input  wire [ 5:0] stb_status_session,
     output reg  [31:0] hsc_st_segments,
@@ -142,6 +146,10 @@ module mst_host_count #(
     count_len_reg     <= seg_len_reg;
     clear_session_reg <= open_session_reg;
   end
+
+  // The throttle loads the session's bucket on the edge of this clear.
+  assign hsc_open_valid   = clear_valid_reg;
+  assign hsc_open_session = clear_session_reg;
 
   // COUNTERS
   // A clear of the session being counted on the same edge wins, because the segment belongs to

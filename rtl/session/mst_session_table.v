@@ -43,6 +43,18 @@ module mst_session_table #(
     output reg  [         3:0] stb_eng_wscale,
     output reg                 stb_eng_ts_offer,
 
+    // THROTTLE REGISTERS
+    output reg         thr_wr_valid,
+    output reg  [ 5:0] thr_wr_session,
+    output reg  [ 1:0] thr_wr_sel,
+    output reg  [15:0] thr_wr_data,
+    output wire [ 5:0] thr_rd_session,
+    input  wire        thr_rd_en,
+    input  wire        thr_rd_host,
+    input  wire [ 9:0] thr_rd_burst,
+    input  wire [15:0] thr_rd_period,
+    input  wire [ 9:0] thr_rd_tokens,
+
     // ENGINE TUPLE PORT
     input  wire [ 5:0] eng_tuple_session,
     output reg  [31:0] stb_tuple_peer_ip,
@@ -101,6 +113,10 @@ module mst_session_table #(
   localparam [7:0] R_RX_QUOTA = 8'h14;
   localparam [7:0] R_NEXT_HOP = 8'h18;  // 0 for a peer on the local link
   localparam [7:0] R_ENABLE = 8'h1c;  // tuple valid in the CAM
+  localparam [7:0] R_THR_EN = 8'h20;
+  localparam [7:0] R_THR_BURST = 8'h24;  // 1 to 1,023
+  localparam [7:0] R_THR_PERIOD = 8'h28;  // 1 to 65,535
+  localparam [7:0] R_THR_HOST = 8'h2c;
   localparam [7:0] R_STATE = 8'h40;
   localparam [7:0] R_SND_UNA = 8'h44;
   localparam [7:0] R_RCV_NXT = 8'h48;
@@ -114,6 +130,7 @@ module mst_session_table #(
   localparam [7:0] R_HOST_SEGMENTS = 8'h68;
   localparam [7:0] R_HOST_BYTES = 8'h6c;
   localparam [7:0] R_HOST_DESCRIPTORS = 8'h70;
+  localparam [7:0] R_THR_TOKENS = 8'h74;
 
   // ARP REGISTER OFFSETS (16 bytes an entry)
   localparam [3:0] A_IP = 4'h0;
@@ -207,6 +224,10 @@ module mst_session_table #(
     stb_status_session <= reg_addr[8+:SESSION_W];
   end
 
+  // The throttle registers its read-back on the edge that samples the request, so a THR_* word
+  // is ready in the first stage with the table's own words.
+  assign thr_rd_session = reg_addr[8+:SESSION_W];
+
   // SESSION REGISTER WORDS
   wire [SESSION_W-1:0] rs = req_session_index_reg;
   wire [31:0] word_ports = {peer_port_mem[rs], local_port_mem[rs]};
@@ -217,7 +238,9 @@ module mst_session_table #(
       (req_offset_reg == R_VLAN) || (req_offset_reg == R_OPTIONS) || (req_offset_reg == R_MODE) ||
       (req_offset_reg == R_RX_QUOTA) || (req_offset_reg == R_NEXT_HOP) ||
       (req_offset_reg == R_ENABLE);
-  wire write_ok = req_we_reg && config_offset && eng_closed[rs];
+  wire        thr_offset = (req_offset_reg == R_THR_EN) || (req_offset_reg == R_THR_BURST) ||
+      (req_offset_reg == R_THR_PERIOD) || (req_offset_reg == R_THR_HOST);
+  wire config_write_ok = req_we_reg && config_offset && eng_closed[rs];
   wire        cam_offset = (req_offset_reg == R_PEER_IP) || (req_offset_reg == R_PORTS) ||
       (req_offset_reg == R_VLAN) || (req_offset_reg == R_ENABLE);
   reg [31:0] config_rdata;
@@ -235,6 +258,11 @@ module mst_session_table #(
       R_RX_QUOTA: config_rdata = word_quota;
       R_NEXT_HOP: config_rdata = next_hop_mem[rs];
       R_ENABLE: config_rdata = {31'd0, enable_reg[rs]};
+      R_THR_EN: config_rdata = {31'd0, thr_rd_en};
+      R_THR_BURST: config_rdata = {22'd0, thr_rd_burst};
+      R_THR_PERIOD: config_rdata = {16'd0, thr_rd_period};
+      R_THR_HOST: config_rdata = {31'd0, thr_rd_host};
+      R_THR_TOKENS: config_rdata = {22'd0, thr_rd_tokens};
       R_STATE, R_SND_UNA, R_RCV_NXT, R_SND_WND, R_CWND, R_SRTT, R_RTO, R_PEER_MAC_LO, R_PEER_MAC_HI,
           R_SEND_MSS, R_HOST_SEGMENTS, R_HOST_BYTES, R_HOST_DESCRIPTORS:
       config_rdata = 32'd0;
@@ -242,12 +270,61 @@ module mst_session_table #(
     endcase
   end
 
+  // Merged words are cut to each field's width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] merged_word = merge(config_rdata, req_wdata_reg, req_wstrb_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // THROTTLE WRITES
+  // The range check reads the merged field, so strobes that leave a burst or period of 0 are
+  // refused as well. The throttle loads a write on the edge after it leaves here, which is the
+  // edge before the register port raises the write's response.
+  reg thr_value_ok;
+  reg [1:0] thr_select;
+  reg [15:0] thr_field;
+
+  always @(*) begin
+    thr_value_ok = 1'b1;
+    thr_select   = MST_THR_SEL_EN;
+    thr_field    = {15'd0, merged_word[0]};
+    case (req_offset_reg)
+      R_THR_BURST: begin
+        thr_value_ok = merged_word[MST_THR_COUNT_W-1:0] != {MST_THR_COUNT_W{1'b0}};
+        thr_select   = MST_THR_SEL_BURST;
+        thr_field    = {6'd0, merged_word[MST_THR_COUNT_W-1:0]};
+      end
+      R_THR_PERIOD: begin
+        thr_value_ok = merged_word[MST_THR_PERIOD_W-1:0] != {MST_THR_PERIOD_W{1'b0}};
+        thr_select   = MST_THR_SEL_PERIOD;
+        thr_field    = merged_word[MST_THR_PERIOD_W-1:0];
+      end
+      R_THR_HOST: thr_select = MST_THR_SEL_HOST;
+      default: ;
+    endcase
+  end
+
+  wire thr_write_ok = req_we_reg && thr_offset && thr_value_ok;
+  wire write_ok = config_write_ok || thr_write_ok;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      thr_wr_valid <= 1'b0;
+    end else begin
+      thr_wr_valid <= req_session_reg && thr_write_ok;
+    end
+    thr_wr_session <= rs;
+    thr_wr_sel     <= thr_select;
+    thr_wr_data    <= thr_field;
+  end
+
   // CONFIGURATION WRITES
+  wire config_write = req_session_reg && config_write_ok;
+
   always @(posedge clk) begin
     if (rst) begin
       spec_reg   <= {SESSIONS{1'b0}};
       enable_reg <= {SESSIONS{1'b0}};
-    end else if (req_session_reg && write_ok) begin
+    end else if (config_write) begin
       case (req_offset_reg)
         R_MODE:   if (req_wstrb_reg[0]) spec_reg[rs] <= req_wdata_reg[0];
         R_ENABLE: if (req_wstrb_reg[0]) enable_reg[rs] <= req_wdata_reg[0];
@@ -255,11 +332,6 @@ module mst_session_table #(
       endcase
     end
   end
-
-  // Merged words are cut to each field's width.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] merged_word = merge(config_rdata, req_wdata_reg, req_wstrb_reg);
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // CONFIGURATION WORDS
   integer index;
@@ -274,7 +346,7 @@ module mst_session_table #(
         quota_mem[index]      <= 24'd0;
         next_hop_mem[index]   <= 32'd0;
       end
-    end else if (req_session_reg && write_ok) begin
+    end else if (config_write) begin
       case (req_offset_reg)
         R_PEER_IP: peer_ip_mem[rs] <= merged_word;
         R_PORTS: begin
@@ -401,8 +473,7 @@ module mst_session_table #(
   wire [31:0] written_peer_ip = (req_offset_reg == R_PEER_IP) ? merged_word : peer_ip_mem[rs];
   wire [31:0] written_next_hop = (req_offset_reg == R_NEXT_HOP) ? merged_word : next_hop_mem[rs];
   wire [31:0] written_hop = (written_next_hop == 32'd0) ? written_peer_ip : written_next_hop;
-  wire hop_write = req_session_reg && write_ok &&
-      (req_offset_reg == R_PEER_IP || req_offset_reg == R_NEXT_HOP);
+  wire hop_write = config_write && (req_offset_reg == R_PEER_IP || req_offset_reg == R_NEXT_HOP);
   wire arp_ip_write = arp_write && arp_offset == A_IP;
   integer hop_session;
 
@@ -498,7 +569,7 @@ module mst_session_table #(
     end else begin
       stage2_session_reg   <= req_session_reg;
       stage2_arp_reg       <= req_arp_reg;
-      stage2_cam_reg       <= req_session_reg && write_ok && cam_offset;
+      stage2_cam_reg       <= config_write && cam_offset;
       session_reg_ack      <= stage2_session_reg;
       arp_reg_ack          <= stage2_arp_reg;
       session_reg_err      <= stage2_session_reg && stage2_err_reg;
@@ -523,7 +594,7 @@ module mst_session_table #(
   // a cycle, which fills the sums after reset. The local IP is left out here and added at the
   // builder read for the same reason.
   reg [SESSION_W-1:0] sweep_reg;
-  wire sum_write = req_session_reg && write_ok;
+  wire sum_write = config_write;
   wire [SESSION_W-1:0] sum_index = sum_write ? rs : sweep_reg;
   wire [31:0] sum_peer_ip = sum_write ? written_peer_ip : peer_ip_mem[sum_index];
   wire [15:0] sum_peer_port = (sum_write && req_offset_reg == R_PORTS) ? merged_word[31:16]

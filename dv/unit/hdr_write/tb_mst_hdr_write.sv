@@ -89,6 +89,7 @@ module tb_mst_hdr_write;
   wire [3:0] cfg_syn_retries;
   wire [7:0] cfg_starve_limit;
   wire [11:0] cfg_order_reserve;
+  wire [15:0] cfg_thr_tick_cycles;
   wire [63:0] cycle_count;
   logic [15:0] irq_cause = '0;
   wire irq;
@@ -147,6 +148,18 @@ module tb_mst_hdr_write;
   wire stb_ts_offer;
 
   wire [11:0] stb_cam_wr_vlan_id;
+
+  // Throttle registers, which this test does not write
+  wire thr_wr_valid;
+  wire [5:0] thr_wr_session;
+  wire [1:0] thr_wr_sel;
+  wire [15:0] thr_wr_data;
+  wire [5:0] thr_rd_session;
+  logic thr_rd_en = 1'b0;
+  logic thr_rd_host = 1'b0;
+  logic [9:0] thr_rd_burst = MST_THR_BURST_RESET;
+  logic [15:0] thr_rd_period = MST_THR_PERIOD_RESET;
+  logic [9:0] thr_rd_tokens = '0;
 
   mst_session_table u_table (.*);
 

@@ -56,6 +56,14 @@ module tb_mst_session_table;
   logic [15:0] stb_local_port, stb_peer_port, stb_ip_sum, stb_tcp_sum, stb_mss;
   logic [31:0] stb_local_ip, stb_peer_ip;
   logic [3:0] stb_wscale;
+  logic thr_wr_valid;
+  logic [5:0] thr_wr_session;
+  logic [1:0] thr_wr_sel;
+  logic [15:0] thr_wr_data;
+  logic [5:0] thr_rd_session;
+  logic thr_rd_en, thr_rd_host;
+  logic [9:0] thr_rd_burst, thr_rd_tokens;
+  logic [15:0] thr_rd_period;
 
   mst_session_table dut (
       .clk                  (clk),
@@ -92,6 +100,16 @@ module tb_mst_session_table;
       .stb_eng_mss          (stb_eng_mss),
       .stb_eng_wscale       (stb_eng_wscale),
       .stb_eng_ts_offer     (stb_eng_ts_offer),
+      .thr_wr_valid         (thr_wr_valid),
+      .thr_wr_session       (thr_wr_session),
+      .thr_wr_sel           (thr_wr_sel),
+      .thr_wr_data          (thr_wr_data),
+      .thr_rd_session       (thr_rd_session),
+      .thr_rd_en            (thr_rd_en),
+      .thr_rd_host          (thr_rd_host),
+      .thr_rd_burst         (thr_rd_burst),
+      .thr_rd_period        (thr_rd_period),
+      .thr_rd_tokens        (thr_rd_tokens),
       .eng_tuple_session    (eng_tuple_session),
       .stb_tuple_peer_ip    (stb_tuple_peer_ip),
       .stb_tuple_peer_port  (stb_tuple_peer_port),
@@ -132,6 +150,8 @@ module tb_mst_session_table;
   logic reg_sel_command = 0, command_reg_ack = 0, command_reg_err = 0;
   logic dma_desc_finish = 0, eng_reset_stb = 0;
   logic [5:0] dma_desc_session = 0, eng_reset_session = 0;
+  logic hsc_open_valid;
+  logic [5:0] hsc_open_session;
 
   mst_host_count u_host_count (
       .clk               (clk),
@@ -155,6 +175,8 @@ module tb_mst_session_table;
       .reg_sel_command   (reg_sel_command),
       .command_reg_ack   (command_reg_ack),
       .command_reg_err   (command_reg_err),
+      .hsc_open_valid    (hsc_open_valid),
+      .hsc_open_session  (hsc_open_session),
       .stb_status_session(stb_status_session),
       .hsc_st_segments   (hsc_st_segments),
       .hsc_st_bytes      (hsc_st_bytes),
@@ -178,6 +200,55 @@ module tb_mst_session_table;
     sms_st_mss     <= send_mss[stb_status_session];
   end
 
+  // THROTTLE MODEL
+  // The throttle keeps the THR_* registers. It loads a write on the edge that samples
+  // thr_wr_valid, and registers the read-back of thr_rd_session on every edge. The free count
+  // is set by the testbench between accesses.
+  typedef struct {
+    longint edge_index;
+    int session;
+    int sel;
+    bit [15:0] data;
+  } thr_load_t;
+
+  bit thr_en[S];
+  bit [9:0] thr_burst[S];
+  bit [15:0] thr_period[S];
+  bit thr_host[S];
+  bit [9:0] thr_tokens[S];
+  thr_load_t thr_loads[$];
+  longint ack_edge = -1;  // last edge that sampled session_reg_ack high
+
+  task automatic throttle_reset();
+    for (int i = 0; i < S; i++) begin
+      thr_en[i] = 0;
+      thr_burst[i] = 16;
+      thr_period[i] = 1000;
+      thr_host[i] = 0;
+      thr_tokens[i] = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    thr_rd_en     <= thr_en[thr_rd_session];
+    thr_rd_host   <= thr_host[thr_rd_session];
+    thr_rd_burst  <= thr_burst[thr_rd_session];
+    thr_rd_period <= thr_period[thr_rd_session];
+    thr_rd_tokens <= thr_tokens[thr_rd_session];
+    if (rst) begin
+      throttle_reset();
+    end else if (thr_wr_valid) begin
+      thr_loads.push_back('{cycle, thr_wr_session, thr_wr_sel, thr_wr_data});
+      case (thr_wr_sel)
+        MST_THR_SEL_EN: thr_en[thr_wr_session] = thr_wr_data[0];
+        MST_THR_SEL_BURST: thr_burst[thr_wr_session] = thr_wr_data[9:0];
+        MST_THR_SEL_PERIOD: thr_period[thr_wr_session] = thr_wr_data;
+        default: thr_host[thr_wr_session] = thr_wr_data[0];
+      endcase
+    end
+    if (!rst && session_reg_ack) ack_edge = cycle;
+  end
+
   // SHADOW OF THE REGISTERS
   typedef struct {
     bit [31:0] peer_ip;
@@ -189,7 +260,19 @@ module tb_mst_session_table;
     bit [23:0] quota;
     bit [31:0] next_hop;
     bit enable;
+    bit thr_en;
+    bit [9:0] thr_burst;
+    bit [15:0] thr_period;
+    bit thr_host;
   } shadow_t;
+
+  // The reset values of the interface document
+  function automatic shadow_t shadow_reset();
+    shadow_t r = '{default: 0};
+    r.thr_burst  = 16;
+    r.thr_period = 1000;
+    return r;
+  endfunction
 
   shadow_t sh[S];
   int arp_hi_open[8];  // a high-word write of the entry is in flight
@@ -374,6 +457,11 @@ module tb_mst_session_table;
       'h14: return sh[s].quota;
       'h18: return sh[s].next_hop;
       'h1c: return sh[s].enable;
+      'h20: return sh[s].thr_en;
+      'h24: return sh[s].thr_burst;
+      'h28: return sh[s].thr_period;
+      'h2c: return sh[s].thr_host;
+      'h74: return thr_tokens[s];
       default: begin
         known = 0;
         return 0;
@@ -402,14 +490,78 @@ module tb_mst_session_table;
     return total[15:0];
   endfunction
 
+  // A THR_* write is taken in every session state, after its strobes merge into the register
+  // and the merged field passes the range check (THR_BURST 1 to 1,023, THR_PERIOD not 0).
+  function automatic bit thr_write_valid(int offset, bit [31:0] merged);
+    case (offset)
+      'h20, 'h2c: return 1;
+      'h24: return merged[9:0] != 0;
+      'h28: return merged[15:0] != 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int thr_select(int offset);
+    case (offset)
+      'h20: return MST_THR_SEL_EN;
+      'h24: return MST_THR_SEL_BURST;
+      'h28: return MST_THR_SEL_PERIOD;
+      default: return MST_THR_SEL_HOST;
+    endcase
+  endfunction
+
   task automatic session_write(int s, int offset, bit [31:0] wdata, bit [3:0] strobes = 4'hf);
     bit [31:0] rdata, old_word;
     bit err, known, writable, exp_err;
+    bit thr_register;
+    int loads_before;
     old_word = shadow_word(s, offset, known);
-    writable = known && eng_closed[s];
+    thr_register = offset inside {'h20, 'h24, 'h28, 'h2c};
+    writable = thr_register ? thr_write_valid(offset, merge(old_word, wdata, strobes)) :
+        known && offset != 'h74 && eng_closed[s];
+    loads_before = thr_loads.size();
     access (0, 1, MST_REG_SESSION + s * 256 + offset, wdata, strobes, rdata, err);
     expect_eq($sformatf("write error s%0d +%0h", s, offset), err, !writable);
-    if (writable) begin
+    if (thr_register && writable) begin
+      bit [31:0] w = merge(old_word, wdata, strobes);
+      thr_load_t load;
+      @(negedge clk);
+      checks++;
+      if (thr_loads.size() != loads_before + 1) begin
+        errors++;
+        $error("THR write s%0d +%0h: %0d throttle loads, expected one", s, offset,
+               thr_loads.size() - loads_before);
+      end else begin
+        load = thr_loads[loads_before];
+        expect_eq($sformatf("THR write s%0d +%0h session", s, offset), load.session, s);
+        expect_eq($sformatf("THR write s%0d +%0h select", s, offset), load.sel, thr_select(offset));
+        // b is the edge that samples the region's answer, on which the port raises the response
+        expect_eq($sformatf("THR write s%0d +%0h edge against b - 1", s, offset), load.edge_index,
+                  ack_edge - 1);
+        case (offset)
+          'h20: begin
+            sh[s].thr_en = w[0];
+            expect_eq("THR_EN load data", load.data, {15'd0, w[0]});
+          end
+          'h24: begin
+            sh[s].thr_burst = w[9:0];
+            expect_eq("THR_BURST load data", load.data, {6'd0, w[9:0]});
+          end
+          'h28: begin
+            sh[s].thr_period = w[15:0];
+            expect_eq("THR_PERIOD load data", load.data, w[15:0]);
+          end
+          default: begin
+            sh[s].thr_host = w[0];
+            expect_eq("THR_HOST load data", load.data, {15'd0, w[0]});
+          end
+        endcase
+      end
+    end else begin
+      expect_eq($sformatf("throttle loads after a write to s%0d +%0h", s, offset),
+                thr_loads.size(), loads_before);
+    end
+    if (writable && !thr_register) begin
       bit [31:0] w = merge(old_word, wdata, strobes);
       case (offset)
         'h00: sh[s].peer_ip = w;
@@ -560,7 +712,41 @@ module tb_mst_session_table;
     repeat (2) @(negedge clk);
   endtask
 
+  // SESSION OPENS
+  // An open answered without error gives one pulse to the throttle on the edge after the answer,
+  // the edge on which the session's host counts are cleared.
+  typedef struct {
+    longint edge_index;
+    int session;
+  } open_t;
+  open_t open_pulses[$];
+  longint command_ack_edge = -1;
+  bit open_check = 0;
+  int open_check_session;
+
+  always @(posedge clk) begin
+    open_check = 0;
+    if (!rst && hsc_open_valid) begin
+      open_pulses.push_back('{cycle, hsc_open_session});
+      open_check = 1;
+      open_check_session = hsc_open_session;
+    end
+    if (!rst && command_reg_ack) command_ack_edge = cycle;
+  end
+
+  always @(negedge clk) begin
+    if (open_check) begin
+      expect_eq("host counts on the edge of the open pulse", {
+                u_host_count.segments_reg[open_check_session],
+                u_host_count.descriptors_reg[open_check_session]
+                }, 0);
+      expect_eq("host bytes on the edge of the open pulse",
+                u_host_count.bytes_reg[open_check_session], 0);
+    end
+  end
+
   task automatic command(int code, int s, bit refused);
+    int pulses_before = open_pulses.size();
     @(negedge clk);
     reg_req         = 1;
     reg_we          = 1;
@@ -583,6 +769,21 @@ module tb_mst_session_table;
       host_descriptors[s] = 0;
     end
     @(negedge clk);
+    if (!refused && (code == 1 || code == 2)) begin
+      checks++;
+      if (open_pulses.size() != pulses_before + 1) begin
+        errors++;
+        $error("open of session %0d: %0d open pulses, expected one", s,
+               open_pulses.size() - pulses_before);
+      end else begin
+        expect_eq("open pulse session", open_pulses[pulses_before].session, s);
+        expect_eq("open pulse edge after the answer", open_pulses[pulses_before].edge_index,
+                  command_ack_edge + 1);
+      end
+    end else begin
+      expect_eq($sformatf("open pulses after command %0d", code), open_pulses.size(), pulses_before
+                );
+    end
   endtask
 
   task automatic host_counts_check(int s);
@@ -737,11 +938,112 @@ module tb_mst_session_table;
       'h68,
       'h70,
       'h20,
+      'h24,
+      'h28,
+      'h2c,
+      'h74,
+      'h30,
+      'h78,
       'h80,
       'hfc
   };
 
+  // THROTTLE REGISTERS
+  // Reset values, the range checks after the strobe merge, the free count, and every register
+  // written in every TCP state, each load checked against edge b - 1.
+  task automatic throttle_registers();
+    int t = 21;
+    for (int i = 0; i < S; i += 9) begin
+      foreach (offsets[k]) if (offsets[k] inside {'h20, 'h24, 'h28, 'h2c, 'h74})
+        session_read_check(i, offsets[k]);
+    end
+
+    // THR_BURST: 1 to 1,023 in bits 9:0, bits above ignored
+    session_write(t, 'h24, 0);
+    session_write(t, 'h24, 1);
+    session_write(t, 'h24, 1023);
+    session_write(t, 'h24, 1024);
+    session_write(t, 'h24, 32'hffff_fc00);
+    session_write(t, 'h24, 32'h0000_0401);
+    session_read_check(t, 'h24);
+
+    // THR_BURST: the strobes merge first
+    session_write(t, 'h24, 32'h0000_0100);
+    session_write(t, 'h24, 32'h0000_0000, 4'b0010);
+    session_read_check(t, 'h24);
+    session_write(t, 'h24, 32'h0000_0005);
+    session_write(t, 'h24, 32'h0000_0100, 4'b0001);
+    session_read_check(t, 'h24);
+    session_write(t, 'h24, 32'h0000_0105);
+    session_write(t, 'h24, 32'h0000_0200, 4'b0010);
+    session_write(t, 'h24, 32'h0000_0000, 4'b1100);
+    session_write(t, 'h24, 32'h0000_0000, 4'b0000);
+    session_read_check(t, 'h24);
+
+    // THR_PERIOD: 1 to 65,535 in bits 15:0
+    session_write(t, 'h28, 0);
+    session_write(t, 'h28, 1);
+    session_write(t, 'h28, 65535);
+    session_write(t, 'h28, 32'h0001_0000);
+    session_write(t, 'h28, 32'h0000_1200);
+    session_write(t, 'h28, 32'h0000_0000, 4'b0010);
+    session_read_check(t, 'h28);
+    session_write(t, 'h28, 32'h0000_0012);
+    session_write(t, 'h28, 32'h0000_ff00, 4'b0001);
+    session_write(t, 'h28, 32'h0000_ff00, 4'b0010);
+    session_read_check(t, 'h28);
+
+    // THR_EN and THR_HOST take bit 0
+    session_write(t, 'h20, 32'hffff_fffe);
+    session_write(t, 'h20, 32'h0000_0001);
+    session_write(t, 'h20, 32'h0000_0000, 4'b1110);
+    session_read_check(t, 'h20);
+    session_write(t, 'h2c, 32'h0000_0003);
+    session_write(t, 'h2c, 32'h0000_0000, 4'b0000);
+    session_read_check(t, 'h2c);
+
+    // THR_TOKENS reads the free count and refuses writes
+    for (int n = 0; n < 8; n++) begin
+      @(negedge clk);
+      thr_tokens[t] = (n == 0) ? 10'd0 : (n == 1) ? 10'd1023 : 10'($urandom);
+      session_read_check(t, 'h74);
+    end
+    session_write(t, 'h74, 5);
+    session_read_check(t, 'h74);
+
+    // Every register in every TCP state, with the session closed only in CLOSED
+    for (int state = 0; state <= 10; state++) begin
+      status_word[t][0] = state;
+      eng_closed[t] = state == 0;
+      session_write(t, 'h20, state % 2);
+      session_write(t, 'h24, $urandom_range(1, 1023));
+      session_write(t, 'h28, $urandom_range(1, 65535));
+      session_write(t, 'h2c, (state / 2) % 2);
+      session_write(t, 'h24, 0);
+      session_write(t, 'h28, 0);
+      session_write(t, 'h14, $urandom);
+      session_read_check(t, 'h40);
+      foreach (offsets[k]) if (offsets[k] inside {'h14, 'h20, 'h24, 'h28, 'h2c})
+        session_read_check(t, offsets[k]);
+    end
+    eng_closed[t] = 1;
+
+    // Back-to-back THR writes to neighbouring sessions
+    for (int n = 0; n < 200; n++) begin
+      int u = $urandom_range(t - 1, t + 1);
+      eng_closed[u] = $urandom_range(0, 1);
+      session_write(u, 'h20 + 4 * $urandom_range(0, 3), $urandom_range(0, 3) == 0 ? 0 : $urandom,
+                    $urandom_range(0, 3) == 0 ? 4'($urandom) : 4'hf);
+    end
+    for (int u = t - 1; u <= t + 1; u++) begin
+      eng_closed[u] = 1;
+      foreach (offsets[k]) if (offsets[k] inside {'h20, 'h24, 'h28, 'h2c})
+        session_read_check(u, offsets[k]);
+    end
+  endtask
+
   initial begin
+    for (int i = 0; i < S; i++) sh[i] = shadow_reset();
     for (int i = 0; i < S; i++) for (int w = 0; w < 7; w++) status_word[i][w] = $urandom;
     for (int i = 0; i < S; i++) send_mss[i] = 16'($urandom_range(0, 1460));
     repeat (4) @(posedge clk);
@@ -772,6 +1074,8 @@ module tb_mst_session_table;
     eng_closed[9] = 1'b1;
     session_write(9, 'h14, 32'h10);
     session_read_check(9, 'h14);
+
+    throttle_registers();
 
     // Host segment counts: kept segments, read errors on a middle and the last beat, a segment
     // cut before its last beat, opens that clear and commands that do not, and the wrap
@@ -992,7 +1296,7 @@ module tb_mst_session_table;
     join_any
     disable fork;
     repeat (4) @(posedge clk);
-    for (s = 0; s < S; s++) sh[s] = '{default: 0};
+    for (s = 0; s < S; s++) sh[s] = shadow_reset();
     for (s = 0; s < S; s++) host_segments[s] = 0;
     for (s = 0; s < S; s++) host_bytes[s] = 0;
     for (s = 0; s < S; s++) host_descriptors[s] = 0;
@@ -1006,6 +1310,8 @@ module tb_mst_session_table;
     expect_eq("ARP low word after reset", rdata, 0);
     session_read_check(2, 'h10);
     session_read_check(7, 'h1c);
+    foreach (offsets[k]) if (offsets[k] inside {'h20, 'h24, 'h28, 'h2c, 'h74})
+      session_read_check(21, offsets[k]);
     check_builder_port(2);
 
     if (mac_changes < 20) begin
