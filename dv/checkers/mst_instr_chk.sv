@@ -9,6 +9,8 @@ module mst_instr_chk (
     input logic        counter_reg_err,
     input logic        trace_reg_ack,
     input logic        trace_reg_err,
+    input logic        reg_we,
+    input logic        ins_evt_hold,
     input logic        ins_rec_valid,
     input logic        ins_rec_ready,
     input logic [15:0] ins_rec_order_id,
@@ -73,6 +75,18 @@ module mst_instr_chk (
 
   trace_err_with_ack :
   assert property (@(posedge clk) disable iff (rst) trace_reg_err |-> trace_reg_ack);
+
+  // EVENT HOLD
+  // A counter read holds the order event queue for at most one cycle, the one after its request.
+  hold_spaced :
+  assert property (@(posedge clk) disable iff (rst) ins_evt_hold |=> !ins_evt_hold)
+  else $error("order event hold on two cycles in a row");
+
+  hold_for_read :
+  assert property (@(posedge clk) disable iff (rst) ins_evt_hold |-> $past(
+      reg_req && reg_sel_counter && !reg_we
+  ))
+  else $error("order event hold without a counter read");
 
   // FRAME AND RECORD QUEUES
   frames_not_overfilled :

@@ -5,18 +5,19 @@ module mst_instr (
     input wire [63:0] cycle_count, // free-running, from the register file
 
     // ORDER EVENTS
-    input wire        ord_evt_valid,
-    input wire [ 2:0] ord_evt_kind,
-    input wire [ 1:0] ord_evt_tag,
-    input wire [ 5:0] ord_evt_session,
-    input wire [15:0] ord_evt_order_id,
-    input wire [ 3:0] ord_evt_status,
-    input wire [ 2:0] ord_evt_template,
-    input wire [23:0] ord_evt_arm_time,  // low bits of the edge of the ARM
-    input wire        ord_open_valid,
-    input wire [ 1:0] ord_open_tag,
-    input wire [ 5:0] ord_open_session,
-    input wire [15:0] ord_open_order_id,
+    input  wire        ord_evt_valid,
+    input  wire [ 2:0] ord_evt_kind,
+    input  wire [ 1:0] ord_evt_tag,
+    input  wire [ 5:0] ord_evt_session,
+    input  wire [15:0] ord_evt_order_id,
+    input  wire [ 3:0] ord_evt_status,
+    input  wire [ 2:0] ord_evt_template,
+    input  wire [23:0] ord_evt_arm_time,   // low bits of the edge of the ARM
+    input  wire        ord_open_valid,
+    input  wire [ 1:0] ord_open_tag,
+    input  wire [ 5:0] ord_open_session,
+    input  wire [15:0] ord_open_order_id,
+    output wire        ins_evt_hold,       // the order event queue presents no event in this cycle
 
     // PATCH POINT AND MAC
     input wire       pt_valid,
@@ -516,15 +517,21 @@ module mst_instr (
   );
 
   // COUNTERS
-  // Arms, commits, aborts and late-field misses are kinds 0 to 3 and counter indexes 0 to 3.
+  // Arms, commits, aborts and late-field misses are kinds 0 to 3 and fields 0 to 3 of the order
+  // row. A throttled ARM is a rejected event with its own status and takes field 4.
+  wire count_kind = ~ord_kind_reg[2];
+  wire count_throttled = (ord_kind_reg == KIND_REJECT) & (ord_status_reg == MST_ST_REJ_THROTTLED);
+  wire [2:0] order_field = count_throttled ? 3'd4 : {1'b0, ord_kind_reg[1:0]};
+
   mst_instr_counters #(
       .SESSIONS(MST_SESSIONS)
   ) u_counters (
       .clk              (clk),
       .rst              (rst),
-      .order_valid      (ord_valid_reg & ~ord_kind_reg[2]),
+      .order_valid      (ord_valid_reg & (count_kind | count_throttled)),
       .order_session    (ord_session_reg),
-      .order_counter    (ord_kind_reg[1:0]),
+      .order_counter    (order_field),
+      .order_hold       (ins_evt_hold),
       .retx_valid       (retx_valid_reg),
       .retx_session     (retx_session_reg),
       .cycle            (cycle_count),

@@ -2,8 +2,7 @@
 module mst_instr_count_ram #(
     parameter integer FIELDS   = 4,
     parameter integer COUNT_W  = 48,
-    parameter integer SESSIONS = 64,
-    parameter integer COPY     = 1    // 0: register reads wait for a cycle without an update read
+    parameter integer SESSIONS = 64
 ) (
     input  wire                        clk,
     input  wire                        rst,
@@ -92,10 +91,11 @@ module mst_instr_count_ram #(
     else if (update_valid_reg) live_reg[update_session_reg] <= 1'b1;
   end
 
-  // RAMS
-  wire                 port_rd_en;
-  wire [SESSION_W-1:0] port_rd_addr;
-  wire [    ROW_W-1:0] register_rd_data;
+  // RAM
+  // Register reads share the read port and take it in a cycle without an update read. The
+  // instrumentation makes such a cycle within a fixed bound by holding back the order events.
+  wire                 port_rd_en = read_valid_reg | rd_en;
+  wire [SESSION_W-1:0] port_rd_addr = read_valid_reg ? read_session_reg : rd_session;
   reg                  register_live_reg;
 
   mst_ram_1r1w #(
@@ -111,38 +111,12 @@ module mst_instr_count_ram #(
       .rd_data(main_rd_data)
   );
 
-  generate
-    if (COPY != 0) begin : g_copy
-      // The copy serves register reads so that they never wait for the update read.
-      assign port_rd_en   = read_valid_reg;
-      assign port_rd_addr = read_session_reg;
-      assign rd_ready     = 1'b1;
-
-      mst_ram_1r1w #(
-          .WIDTH(ROW_W),
-          .DEPTH(SESSIONS)
-      ) u_copy (
-          .clk    (clk),
-          .wr_en  (update_valid_reg),
-          .wr_addr(update_session_reg),
-          .wr_data(new_row),
-          .rd_en  (rd_en),
-          .rd_addr(rd_session),
-          .rd_data(register_rd_data)
-      );
-    end else begin : g_shared
-      // Updates are rare here, so a register read takes the port in the next free cycle.
-      assign port_rd_en       = read_valid_reg | rd_en;
-      assign port_rd_addr     = read_valid_reg ? read_session_reg : rd_session;
-      assign rd_ready         = ~read_valid_reg;
-      assign register_rd_data = main_rd_data;
-    end
-  endgenerate
+  assign rd_ready = ~read_valid_reg;
 
   always @(posedge clk) begin
     if (rd_en && rd_ready) register_live_reg <= live_reg[rd_session] & ~clear;
   end
 
-  assign rd_data = register_live_reg ? register_rd_data : {ROW_W{1'b0}};
+  assign rd_data = register_live_reg ? main_rd_data : {ROW_W{1'b0}};
 
 endmodule

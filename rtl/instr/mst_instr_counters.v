@@ -6,7 +6,8 @@ module mst_instr_counters #(
     input  wire                        rst,
     input  wire                        order_valid,
     input  wire [$clog2(SESSIONS)-1:0] order_session,
-    input  wire [                 1:0] order_counter,
+    input  wire [                 2:0] order_counter,
+    output wire                        order_hold,
     input  wire                        retx_valid,
     input  wire [$clog2(SESSIONS)-1:0] retx_session,
     input  wire [                63:0] cycle,
@@ -28,7 +29,7 @@ module mst_instr_counters #(
 
   localparam integer SESSION_W = $clog2(SESSIONS);
   localparam integer COUNT_W = 48;
-  localparam integer ORDER_FIELDS = 4;
+  localparam integer ORDER_FIELDS = 5;
 
   // REGISTER OFFSETS
   localparam [15:0] OFFSET_CTRL = 16'h1000;
@@ -38,6 +39,8 @@ module mst_instr_counters #(
   localparam [15:0] OFFSET_CONTEXT_DROPS = 16'h1014;
   localparam [15:0] OFFSET_SESSION_END = 16'h1000;  // 64 sessions of 0x40 bytes
   localparam [2:0] COUNTER_RETX = 3'd4;
+  localparam [2:0] COUNTER_THROTTLED = 3'd5;
+  localparam [2:0] FIELD_THROTTLED = 3'd4;  // the order row holds counters 0 to 3 and 5
 
   // REQUEST CAPTURE
   reg busy_reg;
@@ -48,12 +51,13 @@ module mst_instr_counters #(
   reg [31:0] snapshot_high_reg;
   reg [2:0] fetch_counter_reg;
   reg clear_reg;
+  reg hold_reg;
   wire request = reg_req & reg_sel_counter;
   wire [15:0] offset = reg_addr[15:0];
   wire in_sessions = (offset < OFFSET_SESSION_END);
   wire [2:0] counter_index = offset[5:3];
   wire counter_high = offset[2];
-  wire counter_known = (counter_index <= COUNTER_RETX);
+  wire counter_known = (counter_index <= COUNTER_THROTTLED);
   wire aligned = (offset[1:0] == 2'b00);
 
   // COUNTER RAMS
@@ -78,7 +82,7 @@ module mst_instr_counters #(
       .clear      (clear_reg),
       .inc_valid  (order_valid),
       .inc_session(order_session),
-      .inc_field  ({1'b0, order_counter}),
+      .inc_field  (order_counter),
       .rd_en      (pending_reg & ~fetch_retx),
       .rd_session (fetch_session_reg),
       .rd_ready   (order_ready),
@@ -88,8 +92,7 @@ module mst_instr_counters #(
   mst_instr_count_ram #(
       .FIELDS  (1),
       .COUNT_W (COUNT_W),
-      .SESSIONS(SESSIONS),
-      .COPY    (0)
+      .SESSIONS(SESSIONS)
   ) u_retx (
       .clk        (clk),
       .rst        (rst),
@@ -103,11 +106,33 @@ module mst_instr_counters #(
       .rd_data    (retx_row)
   );
 
+  // EVENT HOLD
+  // An order counter read that finds the update read on the port in its first cycle holds the
+  // order event queue for that cycle, so the port is free two cycles later at the latest. The
+  // retransmit events come one per frame and never keep their port busy for two cycles.
+  always @(posedge clk) begin
+    if (rst) hold_reg <= 1'b0;
+    else hold_reg <= fetch_start & (counter_index != COUNTER_RETX) & order_valid;
+  end
+
+  assign order_hold = hold_reg;
+
   // ACCESS
   // The low word of a counter or of the cycle counter takes a snapshot of the whole value, and
   // the high word returns the snapshot, so a counter read as two words is never torn.
-  wire [COUNT_W-1:0] fetched = (fetch_counter_reg == COUNTER_RETX) ? retx_row :
-      order_row[fetch_counter_reg[1:0]*COUNT_W+:COUNT_W];
+  wire [2:0] fetch_field = (fetch_counter_reg == COUNTER_THROTTLED) ? FIELD_THROTTLED :
+      fetch_counter_reg;
+  reg [COUNT_W-1:0] fetched;
+  integer field;
+
+  always @(*) begin
+    fetched = retx_row;
+    for (field = 0; field < ORDER_FIELDS; field = field + 1) begin
+      if (fetch_counter_reg != COUNTER_RETX && fetch_field == field[2:0]) begin
+        fetched = order_row[field*COUNT_W+:COUNT_W];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

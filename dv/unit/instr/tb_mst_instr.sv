@@ -20,6 +20,11 @@ module tb_mst_instr;
   localparam logic [2:0] KIND_SENT = 3'd4;
   localparam logic [2:0] KIND_REJECT = 3'd5;
   localparam int ST_PROTOCOL = 13;
+  localparam int ST_REJ_THROTTLED = 14;
+  localparam int COUNTERS = 6;  // arms, commits, aborts, late misses, retransmits, throttled
+  localparam int COUNTER_RETX = 4;
+  localparam int COUNTER_THROTTLED = 5;
+  localparam int ANSWER_BOUND = 4;  // edges from the sampled request to the answer, any traffic
   localparam logic [3:0] TYPE_FIRST = 4'd6;
   localparam logic [3:0] TYPE_LAST = 4'd7;
   localparam logic [3:0] TYPE_RETX = 4'd8;
@@ -90,6 +95,7 @@ module tb_mst_instr;
   wire  [63:0] ins_rec_arm_ts;
   wire  [63:0] ins_rec_first_ts;
   wire  [63:0] ins_rec_last_ts;
+  wire         ins_evt_hold;
 
   always #1.28 clk = ~clk;
 
@@ -201,7 +207,7 @@ module tb_mst_instr;
   end
 
   // REFERENCE OF COUNTERS AND TRACE EVENTS
-  longint counts[SESSIONS][5];
+  longint counts[SESSIONS][COUNTERS];
   bit [127:0] trace_events[bit [127:0]];
   longint count_times[$];  // increments of the watched counter
   int watch_session = 7;
@@ -229,6 +235,14 @@ module tb_mst_instr;
   } event_t;
 
   event_t event_queue[$];
+
+  typedef struct {
+    longint at;
+    int session;
+    int counter;
+  } counted_t;
+  bit flood_on = 0;
+  counted_t flood_log[$];  // counted events of the flood with their times
   int stall_left = 0;
   bit events_on = 1;
 
@@ -246,6 +260,8 @@ module tb_mst_instr;
       counts[e.session][e.kind]++;
       if (e.session == watch_session && e.kind == KIND_COMMIT) count_times.push_back(now);
     end
+    if (e.kind == KIND_REJECT && e.status == ST_REJ_THROTTLED) counts[e.session][COUNTER_THROTTLED]++;
+    if (flood_on) flood_log.push_back('{now, e.session, counter_of(e)});
     case (e.kind)
       KIND_ABORT, KIND_LATE_MISS, KIND_SENT: begin
         if (orders.exists(e.id)) begin
@@ -270,6 +286,37 @@ module tb_mst_instr;
   endtask
 
 
+  // The counter an event counts in, -1 for none
+  function automatic int counter_of(input event_t e);
+    if (e.kind <= KIND_LATE_MISS) return e.kind;
+    if (e.kind == KIND_REJECT && e.status == ST_REJ_THROTTLED) return COUNTER_THROTTLED;
+    return -1;
+  endfunction
+
+  // FLOOD OF COUNTED EVENTS
+  // Order control presents an event on every cycle that the hold leaves free. The kinds are
+  // commits, aborts and misses with no open order, and throttled ARMs.
+  function automatic event_t flood_event();
+    event_t e;
+    e.tag = $urandom_range(0, 3);
+    e.session = $urandom_range(0, 3);
+    e.id = 0;
+    e.status = 0;
+    e.template_id = $urandom_range(0, 7);
+    e.arm_time = now;
+    case ($urandom_range(0, 3))
+      0: e.kind = KIND_COMMIT;
+      1: e.kind = KIND_ABORT;
+      2: e.kind = KIND_LATE_MISS;
+      default: begin
+        e.kind = KIND_REJECT;
+        e.status = ST_REJ_THROTTLED;
+        e.id = next_id++;
+      end
+    endcase
+    return e;
+  endfunction
+
   always @(negedge clk) begin
     ord_evt_valid    = 1'b0;
     ord_evt_kind     = $urandom();
@@ -282,7 +329,10 @@ module tb_mst_instr;
     // Now and then the queue stalls, as order control's own event queue does behind a burst.
     if (stall_left > 0) stall_left--;
     else if ($urandom_range(0, 199) == 0) stall_left = $urandom_range(4, 24);
-    if (!rst && events_on && stall_left == 0 && event_queue.size() > 0 && $urandom_range(0, 9) < 6)
+    // order control pops no event while the instrumentation holds the queue
+    if (!rst && flood_on && !ins_evt_hold) emit(flood_event());
+    else if (!rst && events_on && !ins_evt_hold && stall_left == 0 && event_queue.size() > 0 &&
+             $urandom_range(0, 9) < 6)
       emit(event_queue.pop_front());
   end
 
@@ -432,7 +482,7 @@ module tb_mst_instr;
       if ($urandom_range(0, 4) == 0) begin
         int rejected;
         rejected = next_id++;
-        push_event(KIND_REJECT, tag, rejected, 8);
+        push_event(KIND_REJECT, tag, rejected, $urandom_range(0, 1) ? 8 : ST_REJ_THROTTLED);
       end
       if (id % 5 == 0) push_event(KIND_REJECT, tag, id, ST_PROTOCOL);
     end
@@ -466,6 +516,7 @@ module tb_mst_instr;
   end
 
   // REGISTER BUS MASTER
+  int last_wait;  // edges from the sampled request to the edge that raised the answer
   task automatic reg_access(input bit trace, input bit write, input logic [15:0] offset,
                             input logic [31:0] wdata, input logic [3:0] strobe,
                             output logic [31:0] rdata, output bit err);
@@ -491,6 +542,7 @@ module tb_mst_instr;
     end
     rdata = trace ? trace_reg_rdata : counter_reg_rdata;
     err   = trace ? trace_reg_err : counter_reg_err;
+    last_wait = wait_cycles;
   endtask
 
   task automatic reg_write(input bit trace, input logic [15:0] offset, input logic [31:0] value);
@@ -560,7 +612,7 @@ module tb_mst_instr;
 
   task automatic check_counters();
     for (int s = 0; s < SESSIONS; s++) begin
-      for (int k = 0; k < 5; k++) begin
+      for (int k = 0; k < COUNTERS; k++) begin
         longint value;
         read_counter(s, k, value);
         check(value == counts[s][k], $sformatf(
@@ -618,6 +670,102 @@ module tb_mst_instr;
     join
     wait (event_queue.size() == 0);
     repeat (10) @(negedge clk);
+  endtask
+
+  // EVENT HOLD
+  // The hold follows a counter read request by one edge, lasts one cycle, and order control
+  // presents no event under it.
+  int holds_seen = 0;
+  bit hold_before = 0;
+  bit counter_read_before = 0;
+
+  always @(posedge clk) begin
+    if (!rst && ins_evt_hold) begin
+      holds_seen++;
+      check(!hold_before, "event hold on two cycles in a row");
+      check(counter_read_before, "event hold with no counter read requested on the edge before");
+      check(!ord_evt_valid, "order event presented under the hold");
+    end
+    hold_before = !rst && ins_evt_hold;
+    counter_read_before = reg_req && reg_sel_counter && !reg_we;
+  end
+
+  // Counter reads while order events come on every cycle that the hold leaves free. Every read
+  // is answered within the bound, counts every event presented six edges before its request and
+  // none presented after its answer, and never falls behind an earlier read.
+  task automatic counter_flood(input int reads);
+    longint start_counts[4][COUNTERS];
+    longint last_value[4][COUNTERS];
+    int holds_before;
+    int order_reads;
+    int waited_reads;
+    int max_wait;
+    holds_before = holds_seen;
+    order_reads  = 0;
+    waited_reads = 0;
+    max_wait     = 0;
+    foreach (start_counts[i, k]) begin
+      start_counts[i][k] = counts[i][k];
+      last_value[i][k] = counts[i][k];
+    end
+    flood_log.delete();
+    flood_on = 1;
+    repeat (20) @(negedge clk);
+    for (int n = 0; n < reads; n++) begin
+      int session;
+      int index;
+      longint request_time;
+      longint low_bound;
+      longint high_bound;
+      longint value;
+      logic [31:0] low_word;
+      logic [31:0] high_word;
+      session = $urandom_range(0, 3);
+      index = $urandom_range(0, COUNTERS - 1);
+      request_time = now;
+      reg_read(0, 16'(session * 64 + index * 8), low_word);
+      check(last_wait <= ANSWER_BOUND, $sformatf(
+            "counter %0d of session %0d answered %0d edges after its request, bound %0d",
+            index,
+            session,
+            last_wait,
+            ANSWER_BOUND
+            ));
+      if (last_wait > max_wait) max_wait = last_wait;
+      if (index != COUNTER_RETX) order_reads++;
+      if (index != COUNTER_RETX && last_wait == ANSWER_BOUND) waited_reads++;
+      low_bound  = start_counts[session][index];
+      high_bound = start_counts[session][index];
+      foreach (flood_log[i]) begin
+        if (flood_log[i].session == session && flood_log[i].counter == index) begin
+          if (flood_log[i].at + 6 <= request_time) low_bound++;
+          if (flood_log[i].at <= now) high_bound++;
+        end
+      end
+      reg_read(0, 16'(session * 64 + index * 8 + 4), high_word);
+      value = {high_word[15:0], low_word};
+      check(value >= low_bound && value <= high_bound && value >= last_value[session][index],
+            $sformatf(
+            "counter %0d of session %0d read %0d in the flood, expected %0d..%0d, last read %0d",
+            index,
+            session,
+            value,
+            low_bound,
+            high_bound,
+            last_value[session][index]
+            ));
+      last_value[session][index] = value;
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+    end
+    flood_on = 0;
+    repeat (10) @(negedge clk);
+    check(flood_log.size() > reads * 5, $sformatf(
+          "only %0d counted events in the flood", flood_log.size()));
+    check(waited_reads > 0, "no counter read in the flood waited for the port");
+    check(holds_seen - holds_before > 0 && holds_seen - holds_before <= order_reads, $sformatf(
+          "%0d event holds for %0d order counter reads", holds_seen - holds_before, order_reads));
+    $display("flood: %0d reads, %0d counted events, %0d holds, longest answer %0d edges", reads,
+             flood_log.size(), holds_seen - holds_before, max_wait);
   endtask
 
   // TRACE READ-BACK
@@ -782,7 +930,8 @@ module tb_mst_instr;
     check(cycle_high == 0, "cycle counter high word");
     expect_error(0, 1, 16'h0000);
     expect_error(0, 0, 16'h0002);
-    expect_error(0, 0, 16'h0028);
+    expect_error(0, 0, 16'h0030);
+    expect_error(0, 0, 16'h0038);
     expect_error(0, 0, 16'h2000);
     expect_error(1, 0, 16'h0100);
     expect_error(1, 1, TR_STATUS);
@@ -818,6 +967,11 @@ module tb_mst_instr;
     counts_before_burst = counts[watch_session][KIND_COMMIT];
     count_times.delete();
     counter_burst();
+    check_counters();
+
+    // Counter reads under a continuous stream of counted events.
+    counter_flood(300);
+    check_records_drained();
     check_counters();
 
     // First-word latency over a threshold.
