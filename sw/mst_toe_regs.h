@@ -41,6 +41,7 @@
 #define MST_GLB_ISS_KEY1       0x05Cu
 #define MST_GLB_ISS_KEY2       0x060u
 #define MST_GLB_ISS_KEY3       0x064u
+#define MST_GLB_THR_TICK_CYCLES 0x068u /* bits 15:0, 64 or more */
 
 #define MST_ID_VALUE           0x4D535430u
 #define MST_BUILD_SPEC_EN      (1u << 0)
@@ -100,6 +101,10 @@
 #define MST_SES_RX_QUOTA       0x14u
 #define MST_SES_NEXT_HOP       0x18u
 #define MST_SES_ENABLE         0x1Cu
+#define MST_SES_THR_EN         0x20u /* bit 0, writable in every state like every THR_* register */
+#define MST_SES_THR_BURST      0x24u /* bits 9:0, 1 to 1,023 tokens */
+#define MST_SES_THR_PERIOD     0x28u /* bits 15:0, 1 to 65,535 throttle ticks per token */
+#define MST_SES_THR_HOST       0x2Cu /* bit 0, host segments take tokens too */
 #define MST_SES_STATE          0x40u
 #define MST_SES_SND_UNA        0x44u
 #define MST_SES_RCV_NXT        0x48u
@@ -113,6 +118,7 @@
 #define MST_SES_HOST_SEGMENTS  0x68u /* host segments taken for sending since the open */
 #define MST_SES_HOST_BYTES     0x6Cu /* their payload bytes */
 #define MST_SES_HOST_DESCRIPTORS 0x70u /* transmit descriptors finished since the open */
+#define MST_SES_THR_TOKENS     0x74u /* free count of the throttle, bits 9:0 */
 
 /* TCP STATES */
 #define MST_STATE_CLOSED       0u
@@ -168,6 +174,7 @@
 #define MST_CNT_ABORTS         2u
 #define MST_CNT_LATE_MISSES    3u
 #define MST_CNT_RETRANSMITS    4u
+#define MST_CNT_THROTTLED      5u /* ARMs refused with MST_ST_REJ_THROTTLED */
 #define MST_CNT_CTRL           (MST_REG_COUNTER + 0x1000u)
 #define MST_CNT_CYCLE_LO       (MST_REG_COUNTER + 0x1008u)
 #define MST_CNT_CYCLE_HI       (MST_REG_COUNTER + 0x100Cu)
@@ -271,5 +278,6 @@ struct mst_event_record {
 #define MST_ST_REJ_BLOCKS      11u
 #define MST_ST_REJ_WAITING     12u
 #define MST_ST_PROTOCOL        13u
+#define MST_ST_REJ_THROTTLED   14u
 
 #endif
