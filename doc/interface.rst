@@ -365,8 +365,9 @@ the ISS key cannot be read back. The specification gives the ISS that the key
 enters. A key write takes effect for the open commands taken after its
 response. ``irq`` is the registered OR of ``IRQ_STATUS`` and ``IRQ_MASK``.
 A write of ``THR_TICK_CYCLES`` below 64 gets ``SLVERR`` and changes nothing.
-A valid write takes effect on the edge on which ``s_axil_bvalid`` of the
-write rises.
+Write strobes merge into the old value before the check, which reads bits
+15:0 alone. A valid write takes effect on the edge on which
+``s_axil_bvalid`` of the write rises.
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -514,10 +515,12 @@ in none of them. The specification gives the rules.
 
 A write of ``THR_BURST`` outside 1 to 1,023 or of ``THR_PERIOD`` of 0 gets
 ``SLVERR`` and changes nothing. Write strobes merge into the old value before
-the check. A valid ``THR_*`` write takes effect on edge b - 1, where b is
-the edge on which ``s_axil_bvalid`` of the write rises. ``THR_TOKENS``
-returns the free count as it stands a few edges after the read's address is
-taken. The specification (Orders, Message-rate throttle) gives how the
+the check, which reads the register's own bits (9:0 and 15:0), so a write of
+0x401 sets ``THR_BURST`` to 1. A valid ``THR_*`` write takes effect on edge
+b - 1, where b is the edge on which ``s_axil_bvalid`` of the write rises. A
+read of a ``THR_*`` register returns its value as it stands after the edge
+on which the access starts, so ``THR_TOKENS`` gives the free count of that
+moment. The specification (Orders, Message-rate throttle) gives how the
 registers act and what a write does when it meets other changes on its edge.
 
 Frame headers after a write
@@ -637,8 +640,17 @@ From 0x60000, 0x40 bytes per session, two words per counter. Counter i of
 session s is at s times 0x40 plus i times 8, low word first. The counters are
 0 arms, 1 commits, 2 aborts, 3 late-field misses, 4 retransmits and 5
 throttled ARMs (status ``REJ_THROTTLED``), 48 bits each. Reading the low
-word captures all 48 bits and the high word returns the captured upper bits, so a value is never torn. A read returns the value
-before any increment that is still in the update pipeline on that edge.
+word captures all 48 bits and the high word returns the captured upper
+bits, so a value is never torn.
+
+The low-word read shares the counter memory's read port with the counter
+updates and takes it on a cycle without an update. It returns the value
+before any increment that is still in the update pipeline on the edge on
+which it takes the port. Under any traffic the response of a low-word read
+becomes valid 4 to 6 edges after the access starts, and that of every other
+access to the counter region 2 edges after it starts. ``make test-instr``
+checks the bound with an order event on every cycle that the instrumentation
+leaves free.
 
 ======  ======  =================================================
 offset  access  meaning

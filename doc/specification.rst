@@ -956,8 +956,9 @@ which the order's start word leaves, and the last-word timestamp is the edge
 on which its terminate word leaves, so latency is measured at the wire. An
 order that never started has first-word and last-word timestamps of 0. The
 per-session counters are 48 bits in RAM, updated by a read-modify-write
-pipeline that forwards back-to-back updates of one session. The trace buffer
-and its triggers are given in the interface document.
+pipeline that forwards back-to-back updates of one session. Host reads of a
+counter share the RAM's read port with the updates. The trace buffer and its
+triggers are given in the interface document.
 
 Order control passes its order events (arm, commit, abort, late-field miss,
 sent and rejected) to the instrumentation through a 16-entry queue that
@@ -979,13 +980,22 @@ holds ``s_strat_ready`` low while the queue and its input stage hold more
 than 8 events, and the bound checker asserts that the queue never overflows. In a build without
 instrumentation the queue is left out and does not hold the port.
 
-The instrumentation takes every event on arrival, so the queue drains one
-event per cycle whatever the host does, and the host never holds
-``s_strat_ready``. Order records go to the DMA with a handshake. The
-instrumentation holds up to four records and the DMA's order record queue
-eight more. A record that finds the instrumentation's four places taken is
-dropped and counted (counter block, offset 0x1010). With eight write bursts
-of up to eight records open, up to 64 records are in flight. At one order per
+The instrumentation takes every event on arrival, and the queue drains one
+event per cycle except around host reads of the order counters. A read that
+finds the counter RAM's read port taken by an update in its first cycle
+raises ``ins_evt_hold`` for that cycle. The queue presents no event in it,
+and the port is free for the read two cycles later at the latest. The hold is
+never raised on two cycles in a row and at most once per counter read, so the
+queue loses at most one cycle to each read. The ready rule above still keeps
+the queue from overflowing. Counter reads can therefore hold
+``s_strat_ready`` low only while the strategy fills the queue faster than it
+drains.
+
+Order records go to the DMA with a handshake. The instrumentation holds up
+to four records and the DMA's order record queue eight more. A record that
+finds the instrumentation's four places taken is dropped and counted
+(counter block, offset 0x1010). With eight write bursts of up to eight
+records open, up to 64 records are in flight. At one order per
 minimum frame time (about 10.5 cycles) every record is kept while the event
 ring's write round trip, from a burst's address to its response, is 625
 cycles (1.6 us) or less, as ``make test-dma-order-rate`` measures. A longer
