@@ -320,6 +320,8 @@ signal                  dir         width  meaning
 ``ord_evt_order_id``    ord to ins  16
 ``ord_evt_status``      ord to ins  4      final status code where the event is final
 ``ord_evt_arm_time``    ord to ins  24     low bits of the edge of the ARM, from ``cycle_count``
+``ins_evt_hold``        ins to ord  1      registered: present no order event in this cycle, so that a
+                                           counter read takes the counter RAM's read port
 ``ins_rec_ready``       dma to ins  1      comb: the DMA takes the order record shown in this cycle
 ======================  ==========  =====  =============================================================
 
@@ -966,7 +968,7 @@ Memories
 
 Every array of more than 4,096 bits sits in ASAP7 platform macros behind
 the wrappers in ``rtl/common``. Smaller arrays stay in flops. We size the
-memories around the larger one-port macros, so the engine needs 100 macros
+memories around the larger one-port macros, so the engine needs 98 macros
 where it used 310 register-file tiles and one-port tiles before.
 
 =================  ===================================  ========  ========
@@ -978,8 +980,8 @@ mst_rtx_buf        32 ``fakeram7_256x256`` (payload),   160       40
 mst_tmpl_store     16 ``fakeram7_256x256`` (payload),   44        24
                    8 ``fakeram7_256x256`` (metadata,
                    two copies)
-mst_instr          8 ``fakeram7_256x256`` (trace),      70        14
-                   6 ``fakeregfile_64x64`` (counters)
+mst_instr          8 ``fakeram7_256x256`` (trace),      70        12
+                   4 ``fakeregfile_64x64`` (counters)
 mst_rx_fifo        2 ``fakeram7_256x256``               16        2
 mst_tcp_engine     20 ``fakeregfile_64x64``             20        20
 =================  ===================================  ========  ========
@@ -1132,8 +1134,27 @@ Capture and readout therefore both run at full rate, and nothing is lost.
 ``test-instr_trace`` reads entries next to the writer during capture, among
 them the held entry, waiting pairs and entries captured on the read edge,
 against a reference model.
-The counters keep their six ``fakeregfile_64x64`` (a 192-bit row of 64
-sessions and its copy for register reads).
+
+The order counters of 64 sessions sit in one RAM of 240-bit rows, five
+counters of 48 bits, in four ``fakeregfile_64x64``. The retransmit counter
+keeps its own RAM of flops. Register reads have no copy of the RAM and share
+its read port with the updates.
+
+* An update takes the read port for one cycle and writes its row on the
+  edge after the read. A register read takes the port in the first cycle
+  without an update read.
+* An order counter read whose first cycle finds an update on the port raises
+  ``ins_evt_hold`` (a register) in that cycle. Order control presents no
+  event while it is high, so the port is free for the read two cycles later
+  at the latest.
+* The hold is raised once per read, and reads are register requests with one
+  outstanding, so it is never high on two cycles in a row.
+* A retransmit counter read waits at most one cycle, because the builder
+  reports one transmit event per frame.
+
+``test-instr`` reads counters while order events come on every cycle that
+the hold leaves free, and checks each answer against the bound and the
+reference counts.
 
 RX FIFO
 ~~~~~~~

@@ -1202,7 +1202,12 @@ test-axil_regs          ``LOCAL_MAC`` low words staged and committed with the hi
                         get its own answer, ``rst`` ending that wait with a read taken (refused
                         on the second edge after ``rst``), and a read response taken on the
                         first edge of ``rst_bus``. The checker requires every region answer to
-                        be owed to that region
+                        be owed to that region. ``THR_TICK_CYCLES`` is written at 0, 63, 64 and
+                        65,535, with bits above 15 set, and with strobes that merge a valid word
+                        into a field below 64 and an invalid byte into a valid field. A refused
+                        write must get ``SLVERR`` and change nothing, and a monitor lets
+                        ``cfg_thr_tick_cycles`` change only on the edge on which the response of
+                        its write rises
 test-hdr_write          a low MAC word written alone leaves the first words of a frame unchanged,
                         and the high-word write brings both words (or the low word in force
                         with the high word alone) from the edge that the interface gives, for
@@ -1218,7 +1223,21 @@ test-session_table      the same staging for the ARP entries, a reply that keeps
                         a reply. ``HOST_SEGMENTS`` and ``HOST_BYTES`` against a model of the
                         counting rule: kept segments, a read error on a middle and on the last
                         beat, a segment cut before its last beat, refused and accepted active
-                        and passive opens, other commands, the 32-bit wrap and ``rst``
+                        and passive opens, other commands, the 32-bit wrap and ``rst``. The
+                        ``THR_*`` registers against a model of the throttle's read-back, written
+                        in all eleven TCP states, at both ends of their ranges and past them, and
+                        with strobes that merge a valid word into a field of 0. Every valid write
+                        must reach the throttle once, with its session, select and field, on the
+                        edge before the one that samples the answer, and a refused one not at
+                        all. Every accepted open must give one open pulse for its session on the
+                        edge after its answer, with the session's host counts 0 after that edge
+test-instr              records, counters and trace captures under four tags of orders. The
+                        throttled ARMs (status 14) count in counter 5 and other refusals in none.
+                        300 counter reads run while an order event comes on every cycle that
+                        ``ins_evt_hold`` leaves free. Each must be answered within 4 edges of
+                        the edge that samples its request, and count every event presented six
+                        edges before it and none presented after its answer. The hold must
+                        follow a counter read request by one edge and never last two cycles
 test-rx_fifo            a bus reset of the empty FIFO and, three times each, in four phases of
                         an entry: four or more entries awaiting their header answers between
                         entries, beats of an entry taken with two or more awaiting, on the edge
