@@ -81,7 +81,14 @@ Simulator faults
 Missing features
 ----------------
 
-No feature of the specification is missing.
+* The top does not yet connect the throttle's ports of the global registers
+  (``cfg_thr_tick_cycles``), the session table (``thr_wr_*``, ``thr_rd_*``),
+  the host counts (``hsc_open_*``) and the instrumentation
+  (``ins_evt_hold``), and order control does not yet hold its event queue on
+  ``ins_evt_hold``. ``make lint`` and ``make elab`` therefore fail at the
+  top on those pins, the ``THR_*`` session registers read unknown values
+  there, and the counter read bound of the interface holds at the top only
+  once order control takes the hold.
 
 Known limits and weaknesses
 ---------------------------
@@ -306,6 +313,12 @@ Unrun checks
   tested in the scheduler's unit test only (``test-tx_sched-requeue``).
   Whether the session engine does this within one frame was not checked at
   the top level.
+* The ``THR_*`` registers, ``THR_TICK_CYCLES`` and counter 5 (throttled
+  ARMs) are checked by unit tests only (``test-session_table``,
+  ``test-axil_regs``, ``test-instr``). The session table's test takes the
+  throttle's read-back from a model in its testbench, and the counter read
+  bound is checked with the hold taken by the testbench, not by order
+  control.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
 * The cover points that ``make coverage`` collects are the three cover groups

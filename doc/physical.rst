@@ -298,6 +298,24 @@ mst_rtx_buf        32 ``fakeram7_256x256``, 8                 114,891.1
                    ``fakeram7_2048x39``
 =================  =========================================  ==========
 
+The message-rate throttle changed three units after these runs. The
+instrumentation's order counters now take one RAM of 240-bit rows in four
+``fakeregfile_64x64``, and register reads no longer have a copy of it, so
+the unit holds 8 ``fakeram7_256x256`` and 4 ``fakeregfile_64x64`` (22,932.4
+um2 of macros). We synthesized the three units on ``7e0155c`` and did not lay
+them out again.
+
+=================  ======  =========  =========  ==========  ============================
+block              cells   registers  area       slack (ps)  target
+=================  ======  =========  =========  ==========  ============================
+mst_axil_regs      3,412   790        468.4      608         ``synth-mst_axil_regs``
+mst_session_table  71,013  14,250     10,145.6   2           ``synth-mst_session_table``
+mst_instr          32,567  8,218      27,699.5   58          ``synth-mst_instr``
+=================  ======  =========  =========  ==========  ============================
+
+The session table's worst path runs from ``eng_closed`` through the write
+decision to the header sums, which the throttle registers do not enter.
+
 No-speculation build
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -702,6 +720,10 @@ macro                   count  area (um2)
 ``fakeram7_2048x39``    8      26,830.9
 ``fakeregfile_64x64``   26     5,962.4
 ======================  =====  ==========
+
+With the throttle's counter the instrumentation holds two
+``fakeregfile_64x64`` fewer, so the whole block needs 24 of them and 98
+macros in all. ``make synth-mst_toe`` has not been run on that RTL.
 
 Which report decides
 ~~~~~~~~~~~~~~~~~~~~
