@@ -128,4 +128,6 @@ The register port's handshake is now reset by ``rst_bus`` instead of
 ``rst``. The line of M27 moved with it and its text appears twice in the
 file, so the row's line number was updated to the same statement, the reset
 of ``aw_held_reg``. The row was run again alone (``dv/mutants/run.sh M27``)
-and ``test-axil_regs`` kills it.
+and ``test-axil_regs`` kills it. The throttle tick register moved the line
+by five more, so its number was updated again, and the row run alone on
+that RTL is still killed by ``test-axil_regs``.
