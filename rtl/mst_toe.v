@@ -666,6 +666,7 @@ module mst_toe #(
       .cfg_syn_retries   (cfg_syn_retries),
       .cfg_starve_limit  (cfg_starve_limit),
       .cfg_order_reserve (cfg_order_reserve),
+      .cfg_thr_tick_cycles(cfg_thr_tick_cycles),
       .cycle_count       (cycle_count),
       .irq_cause         (irq_cause),
       .irq               (irq)
@@ -1180,7 +1181,17 @@ module mst_toe #(
       .stb_tcp_sum          (stb_tcp_sum),
       .stb_mss              (stb_mss),
       .stb_wscale           (stb_wscale),
-      .stb_ts_offer         (stb_ts_offer)
+      .stb_ts_offer         (stb_ts_offer),
+      .thr_wr_valid         (thr_wr_valid),
+      .thr_wr_session       (thr_wr_session),
+      .thr_wr_sel           (thr_wr_sel),
+      .thr_wr_data          (thr_wr_data),
+      .thr_rd_session       (thr_rd_session),
+      .thr_rd_en            (thr_rd_en),
+      .thr_rd_host          (thr_rd_host),
+      .thr_rd_burst         (thr_rd_burst),
+      .thr_rd_period        (thr_rd_period),
+      .thr_rd_tokens        (thr_rd_tokens)
   );
 
   // TEMPLATE STORE
@@ -1721,7 +1732,9 @@ module mst_toe #(
       .stb_status_session(stb_status_session),
       .hsc_st_segments   (hsc_st_segments),
       .hsc_st_bytes      (hsc_st_bytes),
-      .hsc_st_descriptors(hsc_st_descriptors)
+      .hsc_st_descriptors(hsc_st_descriptors),
+      .hsc_open_valid    (hsc_open_valid),
+      .hsc_open_session  (hsc_open_session)
   );
 
   // DMA
@@ -1868,21 +1881,6 @@ module mst_toe #(
   assign m_axi_arsize  = AXI_SIZE_16;
   assign m_axi_arburst = AXI_BURST_INCR;
 
-  // THROTTLE REGISTERS
-  // The throttle's registers are not connected yet, so every throttle stays disabled.
-  assign cfg_thr_tick_cycles = 16'd391;
-  assign thr_wr_valid = 1'b0;
-  assign thr_wr_session = 6'd0;
-  assign thr_wr_sel = 2'd0;
-  assign thr_wr_data = 16'd0;
-  assign hsc_open_valid = 1'b0;
-  assign hsc_open_session = 6'd0;
-  assign thr_rd_session = 6'd0;
-  assign ins_evt_hold = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire thr_rd_unused = ^{thr_rd_en, thr_rd_host, thr_rd_burst, thr_rd_period, thr_rd_tokens};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // INSTRUMENTATION
   generate
     if (INSTR_EN != 0) begin : g_instr
@@ -1902,6 +1900,7 @@ module mst_toe #(
           .ord_open_tag     (ord_open_tag),
           .ord_open_session (ord_open_session),
           .ord_open_order_id(ord_open_order_id),
+          .ins_evt_hold     (ins_evt_hold),
           .pt_valid         (pt_valid),
           .pt_first         (pt_first),
           .pt_copy          (pt_copy),
@@ -1973,6 +1972,7 @@ module mst_toe #(
       assign ins_rec_arm_ts    = 64'd0;
       assign ins_rec_first_ts  = 64'd0;
       assign ins_rec_last_ts   = 64'd0;
+      assign ins_evt_hold      = 1'b0;
     end
   endgenerate
 
