@@ -113,6 +113,8 @@ mst_order_pick         start candidate among the open slots and its window check
 mst_order_spec         speculative mode and early-field deadlines (``SPEC_EN`` only)
 mst_order_report       lanes of the status and event queues, the event input stage
                        (``INSTR_EN`` only) and both queues (``mst_order_mpq``)
+mst_order_throttle     message-rate throttle: token buckets, refill scan, the check's
+                       answer and the holds of order slots and of the host frame
 mst_order_ctrl         strategy port, slot registers and next state, start and release
 =====================  ====================================================================
 
@@ -346,6 +348,78 @@ returned with ``ord_rsv_release`` and ``ord_rsv_release_count``. A credit is
 consumed when the copied payload becomes a descriptor and comes back when the
 peer acknowledges the segment.
 
+Message-rate throttle
+---------------------
+
+The throttle (``mst_order_throttle``) sits inside order control in every
+build, because the ARM check needs its answer in the same cycle. Its
+configuration comes from the session table and the global registers, and the
+host side of it is used by the scheduler. Order control passes those ports
+through unchanged. The unit keeps every count, countdown, credit and hold, so
+all token accounting is in one module.
+
+Order control drives the check from the arming slot on the edge after the
+ARM, beside the other checks of ``mst_order_arm``. ``chk_throttled`` comes
+from the unit's registered flags, and ``REJ_THROTTLED`` is taken after
+``REJ_WAITING`` and before ``REJ_BLOCKS``. A throttled ARM therefore asks the
+retransmit buffer for no block. The check adds no edge, and arm to start word
+stays at 3 edges on an idle link (``make test-top-latency-targets``).
+
+=====================  ==========  =====  ============================================================
+signal                 dir         width  meaning
+=====================  ==========  =====  ============================================================
+``chk_valid``          ord to thr  1      a slot is ARMING in this cycle
+``chk_tag``            ord to thr  2      its tag
+``chk_session``        ord to thr  6      its session
+``chk_throttled``      thr to ord  1      comb from registers: the session's throttle is enabled and
+                                          has no token for this check
+``chk_take``           ord to thr  1      the ARM opens an order that does not end on this edge, so
+                                          the slot takes a token (the unit marks it only with
+                                          ``THR_EN`` set)
+``slot_end``           ord to thr  4      final of a slot that was OPEN or ACTIVE on this edge
+``slot_end_sent``      ord to thr  4      that final is ``SENT``, so the token is spent, not returned
+``slot_session``       ord to thr  24     session of each slot
+=====================  ==========  =====  ============================================================
+
+An ARM that ends on its check edge, by a reject, an abort or commit that
+rides on it, or an abort beat on that edge, takes no token. An ARMING slot
+that ends never reports ``slot_end``, so a hold bit exists only for slots that
+are OPEN or ACTIVE, and the bound checker asserts that these are exactly the
+slots that took a token.
+
+Host segments take tokens at the scheduler. A host candidate is checked
+against ``thr_host_ok`` of its session together with the window. A candidate
+without a token is passed over like one short of window, but it raises no
+``MST_TXE_BLOCKED`` event, because the persist timer would probe a window
+that is open. The preparation checks ``thr_host_ok`` again, because an ARM
+check of the same session or an ARM that takes the last token can fall
+between the two.
+
+========================  ==========  =====  =========================================================
+signal                    dir         width  meaning
+========================  ==========  =====  =========================================================
+``thr_host_ok``           thr to sch  64     comb from registers and the check: a host frame of the
+                                             session may be prepared in this cycle
+``sch_thr_take``          sch to thr  1      comb pulse: a host frame is prepared on this edge
+``sch_thr_take_session``  sch to thr  6
+``sch_thr_return``        sch to thr  1      comb pulse: the prepared host frame is cancelled or its
+                                             lookup is dropped on this edge
+``sch_thr_spend``         sch to thr  1      comb pulse: the prepared host frame starts on this edge
+========================  ==========  =====  =========================================================
+
+The scheduler prepares one frame at a time, so at most one host frame holds
+a token, and every take is followed by exactly one return or spend. The
+scheduler has no other path that prepares or starts a host frame. A frame
+that took no token (the session is not throttled for host segments) still
+gives the pulses, and the unit ignores them.
+
+Order events can be held back by the instrumentation. While ``ins_evt_hold``
+is high the event queue presents nothing, and the entry in its output
+register stays there for the next cycle. The ready rule of the strategy port
+counts only the queue and its input stage, and at most eight events can enter
+between two accepted beats, so the queue never overflows whatever the drain
+rate.
+
 Segment lookup and pins
 -----------------------
 
@@ -472,7 +546,8 @@ signal                   width  meaning
 
 ``MST_TXE_BLOCKED`` is raised by the scheduler for a session whose head order
 or host segment is refused by the peer window while nothing is in flight, once
-per blocking, so that the engine starts the persist timer.
+per blocking, so that the engine starts the persist timer. A host segment that
+waits only for a throttle token raises none.
 
 Sequence accounting
 -------------------
