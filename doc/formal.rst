@@ -74,7 +74,18 @@ four tags. The environment is kept small:
 * a patcher done only for a tag whose frame has started and not yet been
   reported done, with a bad code between 1 and 4,
 * every other input free in every cycle, including template metadata,
-  window, reserve and range results.
+  window, reserve and range results, the throttle's configuration and host
+  pulses, and the event hold ``ins_evt_hold``.
+
+The throttle unit is cut out of this harness. ``mst_order_throttle_free.v``
+in the harness folder replaces it with a module of the same ports whose
+outputs are free in every cycle (``anyseq``), and no output is constrained.
+Order control only routes the read-back and host outputs, and its own
+properties must hold for every answer of the ARM check, so the cut loses
+nothing that these jobs prove. With the real unit at 64 sessions in the
+harness, the ``prove`` job stopped before its engine started, because the
+AIGER model could not be written ('x' bits in the design), so the throttle's
+own token rules are not proved here.
 
 The port view of ownership counts, per tag, the final status beats still owed:
 one for each order opened (``ord_meta_rd_en``), less each final beat seen on
@@ -90,7 +101,13 @@ properties are:
   when the queue holds three entries or fewer and the event queue with its
   input stage eight events or fewer,
 * the event queue to the instrumentation never drops an entry,
-* the status queue count plus the number of busy tags never exceeds 8.
+* the status queue count plus the number of busy tags never exceeds 8,
+* an ARM takes a token only when it opens an order that outlives its check
+  edge, never when the check answers throttled, and a throttled ARM asks for
+  no block and opens nothing,
+* the slots holding a token are exactly the OPEN and ACTIVE slots, and only
+  they report an end to the throttle, a ``SENT`` end being one of them,
+* no order event is presented while ``ins_evt_hold`` is high.
 
 A tracked order, chosen freely at its ARM, adds the order id: its final beat
 is the first final beat on its tag after the older ones, it carries the id the
@@ -118,6 +135,13 @@ final beat within 10 cycles                     ``a_final_in_time``
 tracked order: no early beat, its id, one beat  ``a_tracked_no_early_final``, ``a_tracked_final_id``, ``a_tracked_one_final``
 no status drop, ready rule                      ``a_no_status_overflow``, ``a_ready_rule``
 no event drop                                   ``a_no_event_overflow``
+token take at the check, throttled ARM          ``a_take_at_check``, ``a_take_not_throttled``,
+                                                ``a_take_unless_ended``,
+                                                ``a_throttled_reserves_nothing``,
+                                                ``a_throttled_opens_nothing``
+token owners are the open slots                 ``a_holders_are_open_slots``, ``a_end_of_holder``,
+                                                ``a_sent_is_end``
+no event while held                             ``a_no_event_while_held``
 ``PROTOCOL`` id 0 on a tag unused since reset   ``a_protocol_unused_id``
 ==============================================  =============================================================================
 
@@ -333,7 +357,7 @@ Results
 The table gives the results of ``make formal-unit-<job>`` for every job of
 ``make formal``. The receive FIFO rows are from runs on the current RTL and
 harness at a load of 40 to 75, the order control rows from a run on the
-current RTL, and the other rows from the run after the ``rst_bus`` change,
+current RTL with the throttle cut out, at a load of 10 to 51, and the other rows from the run after the ``rst_bus`` change,
 whose RTL and harnesses have not changed since. Every run shared the 8 cores
 with other work (a load of 25 to 75), so the run times are far above those
 of an idle machine. ``rx_fifo.prove`` took 183 s of processor time for its
@@ -348,16 +372,18 @@ fifo.ram4                 all FIFO properties               RAM form, depth 4   
 fifo.flop4_cover          pop when full, push and pop one   flops, depth 4          smtbmc, 16       all reached  1 s
                           below full, deepest entry out
 fifo.ram4_cover           the same                          RAM form, depth 4       smtbmc, 16       all reached  2 s
-order_ctrl.prove          ARM opens only a free tag, busy   4 tags, 2 sessions      ``abc pdr``      proved       109 s
+order_ctrl.prove          ARM opens only a free tag, busy   4 tags, 2 sessions      ``abc pdr``      proved       50 s
                           only after an ARM, no status
                           drop, ready rule, queue plus
-                          busy tags at most 8
-order_ctrl.bmc            all order control properties,     4 tags, 2 sessions      ``abc bmc3``,    bounded      224 s
+                          busy tags at most 8, token
+                          take and owners, event hold
+order_ctrl.bmc            all order control properties,     4 tags, 2 sessions      ``abc bmc3``,    bounded      272 s
                           with owed counts, 10-cycle                                13
                           latency and the tracked id
-order_ctrl.cover          tracked order done, queue at 5,   4 tags, 2 sessions      smtbmc, 16       all reached  87 s
-                          four busy tags and a start
-order_ctrl.spec_protocol  ``PROTOCOL`` id of a tag unused   4 tags, 2 sessions      smtbmc           proved       64 s
+order_ctrl.cover          tracked order done, queue at 5,   4 tags, 2 sessions      smtbmc, 16       all reached  110 s
+                          four busy tags and a start, a
+                          ``REJ_THROTTLED`` beat
+order_ctrl.spec_protocol  ``PROTOCOL`` id of a tag unused   4 tags, 2 sessions      smtbmc           proved       57 s
                           since reset is 0                                          k-induction, 6
 rx_fifo.rows              rows freed once, retire order,    128 rows, 2 slots       smtbmc           proved       14 s
                           retire after decision, release                            k-induction, 6
@@ -402,7 +428,9 @@ its former 3-bit response count fails ``axi_iso.open8``.
 ``order_ctrl.spec_protocol`` gave a counterexample on a copy whose order ids
 reset to 1 and on one whose ``PROTOCOL`` beat carries the ARM count, the
 second at step 4, which is why its depth is 6 and not the 3 that the
-induction needs. We also inverted
+induction needs. ``order_ctrl.prove`` failed on a copy whose ARM takes a
+token even when its order ends on the check edge, and on one whose event
+queue presents its entry while ``ins_evt_hold`` is high. We also inverted
 several of the new concurrent assertions in their unit tests, and each one
 fired.
 
