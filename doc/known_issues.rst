@@ -81,14 +81,7 @@ Simulator faults
 Missing features
 ----------------
 
-* The top does not yet connect the throttle's ports of the global registers
-  (``cfg_thr_tick_cycles``), the session table (``thr_wr_*``, ``thr_rd_*``),
-  the host counts (``hsc_open_*``) and the instrumentation
-  (``ins_evt_hold``), and order control does not yet hold its event queue on
-  ``ins_evt_hold``. ``make lint`` and ``make elab`` therefore fail at the
-  top on those pins, the ``THR_*`` session registers read unknown values
-  there, and the counter read bound of the interface holds at the top only
-  once order control takes the hold.
+No feature of the specification is missing.
 
 Known limits and weaknesses
 ---------------------------
@@ -319,6 +312,22 @@ Unrun checks
   throttle's read-back from a model in its testbench, and the counter read
   bound is checked with the hold taken by the testbench, not by order
   control.
+* The throttle through order control and the scheduler is checked by unit
+  tests only (``test-order_path`` and ``test-tx_sched`` with their seeds).
+  No top-level test enables a throttle yet. The top-level tests of orders and
+  host segments run with every throttle disabled, as after ``rst``.
+* The order path test drives the throttle's registers and host pulses at
+  order control's ports and takes its expected free counts from the token
+  rules of the specification. Its refill case checks only that the count
+  stays within the burst and refills after a spend, not the edge on which a
+  refilled token becomes usable.
+* The order control proofs replace the throttle by free outputs, so they
+  prove order control's side of the token accounting (take at the check,
+  token owners, ends) but none of the throttle's own rules.
+* Order control's side of the event hold is tested in ``test-order_path``,
+  whose testbench raises it at random for at most one cycle in two and
+  checks that every event arrives once and in order. We did not check that
+  a top-level test raises the hold while order events wait.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
 * The cover points that ``make coverage`` collects are the three cover groups

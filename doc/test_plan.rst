@@ -1273,6 +1273,31 @@ test-instr_trace        6,000 reads at random, most of them one to four entries 
                         capture on the read edge, and an even and an odd entry overwritten on the
                         read edge. Every value comes from the testbench's reference of the
                         buffer, and each directed read must reach exactly the cases it aims at
+test-order_path         the throttle of a conservative session with burst 3: four ARMs on
+                        consecutive edges, the fourth ``REJ_THROTTLED`` with its status on its
+                        check edge plus 2, and a throttled ARM that takes no order block.
+                        ``ABORTED``, ``LATE_MISS``, ``RANGE``, four orders cut by one session reset
+                        and an abort on the wire each return their tokens, ``SENT`` spends one, and
+                        ARMs that end on their check edge (an abort or commit on the ARM, an
+                        invalid template, an abort beat on the check edge) take none. The free
+                        count is read after each step and must equal the count that the token rules
+                        give, also after a session open, after ``THR_EN`` is written with an order
+                        open that holds no token and with one that holds one, after host takes,
+                        returns and spends at order control's ports, and with refills every tick
+                        while two orders hold the whole burst. ``thr_host_ok`` must fall on the
+                        check edge of an ARM of the session. A throttled speculative session keeps
+                        arm to start word at 3 edges. The event hold is raised at random for at
+                        most one cycle in two through the whole test, and the final events must
+                        still match the status beats one for one and in order
+test-tx_sched           a host segment of a throttled session with its window open and nothing in
+                        flight waits without a token while another session's segment goes. It must
+                        not be prepared or raise ``MST_TXE_BLOCKED``, and it is sent once a token
+                        comes. A prepared host frame cancelled by a closing window and a dropped
+                        lookup must each return their token, a start must spend it, and ARM checks
+                        of the session on every second edge must hold the preparation back. The
+                        testbench's throttle model fails a take where ``thr_host_ok`` is low or a
+                        second hold, and random traffic runs with throttles, tokens and ARM checks
+                        on eight sessions
 test-tx_sched-requeue   a retransmit request and an ACK request withdrawn while their 40-word
                         frame is sent and raised again before its transmit event. Each raise must
                         get exactly one frame, the second prepared before the first frame's event,
