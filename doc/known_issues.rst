@@ -294,7 +294,16 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-No target is unmet at present.
+* ``make synth-mst_order_ctrl`` misses the 2,560 ps clock by 90 ps by the
+  layout estimate of synthesis (42,535 cells, 5,790 registers, with the
+  throttle inside). Every failing path starts at an input of the start
+  decision (``eng_data_ok``), runs through an order's end (``slot_end`` of
+  the throttle) and ends at a free count of the throttle, after the return
+  count, the count's adder and the clamp of a ``THR_BURST`` write. The same
+  run takes the output ``ord_fld_wr`` from 19 ps of slack without the
+  throttle to 71 ps short, because the order ends now drive the throttle
+  too. ``make synth-mst_tx_sched`` meets the clock with 11 ps to spare. The
+  other units were not synthesized again.
 
 Unrun checks
 ------------
