@@ -26,5 +26,6 @@
 ../../../rtl/patcher/mst_patcher.v
 ../../checkers/mst_tmpl_store_chk.sv
 ../../checkers/mst_order_ctrl_chk.sv
+../../checkers/mst_order_throttle_chk.sv
 ../../checkers/mst_patcher_chk.sv
 tb_mst_order_path.sv
