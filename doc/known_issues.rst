@@ -314,7 +314,16 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-No target is unmet at present.
+* ``make synth-mst_order_ctrl`` misses the 2,560 ps clock by 90 ps by the
+  layout estimate of synthesis (42,535 cells, 5,790 registers, with the
+  throttle inside). Every failing path starts at an input of the start
+  decision (``eng_data_ok``), runs through an order's end (``slot_end`` of
+  the throttle) and ends at a free count of the throttle, after the return
+  count, the count's adder and the clamp of a ``THR_BURST`` write. The same
+  run takes the output ``ord_fld_wr`` from 19 ps of slack without the
+  throttle to 71 ps short, because the order ends now drive the throttle
+  too. ``make synth-mst_tx_sched`` meets the clock with 11 ps to spare. The
+  other units were not synthesized again.
 
 Unrun checks
 ------------
@@ -326,6 +335,28 @@ Unrun checks
   tested in the scheduler's unit test only (``test-tx_sched-requeue``).
   Whether the session engine does this within one frame was not checked at
   the top level.
+* The ``THR_*`` registers, ``THR_TICK_CYCLES`` and counter 5 (throttled
+  ARMs) are checked by unit tests only (``test-session_table``,
+  ``test-axil_regs``, ``test-instr``). The session table's test takes the
+  throttle's read-back from a model in its testbench, and the counter read
+  bound is checked with the hold taken by the testbench, not by order
+  control.
+* The throttle through order control and the scheduler is checked by unit
+  tests only (``test-order_path`` and ``test-tx_sched`` with their seeds).
+  No top-level test enables a throttle yet. The top-level tests of orders and
+  host segments run with every throttle disabled, as after ``rst``.
+* The order path test drives the throttle's registers and host pulses at
+  order control's ports and takes its expected free counts from the token
+  rules of the specification. Its refill case checks only that the count
+  stays within the burst and refills after a spend, not the edge on which a
+  refilled token becomes usable.
+* The order control proofs replace the throttle by free outputs, so they
+  prove order control's side of the token accounting (take at the check,
+  token owners, ends) but none of the throttle's own rules.
+* Order control's side of the event hold is tested in ``test-order_path``,
+  whose testbench raises it at random for at most one cycle in two and
+  checks that every event arrives once and in order. We did not check that
+  a top-level test raises the hold while order events wait.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
 * The cover points that ``make coverage`` collects are the three cover groups

@@ -1202,7 +1202,12 @@ test-axil_regs          ``LOCAL_MAC`` low words staged and committed with the hi
                         get its own answer, ``rst`` ending that wait with a read taken (refused
                         on the second edge after ``rst``), and a read response taken on the
                         first edge of ``rst_bus``. The checker requires every region answer to
-                        be owed to that region
+                        be owed to that region. ``THR_TICK_CYCLES`` is written at 0, 63, 64 and
+                        65,535, with bits above 15 set, and with strobes that merge a valid word
+                        into a field below 64 and an invalid byte into a valid field. A refused
+                        write must get ``SLVERR`` and change nothing, and a monitor lets
+                        ``cfg_thr_tick_cycles`` change only on the edge on which the response of
+                        its write rises
 test-hdr_write          a low MAC word written alone leaves the first words of a frame unchanged,
                         and the high-word write brings both words (or the low word in force
                         with the high word alone) from the edge that the interface gives, for
@@ -1218,7 +1223,21 @@ test-session_table      the same staging for the ARP entries, a reply that keeps
                         a reply. ``HOST_SEGMENTS`` and ``HOST_BYTES`` against a model of the
                         counting rule: kept segments, a read error on a middle and on the last
                         beat, a segment cut before its last beat, refused and accepted active
-                        and passive opens, other commands, the 32-bit wrap and ``rst``
+                        and passive opens, other commands, the 32-bit wrap and ``rst``. The
+                        ``THR_*`` registers against a model of the throttle's read-back, written
+                        in all eleven TCP states, at both ends of their ranges and past them, and
+                        with strobes that merge a valid word into a field of 0. Every valid write
+                        must reach the throttle once, with its session, select and field, on the
+                        edge before the one that samples the answer, and a refused one not at
+                        all. Every accepted open must give one open pulse for its session on the
+                        edge after its answer, with the session's host counts 0 after that edge
+test-instr              records, counters and trace captures under four tags of orders. The
+                        throttled ARMs (status 14) count in counter 5 and other refusals in none.
+                        300 counter reads run while an order event comes on every cycle that
+                        ``ins_evt_hold`` leaves free. Each must be answered within 4 edges of
+                        the edge that samples its request, and count every event presented six
+                        edges before it and none presented after its answer. The hold must
+                        follow a counter read request by one edge and never last two cycles
 test-rx_fifo            a bus reset of the empty FIFO and, three times each, in four phases of
                         an entry: four or more entries awaiting their header answers between
                         entries, beats of an entry taken with two or more awaiting, on the edge
@@ -1254,6 +1273,31 @@ test-instr_trace        6,000 reads at random, most of them one to four entries 
                         capture on the read edge, and an even and an odd entry overwritten on the
                         read edge. Every value comes from the testbench's reference of the
                         buffer, and each directed read must reach exactly the cases it aims at
+test-order_path         the throttle of a conservative session with burst 3: four ARMs on
+                        consecutive edges, the fourth ``REJ_THROTTLED`` with its status on its
+                        check edge plus 2, and a throttled ARM that takes no order block.
+                        ``ABORTED``, ``LATE_MISS``, ``RANGE``, four orders cut by one session reset
+                        and an abort on the wire each return their tokens, ``SENT`` spends one, and
+                        ARMs that end on their check edge (an abort or commit on the ARM, an
+                        invalid template, an abort beat on the check edge) take none. The free
+                        count is read after each step and must equal the count that the token rules
+                        give, also after a session open, after ``THR_EN`` is written with an order
+                        open that holds no token and with one that holds one, after host takes,
+                        returns and spends at order control's ports, and with refills every tick
+                        while two orders hold the whole burst. ``thr_host_ok`` must fall on the
+                        check edge of an ARM of the session. A throttled speculative session keeps
+                        arm to start word at 3 edges. The event hold is raised at random for at
+                        most one cycle in two through the whole test, and the final events must
+                        still match the status beats one for one and in order
+test-tx_sched           a host segment of a throttled session with its window open and nothing in
+                        flight waits without a token while another session's segment goes. It must
+                        not be prepared or raise ``MST_TXE_BLOCKED``, and it is sent once a token
+                        comes. A prepared host frame cancelled by a closing window and a dropped
+                        lookup must each return their token, a start must spend it, and ARM checks
+                        of the session on every second edge must hold the preparation back. The
+                        testbench's throttle model fails a take where ``thr_host_ok`` is low or a
+                        second hold, and random traffic runs with throttles, tokens and ARM checks
+                        on eight sessions
 test-tx_sched-requeue   a retransmit request and an ACK request withdrawn while their 40-word
                         frame is sent and raised again before its transmit event. Each raise must
                         get exactly one frame, the second prepared before the first frame's event,
