@@ -4,6 +4,7 @@ module mst_model_selftest;
 
   import mst_types_pkg::*;
   import mst_model_pkg::*;
+  import mst_throttle_pkg::*;
 
   `include "mst_defs.vh"
 
@@ -538,6 +539,160 @@ module mst_model_selftest;
           "a DMA write carried out before rst_bus is undone by it");
   endtask
 
+  // MESSAGE-RATE THROTTLE
+  // Edges are the testbench's. Reset ends on edge 100, so ticks of 391 cycles fall on 491, 882 and
+  // so on, and session s is visited on tick + 1 + s.
+
+  function automatic void throttle_setup(mst_throttle_model m, int s, int burst, int period, longint enable_edge);
+    m.reg_write(s, THR_REG_BURST, burst, enable_edge - 20);
+    m.reg_write(s, THR_REG_PERIOD, period, enable_edge - 10);
+    m.reg_write(s, THR_REG_EN, 1, enable_edge + 1);
+  endfunction
+
+  task automatic throttle_rules();
+    mst_throttle_model m;
+
+    // last token, return, refill on its visit edge
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 2, 1, 200);
+    m.arm(0, 1, 300, 1'b1);
+    m.arm(0, 2, 301, 1'b1);
+    m.arm(0, 3, 302, 1'b1);
+    m.end_order(2, 1'b0, 400);
+    m.arm(0, 4, 400, 1'b1);
+    m.end_order(1, 1'b1, 450);
+    m.arm(0, 5, 491, 1'b1);
+    m.arm(0, 6, 492, 1'b1);
+    m.advance(1000);
+    check(m.result(1) == THR_PASS && m.result(2) == THR_PASS, "two tokens of a burst of 2 are taken");
+    check(m.result(3) == THR_THROTTLED, "ARM checked after the last token is taken is throttled");
+    check(m.result(4) == THR_PASS, "a token returned on edge e serves the ARM accepted on e");
+    check(m.result(5) == THR_THROTTLED, "ARM accepted before the refill edge is throttled");
+    check(m.result(6) == THR_PASS, "ARM accepted on the refill edge is accepted");
+    check(m.tokens(0, 299) == 2 && m.tokens(0, 302) == 0 && m.tokens(0, 400) == 1 && m.tokens(0, 401) == 0 &&
+          m.tokens(0, 492) == 1 && m.tokens(0, 493) == 0, "free count after each edge");
+    check(m.early.refills[0] == 2 && m.early.added[0] == 1 && m.early.lost[0] == 1, "visits 1 and 2: first lost at a full bucket");
+    check(m.throttled_count(0, 1000) == 2 && m.throttled_count(0, 303) == 1, "throttled counter");
+    check(m.errors.size() == 0, "no model errors on ordered events");
+
+    // a refill is lost while the level is at the burst, holds included
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 3, 1, 1, 200);
+    m.arm(3, 1, 300, 1'b1);
+    m.end_order(1, 1'b1, 500);
+    m.arm(3, 2, 600, 1'b1);
+    m.advance(700);
+    check(m.tokens(3, 495) == 0 && m.early.lost[3] == 1, "open order holds its token across a refill");
+    m.arm(3, 3, 885, 1'b1);
+    m.arm(3, 4, 886, 1'b1);
+    m.advance(2000);
+    check(m.result(2) == THR_THROTTLED && m.result(3) == THR_THROTTLED && m.result(4) == THR_PASS,
+          "burst 1: next token on the visit of session 3 after tick 882");
+
+    // period 3: only every third visit refills, and a period write reloads the countdown
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 1, 4, 3, 200);
+    m.arm(1, 1, 300, 1'b1);
+    m.end_order(1, 1'b1, 350);
+    m.advance(100 + 391 * 3 + 2);
+    check(m.tokens(1, 100 + 391 * 2 + 2) == 3 && m.tokens(1, 100 + 391 * 3 + 2) == 4, "refill on the third visit");
+    m.reg_write(1, THR_REG_PERIOD, 2, 100 + 391 * 3 + 100);
+    m.arm(1, 2, 100 + 391 * 4, 1'b1);
+    m.end_order(2, 1'b1, 100 + 391 * 4 + 50);
+    m.advance(100 + 391 * 6);
+    check(m.tokens(1, 100 + 391 * 5 + 1) == 3 && m.tokens(1, 100 + 391 * 5 + 2) == 4,
+          "period write reloads the countdown: refill on the second visit after it");
+
+    // lowered burst clamps the free count on its edge
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 2, 8, 1000, 200);
+    m.arm(2, 1, 300, 1'b1);
+    m.arm(2, 2, 301, 1'b1);
+    m.reg_write(2, THR_REG_BURST, 3, 401);
+    m.advance(420);
+    check(m.tokens(2, 399) == 6 && m.tokens(2, 400) == 1, "burst 8 to 3 with two holds leaves 1");
+    m.reg_write(2, THR_REG_BURST, 1, 431);
+    m.end_order(1, 1'b0, 440);
+    m.end_order(2, 1'b0, 441);
+    m.advance(450);
+    check(m.tokens(2, 430) == 0 && m.tokens(2, 440) == 1 && m.tokens(2, 441) == 2, "holds above the burst return their tokens");
+
+    // enabling with unmarked orders open loads the full burst, whose orders return nothing
+    m = new();
+    m.reset(100);
+    m.reg_write(4, THR_REG_BURST, 2, 150);
+    m.arm(4, 1, 200, 1'b1);
+    m.arm(4, 2, 201, 1'b1);
+    m.reg_write(4, THR_REG_EN, 1, 251);
+    m.end_order(1, 1'b0, 300);
+    m.arm(4, 3, 310, 1'b1);
+    m.arm(4, 4, 311, 1'b1);
+    m.arm(4, 5, 312, 1'b1);
+    m.advance(400);
+    check(m.result(1) == THR_PASS && m.tokens(4, 250) == 2 && m.tokens(4, 300) == 2, "unmarked order returns nothing");
+    check(m.result(3) == THR_PASS && m.result(4) == THR_PASS && m.result(5) == THR_THROTTLED, "burst 2 after the enable");
+
+    // an open loads the free count, and rst clears it
+    m = new();
+    m.reset(100);
+    m.reg_write(5, THR_REG_BURST, 5, 150);
+    m.open(5, 200);
+    m.reset(300);
+    m.advance(400);
+    check(m.tokens(5, 200) == 0 && m.tokens(5, 201) == 5 && m.tokens(5, 400) == 0, "open loads, rst clears");
+
+    // THR_TICK_CYCLES applies from the edge of its response
+    m = new();
+    m.reset(100);
+    m.tick_write(130, 64);
+    throttle_setup(m, 0, 4, 1, 150);
+    m.arm(0, 1, 160, 1'b1);
+    m.end_order(1, 1'b1, 161);
+    m.advance(400);
+    check(m.tokens(0, 164) == 3 && m.tokens(0, 165) == 4, "tick 64 from edge 131: the count reaches 64 on 164, visit on 165");
+
+    // host credit: while a host segment waits every second refill goes to the credit
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 4, 1, 150);
+    m.reg_write(0, THR_REG_HOST, 1, 160);
+    for (int i = 0; i < 4; i++) m.arm(0, i, 170 + i, 1'b1);
+    for (int i = 0; i < 4; i++) m.end_order(i, 1'b1, 180 + i);
+    m.host_wait(0, 1'b1, 190);
+    m.advance(100 + 391 * 4 + 2);
+    check(m.early.added[0] == 3 && m.early.to_credit[0] == 1 && m.early.credit[0] == 1 && m.tokens(0, 100 + 391 * 3 + 2) == 2 &&
+          m.tokens(0, 100 + 391 * 4 + 1) == 3, "refills with a host segment waiting: F, C, then F while the credit is held");
+    m.host_take(0, 100 + 391 * 4 + 10);
+    m.host_spend(0, 100 + 391 * 4 + 20);
+    m.advance(100 + 391 * 4 + 30);
+    check(m.early.credit[0] == 0 && m.tokens(0, 100 + 391 * 4 + 30) == 3 && m.early.host_spent[0] == 1,
+          "host segment takes the credit before the free count");
+
+    // an end known only within a window makes the check it straddles undetermined
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 1, 1000, 150);
+    m.arm(0, 1, 200, 1'b1);
+    m.end_order(1, 1'b0, 250, 260);
+    m.arm(0, 2, 254, 1'b1);
+    m.arm(0, 3, 270, 1'b1);
+    m.advance(300);
+    check(m.result(2) == THR_UNDETERMINED && m.result(3) == THR_UNDETERMINED, "window around a check, and the check after it");
+    m.observe(3, 1'b0);
+    m.observe(2, 1'b1);
+    check(m.undetermined == 2 && m.mismatches == 0, "undetermined is counted, not matched");
+    m.arm(0, 4, 310, 1'b1);
+    m.observe(4, 1'b0);
+    m.advance(320);
+    check(m.mismatches == 1, "a pass where the model throttles is a mismatch");
+    m.end_order(9, 1'b0, 305);
+    check(m.errors.size() == 4, "an event posted behind the horizon is an error");
+  endtask
+
   initial begin
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     arithmetic_vectors();
@@ -547,6 +702,7 @@ module mst_model_selftest;
     outcome_rules();
     sequence_and_window_vectors();
     register_port_rules();
+    throttle_rules();
     if (errors != 0) $fatal(1, "model selftest FAILED: %0d of %0d checks", errors, checks);
     $display("model selftest PASSED: %0d checks", checks);
     $finish;
