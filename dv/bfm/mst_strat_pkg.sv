@@ -11,6 +11,7 @@ package mst_strat_pkg;
     bit        abort;
     longint    at_edge;         // 0 for as soon as possible
     longint    accepted_edge = -1;
+    int        order_id = -1;   // set by the scoreboard for an ARM
 
     function new(bit [1:0] op = 0, bit [1:0] tag = 0, longint at_edge = 0);
       this.op = op;

@@ -1064,12 +1064,13 @@ package mst_model_pkg;
 
   // INSTRUMENTATION
 
-  localparam integer COUNTERS        = 5;
+  localparam integer COUNTERS        = 6;
   localparam integer CNT_ARMS        = 0;
   localparam integer CNT_COMMITS     = 1;
   localparam integer CNT_ABORTS      = 2;
   localparam integer CNT_LATE_MISSES = 3;
   localparam integer CNT_RETRANSMITS = 4;
+  localparam integer CNT_THROTTLED   = 5;
 
   localparam bit [3:0] TRC_ARM        = 4'd0;
   localparam bit [3:0] TRC_COMMIT     = 4'd1;
@@ -1198,6 +1199,17 @@ package mst_model_pkg;
 
     function void reject(int tag, int session, bit [15:0] order_id, bit [3:0] code, longint at_edge);
       add_event(at_edge, 1'b0, TRC_REJECT, tag, session, order_id, code, 32'd0);
+      if (code == MST_ST_REJ_THROTTLED) counters[session][CNT_THROTTLED]++;
+    endfunction
+
+    // An ARM first taken as accepted that turned out rejected: its arm and commit are undone
+    function void unarm(mst_order o);
+      for (int i = events.size() - 1; i >= 0; i--)
+        if (events[i].order_id == o.order_id && events[i].session == o.session &&
+            (events[i].kind == TRC_ARM || events[i].kind == TRC_COMMIT)) begin
+          counters[o.session][(events[i].kind == TRC_ARM) ? CNT_ARMS : CNT_COMMITS]--;
+          events.delete(i);
+        end
     endfunction
 
     // A rejected ARM gets its own order record, with wire times of 0

@@ -89,6 +89,8 @@ package mst_throttle_pkg;
     int     clamped[THR_SESSIONS];
     longint throttle_edges[THR_SESSIONS][$];
     longint reset_edges[$];
+    longint refill_edges[THR_SESSIONS][$];   // visits that made a refill, added or lost
+    thr_sample_t supply[THR_SESSIONS][$];    // tokens made available by loads and refills, cumulative
     thr_sample_t history[THR_SESSIONS][$];
     int     results[int];              // thr_result_t of each ARM by order id
     string  notes[$];                  // events that the specification does not decide
@@ -123,6 +125,7 @@ package mst_throttle_pkg;
         host_spent[s] = 0;
         clamped[s] = 0;
         history[s].push_back('{at, 0});
+        supply[s].push_back('{at, 0});
       end
       held.delete();
       reset_edges.push_back(at);
@@ -141,6 +144,10 @@ package mst_throttle_pkg;
       notes.push_back($sformatf("edge %0d: %s", now, what));
     endfunction
 
+    function void supplied(int s, int tokens);
+      supply[s].push_back('{now, supply[s][$].tokens + tokens});
+    endfunction
+
     function void sample(int s);
       if (history[s][$].tokens != free_count[s]) history[s].push_back('{now, free_count[s]});
     endfunction
@@ -149,6 +156,7 @@ package mst_throttle_pkg;
     function void load(int s);
       int h;
       h = holds[s] + host_holds[s];
+      if (burst[s] - h > free_count[s] + credit[s]) supplied(s, burst[s] - h - free_count[s] - credit[s]);
       free_count[s] = (burst[s] > h) ? burst[s] - h : 0;
       countdown[s] = period[s];
       credit[s] = 0;
@@ -195,13 +203,16 @@ package mst_throttle_pkg;
         if (countdown[s] <= 1) begin
           countdown[s] = period[s];
           refills[s]++;
+          refill_edges[s].push_back(e);
           if (level_before[s] >= burst_before[s]) lost[s]++;
           else if (waiting_before[s] && phase[s]) begin
             credit[s]++;
             to_credit[s]++;
+            supplied(s, 1);
           end else begin
             free_count[s]++;
             added[s]++;
+            supplied(s, 1);
           end
           if (waiting_before[s]) phase[s] = !phase[s];
         end else countdown[s]--;
@@ -335,6 +346,15 @@ package mst_throttle_pkg;
       return 1'b0;
     endfunction
 
+    // Tokens made available up to the end of edge e since the last reset: good frames of the session
+    // started by e can never outnumber them while the throttle stays on
+    function int supplied_until(int s, longint e);
+      int v;
+      v = 0;
+      for (int i = 0; i < supply[s].size(); i++) if (supply[s][i].at <= e) v = supply[s][i].tokens;
+      return v;
+    endfunction
+
     function int throttled_until(int s, longint e);
       int n;
       longint from;
@@ -385,6 +405,7 @@ package mst_throttle_pkg;
     bit                judged[int];
     string             errors[$];
     int                undetermined;
+    bit                undetermined_ok;     // the test judges such ARMs itself, they are reported only
     int                mismatches;
     int                passed_total;
     int                throttled_total;
@@ -529,6 +550,7 @@ package mst_throttle_pkg;
       judged[order_id] = 1'b1;
       if (r == THR_UNDETERMINED) begin
         undetermined++;
+        if (undetermined_ok) return;
         error($sformatf("order id %0d of session %0d: the throttle outcome depends on edges the top does not show",
                         order_id, arm_session[order_id]));
         return;
@@ -558,11 +580,33 @@ package mst_throttle_pkg;
       return thr_result_t'(a.results[order_id]);
     endfunction
 
+    // First visit after edge 'after' that makes a refill for session s, from the events posted so
+    // far, or -1 within 'limit' edges. A refill visit does not depend on order ends, only on the
+    // tick, the period and the loads.
+    function longint next_refill(int s, longint after, longint limit = 5_000_000);
+      mst_throttle_state a;
+      thr_event_t qa[$];
+      a = new early;
+      qa = pending_early;
+      for (longint h = (a.now > after) ? a.now : after; h < after + limit; h += 1024) begin
+        run(a, qa, h + 1024);
+        for (int i = 0; i < a.refill_edges[s].size(); i++) if (a.refill_edges[s][i] > after) return a.refill_edges[s][i];
+      end
+      return -1;
+    endfunction
+
     // READ-BACK
 
     // A THR_TOKENS read whose address was taken on edge lo and whose data was valid on edge hi
     function bit tokens_ok(int s, longint lo, longint hi, int value);
       return early.tokens_seen(s, lo, hi, value) || late.tokens_seen(s, lo, hi, value);
+    endfunction
+
+    function int supplied(int s, longint e);
+      int a, b;
+      a = early.supplied_until(s, e);
+      b = late.supplied_until(s, e);
+      return (a > b) ? a : b;
     endfunction
 
     function int tokens(int s, longint e);
@@ -576,6 +620,14 @@ package mst_throttle_pkg;
     // Throttled ARMs of the session checked up to edge e
     function int throttled_count(int s, longint e);
       return early.throttled_until(s, e);
+    endfunction
+
+    // Every ARM posted must have been judged against a status by the end of a test
+    function void final_check();
+      foreach (arm_session[id])
+        if (!judged.exists(id))
+          error($sformatf("order id %0d of session %0d: %s", id, arm_session[id],
+                          observed.exists(id) ? "checked after the last modelled edge" : "no status seen"));
     endfunction
 
     function void report(string name = "throttle model");

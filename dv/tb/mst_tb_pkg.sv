@@ -4,6 +4,7 @@ package mst_tb_pkg;
   import mst_model_pkg::*;
   import mst_bfm_pkg::*;
   import mst_strat_pkg::*;
+  import mst_throttle_pkg::*;
 
   `include "mst_defs.vh"
 
@@ -132,6 +133,13 @@ package mst_tb_pkg;
     mst_instr_model   instr = new();
     mst_wire_frame    order_wire[int];   // wire frame of an order, by order id, until it is judged
 
+    // Throttle model, null while a test does not follow the throttle. With it every ARM that reaches
+    // the token check is posted to it, an order stays open until its status shows whether it was
+    // throttled, and every judged order posts its end.
+    mst_throttle_model thr;
+    mst_order         thr_open[int];     // accepted ARMs whose throttle outcome is not yet seen, by order id
+    bit               thr_rejected[int]; // ARMs expected REJ_BLOCKS that the throttle may reject first
+
     function new();
       foreach (cfg[s]) begin
         cfg[s] = new();
@@ -194,6 +202,7 @@ package mst_tb_pkg;
       // every ARM takes the next order id, accepted or rejected
       if (b.op == MST_OP_ARM) begin
         id = next_order_id++;
+        b.order_id = id;
         arm_template[id] = b.template_id;
         if (o != null)
           expect_status(b.tag, b.session, MST_ST_REJ_TAG, b.accepted_edge, sendable[s] ? MST_ST_REJ_TAG : MST_ST_REJ_SESSION,
@@ -201,9 +210,14 @@ package mst_tb_pkg;
         else if (!sendable[s]) expect_status(b.tag, b.session, MST_ST_REJ_SESSION, b.accepted_edge, 4'hf, 1'b1, id);
         else if (!tmpl_valid[s][b.template_id]) expect_status(b.tag, b.session, MST_ST_REJ_TEMPLATE, b.accepted_edge, 4'hf, 1'b1, id);
         else if (window_blocked[s] && waiting_order(s)) expect_status(b.tag, b.session, MST_ST_REJ_WAITING, b.accepted_edge, 4'hf, 1'b1, id);
-        else if (order_credit >= 0 && order_blocks(tmpl[s][b.template_id].length()) > order_credit)
-          expect_status(b.tag, b.session, MST_ST_REJ_BLOCKS, b.accepted_edge, 4'hf, 1'b1, id);
-        else begin
+        else if (order_credit >= 0 && order_blocks(tmpl[s][b.template_id].length()) > order_credit) begin
+          if (thr != null) begin
+            thr.arm(s, id, b.accepted_edge, 1'b0);
+            thr_rejected[id] = 1'b1;
+          end
+          expect_status(b.tag, b.session, MST_ST_REJ_BLOCKS, b.accepted_edge, (thr != null) ? MST_ST_REJ_THROTTLED : 4'hf,
+                        1'b1, id);
+        end else begin
           if (order_credit >= 0) begin
             credit_taken[id] = order_blocks(tmpl[s][b.template_id].length());
             order_credit -= credit_taken[id];
@@ -221,6 +235,10 @@ package mst_tb_pkg;
           session_orders[s].push_back(o);
           instr.arm(o);
           if (b.commit && !b.abort) instr.commit(o, b.accepted_edge);
+          if (thr != null) begin
+            thr.arm(s, id, b.accepted_edge, !b.abort && !(b.commit && tmpl[s][b.template_id].field_count() > 0));
+            thr_open[id] = o;
+          end
         end
         return;
       end
@@ -557,6 +575,11 @@ package mst_tb_pkg;
       final_t f;
       statuses++;
       outcome_count[st.code]++;
+      if (st.code == MST_ST_REJ_THROTTLED && thr != null && open_order[st.tag] != null &&
+          open_order[st.tag].order_id == st.order_id && thr_open.exists(st.order_id)) begin
+        throttled_order(open_order[st.tag], st);
+        return;
+      end
       if (st.code >= MST_ST_REJ_TAG) begin
         if (!match_expected(st)) unmatched.push_back(st);
         return;
@@ -572,6 +595,37 @@ package mst_tb_pkg;
       f.order = o;
       f.status = st;
       finals.push_back(f);
+      if (thr_open.exists(o.order_id)) begin
+        thr.observe(o.order_id, 1'b0);
+        thr_open.delete(o.order_id);
+      end
+    endfunction
+
+    // An ARM taken as an open order that the throttle rejected: the order never was, its beats
+    // found no open order, and the rejection is counted instead
+    function void throttled_order(mst_order o, strat_status_t st);
+      open_order[o.tag] = null;
+      thr_open.delete(o.order_id);
+      thr.observe(o.order_id, 1'b1);
+      for (int k = 0; k < session_orders[o.session].size(); k++)
+        if (session_orders[o.session][k] == o) begin
+          session_orders[o.session].delete(k);
+          break;
+        end
+      if (credit_taken.exists(o.order_id)) begin
+        if (order_credit >= 0) order_credit += credit_taken[o.order_id];
+        credit_taken.delete(o.order_id);
+      end
+      for (int i = 0; i < order_beats.size(); i++)
+        if (order_beats[i].order == o) begin
+          expect_status(order_beats[i].tag, order_beats[i].session, MST_ST_PROTOCOL, order_beats[i].at_edge);
+          order_beats.delete(i);
+          i--;
+        end
+      instr.unarm(o);
+      instr.reject(st.tag, st.session, o.order_id, st.code, o.arm_edge);
+      instr.reject_record(st.session, o.tmpl, o.order_id, st.code, o.arm_edge);
+      if (st.session != o.session) error($sformatf("status tag %0d REJ_THROTTLED: session %0d, expected %0d", st.tag, st.session, o.session));
     endfunction
 
     function bit match_expected(strat_status_t st);
@@ -589,6 +643,10 @@ package mst_tb_pkg;
           if (st.code != MST_ST_PROTOCOL && expected[i].check_id)
             instr.reject_record(st.session, arm_template[expected[i].order_id], expected[i].order_id, st.code,
                                 expected[i].beat_edge);
+          if (expected[i].check_id && thr_rejected.exists(expected[i].order_id)) begin
+            thr.observe(expected[i].order_id, st.code == MST_ST_REJ_THROTTLED);
+            thr_rejected.delete(expected[i].order_id);
+          end
           expected.delete(i);
           return 1'b1;
         end
@@ -622,6 +680,15 @@ package mst_tb_pkg;
           order_wire.delete(o.order_id);
         end
         instr.finish(o, tmpl[o.session][o.tmpl], code, decided);
+
+        // A session reset, or a miss before a start that the wire did not show, is placed no later
+        // than the edge before the status beat
+        if (thr != null) begin
+          if (code == MST_ST_SESS_RESET || (o.start_edge < 0 && code == MST_ST_LATE_MISS))
+            thr.end_order(o.order_id, 1'b0, (decided < finals[i].status.at_edge) ? decided : finals[i].status.at_edge - 1,
+                          finals[i].status.at_edge - 1);
+          else thr.end_order(o.order_id, code == MST_ST_SENT, decided);
+        end
 
         // an order that never became a descriptor gives its blocks back
         if (credit_taken.exists(o.order_id)) begin

@@ -227,9 +227,10 @@ task automatic finish_test();
       tb_error($sformatf("%0d register accesses taken by the port were never answered", port_model.open_count()));
   end
   sb.final_check(peer, check_streams);
+  errors = throttle_finish();
   sb.report();
   pcs.close_pcaps();
-  errors = test_errors + sb.errors + pcs.tx_protocol_errors + peer.checksum_errors + host_mem.protocol_errors + axil.timeouts;
+  errors += test_errors + sb.errors + pcs.tx_protocol_errors + peer.checksum_errors + host_mem.protocol_errors + axil.timeouts;
   foreach (peer.conn[s]) errors += peer.conn[s].retransmit_mismatches;
   if (pcs.tx_unknown_edges > 0) errors++;
   if (strat.unknown_ready > 0) errors++;

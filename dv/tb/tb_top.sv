@@ -7,6 +7,7 @@ module tb_top;
   import mst_bfm_pkg::*;
   import mst_strat_pkg::*;
   import mst_tb_pkg::*;
+  import mst_throttle_pkg::*;
 
   `include "mst_defs.vh"
   `include "mst_tb_regs.svh"
@@ -297,6 +298,7 @@ module tb_top;
 
   `include "mst_tb_host.svh"
   `include "mst_tb_util.svh"
+  `include "mst_tb_throttle.svh"
   `include "tests_session.svh"
   `include "tests_orders.svh"
   `include "tests_tcp.svh"
@@ -313,6 +315,7 @@ module tb_top;
   `include "tests_release.svh"
   `include "tests_bus_reset2.svh"
   `include "tests_cover.svh"
+  `include "tests_throttle.svh"
 
   // COVER POINTS
   covergroup order_cg with function sample (order_cover_t c);
@@ -371,6 +374,7 @@ module tb_top;
       bins no_blocks = {MST_ST_REJ_BLOCKS};
       bins waiting = {MST_ST_REJ_WAITING};
       bins protocol = {MST_ST_PROTOCOL};
+      bins throttled = {MST_ST_REJ_THROTTLED};
     }
   endgroup
 
@@ -449,6 +453,7 @@ module tb_top;
 `define TB_GROUP_release
 `define TB_GROUP_bus_reset2
 `define TB_GROUP_cover
+`define TB_GROUP_throttle
 `endif
 
   bit dispatch_open;
@@ -612,6 +617,17 @@ module tb_top;
     groups_built++;
     wait (dispatch_open);
     run_cover(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+
+`ifdef TB_GROUP_throttle
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_throttle(test_name, found);
     test_found |= found;
     groups_done++;
   end

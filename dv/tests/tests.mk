@@ -132,6 +132,21 @@ $(eval $(call dv_top_test,order-spec-commit-nospec,order_spec_commit,0,0,+define
 $(eval $(call dv_top_test,abort-commit-same-beat-nospec,abort_commit_same_beat,0,0,+define+MST_SPEC_EN=0))
 $(eval $(call dv_top_test,instr-registers-noinstr,instr_registers,0,0,+define+MST_INSTR_EN=0))
 
+# MESSAGE-RATE THROTTLE
+$(eval $(call dv_top_test,thr-last-token,thr_last_token,0,0,))
+$(eval $(call dv_top_test,thr-last-token-nospec,thr_last_token,0,0,+define+MST_SPEC_EN=0))
+$(eval $(call dv_top_test,thr-last-token-noinstr,thr_last_token,0,0,+define+MST_INSTR_EN=0))
+$(eval $(call dv_top_test,thr-returns,thr_returns,0,0,))
+$(eval $(call dv_top_test,thr-burst-held,thr_burst_held,0,0,))
+$(eval $(call dv_top_test,thr-host-race,thr_host_race,0,0,+TIMEOUT=1000000))
+$(eval $(call dv_top_test,thr-host-share,thr_host_share,0,0,))
+$(eval $(call dv_top_test,thr-from-reset,thr_from_reset,0,0,))
+$(eval $(call dv_top_test_random,thr-from-reset-random,thr_from_reset,0,0,))
+$(eval $(call dv_top_test,thr-mid-traffic,thr_mid_traffic,0,0,))
+$(eval $(call dv_top_test,thr-host-persist,thr_host_persist,0,0,))
+$(eval $(call dv_top_test,thr-counters,thr_counters,0,0,))
+$(eval $(call dv_top_test,thr-registers,thr_registers,0,0,))
+
 # SEEDED CAMPAIGN (a 3,000-frame slice runs in CI)
 # The pcap check compares tshark's retransmission count with the engine's counters.
 .PHONY: test-top-campaign-short campaign

@@ -48,7 +48,7 @@ endtask
 
 // Every counter of the first n sessions against the model, or zero without instrumentation
 task automatic check_counters(int sessions, string when);
-  string names[COUNTERS] = '{"arms", "commits", "aborts", "late-field misses", "retransmits"};
+  string names[COUNTERS] = '{"arms", "commits", "aborts", "late-field misses", "retransmits", "throttled ARMs"};
   string line;
   line = "";
   drain(100);

@@ -1,0 +1,839 @@
+// MESSAGE-RATE THROTTLE
+
+localparam int TMPL_NO_FIELDS = 7;   // 20-byte payload without late fields, committed on its ARM
+
+// Sessions 0 to n-1 with the model on from before their opens, and the tick shortened unless the
+// reset value is asked for
+task automatic thr_env(int n, bit speculative, int tick = 64, bit with_host = 1'b0);
+  throttle_on();
+  sb.keep_frames = 1'b1;
+  if (with_host) host_rings_setup(4, 4, 10, DMA_TX_RING);
+  setup_sessions(n, speculative, 32'h6000_0000, 1'b0);
+  for (int s = 0; s < n; s++) template_must_load(s, TMPL_NO_FIELDS, order_template(20));
+  if (tick != THR_TICK_RESET) axil.write_ok(REG_THR_TICK_CYCLES, tick);
+endtask
+
+task automatic wait_until(longint e);
+  while (edge_count < e) @(negedge clk);
+endtask
+
+// Until the scoreboard has given the ARM its order id
+task automatic wait_numbered(mst_strat_beat b);
+  wait_beat(b);
+  repeat (4) begin
+    if (b.order_id >= 0) return;
+    @(negedge clk);
+  end
+  if (b.order_id < 0) tb_error("ARM accepted but never numbered by the scoreboard");
+endtask
+
+// A beat aimed at an edge must be taken on it, or the case it builds is not the one intended
+task automatic thr_aimed(mst_strat_beat b, longint at_edge, string what);
+  wait_numbered(b);
+  if (b.accepted_edge != at_edge) tb_error($sformatf("%s: beat accepted on edge %0d, aimed at %0d", what, b.accepted_edge, at_edge));
+endtask
+
+// Lets the model catch up with the wire once every order has been judged
+task automatic thr_settle();
+  drain(100);
+  throttle_advance(edge_count - 64);
+endtask
+
+// The model's outcome of an ARM, which the case was built to reach. The engine's status is
+// judged against the model separately, on every ARM.
+function automatic void thr_expect(mst_strat_beat b, thr_result_t want, string what);
+  thr_result_t got;
+  got = sb.thr.result(b.order_id);
+  if (got != want) tb_error($sformatf("%s: order id %0d is %s in the model, the case needs %s", what, b.order_id, got.name(), want.name()));
+endfunction
+
+function automatic bit tag_free(bit [1:0] tag);
+  return sb.open_order[tag] == null && !tag_in_driver(tag);
+endfunction
+
+task automatic wait_tag_idle(bit [1:0] tag, int timeout = 4000);
+  repeat (timeout) begin
+    if (tag_free(tag)) return;
+    @(negedge clk);
+  end
+  tb_error($sformatf("tag %0d still busy after %0d edges", tag, timeout));
+endtask
+
+// WIRE COUNTS
+
+// Good frames of session s with new data (orders and first transmissions of host segments) whose
+// start word left in [lo, hi]
+function automatic int thr_frames(int s, longint lo, longint hi, bit hosts_only = 1'b0);
+  int n;
+  bit [31:0] seen[$];
+  n = 0;
+  foreach (sb.kept[i]) begin
+    parsed_t p;
+    bit repeated;
+    if (sb.kept[i].status != FRAME_GOOD) continue;
+    p = parse_frame(sb.kept[i].without_fcs());
+    if (!p.ok || sb.session_of(p) != s || p.payload_len == 0) continue;
+    repeated = 1'b0;
+    foreach (seen[k]) if (seen[k] == p.h.seq) repeated = 1'b1;
+    seen.push_back(p.h.seq);
+    if (repeated || sb.kept[i].start_edge < lo || sb.kept[i].start_edge > hi) continue;
+    if (hosts_only && p.payload_len == 20) continue;
+    n++;
+  end
+  return n;
+endfunction
+
+// No token is ever made: from an edge on which the session's level is known, the good frames
+// started by every later edge never outnumber that level and the tokens that the model made
+// available since
+function automatic void thr_bound_check(int s, longint from, int level, string what);
+  longint starts[$];
+  bit [31:0] seen[$];
+  foreach (sb.kept[i]) begin
+    parsed_t p;
+    bit repeated;
+    if (sb.kept[i].status != FRAME_GOOD || sb.kept[i].start_edge <= from) continue;
+    p = parse_frame(sb.kept[i].without_fcs());
+    if (!p.ok || sb.session_of(p) != s || p.payload_len == 0) continue;
+    repeated = 1'b0;
+    foreach (seen[k]) if (seen[k] == p.h.seq) repeated = 1'b1;
+    seen.push_back(p.h.seq);
+    if (!repeated) starts.push_back(sb.kept[i].start_edge);
+  end
+  starts.sort();
+  foreach (starts[i]) begin
+    int allowed;
+    allowed = level + sb.thr.supplied(s, starts[i]) - sb.thr.supplied(s, from);
+    if (i + 1 > allowed) begin
+      tb_error($sformatf("%s: %0d frames of session %0d started by edge %0d, %0d tokens were there to take", what, i + 1, s,
+                         starts[i], allowed));
+      return;
+    end
+  end
+  $display("%s: %0d frames of session %0d after edge %0d, within the tokens available", what, starts.size(), s, from);
+endfunction
+
+// LAST TOKEN AND FIRST REFILL
+
+task automatic test_thr_last_token();
+  mst_strat_beat a0, a1, a2, a3, c, prior, on_edge, last;
+  longint at, r, v;
+  int tokens;
+  thr_env(2, 1'b0);
+  thr_setup(0, 2, 4);
+  wait_edges(20);
+  thr_read_tokens(0, tokens, "after the enable");
+
+  // Two ARMs take both tokens and stay open. The ARM accepted on the edge that takes the last
+  // token is checked on the next edge and refused. Session 1 has no throttle and sends beside it.
+  at = edge_count + 4;
+  a0 = arm(2'd0, 0, TMPL_NO_FIELDS, at);
+  a1 = arm(2'd1, 0, TMPL_NO_FIELDS, at + 1);
+  a2 = arm(2'd2, 0, TMPL_NO_FIELDS, at + 2);
+  a3 = arm(2'd3, 1, TMPL_NO_FIELDS, at + 3, 1'b1);
+  thr_aimed(a0, at, "first token");
+  thr_aimed(a1, at + 1, "last token");
+  thr_aimed(a2, at + 2, "ARM after the last token");
+  thr_aimed(a3, at + 3, "unthrottled session");
+  wait_tag_idle(2'd2);
+  wait_tag_idle(2'd3);
+  thr_read_tokens(0, tokens, "bucket empty");
+
+  // The first order is committed just after a refill visit, which the full bucket loses. The
+  // next visit refills: the ARM on the edge before it is refused and the ARM on its edge taken.
+  r = sb.thr.next_refill(0, edge_count + 8);
+  c = ctrl(2'd0, 0, 1'b1, 1'b0, r + 2);
+  wait_beat(c);
+  wait_tag_idle(2'd0);
+  v = sb.thr.next_refill(0, r);
+  $display("refill visits of session 0 on edges %0d and %0d", r, v);
+  if (v < edge_count + 8) tb_error($sformatf("refill on edge %0d comes too soon after the commit", v));
+  prior = arm(2'd2, 0, TMPL_NO_FIELDS, v - 1, 1'b1);
+  on_edge = arm(2'd3, 0, TMPL_NO_FIELDS, v, 1'b1);
+  thr_aimed(prior, v - 1, "ARM on the edge before the refill");
+  thr_aimed(on_edge, v, "ARM on the refill edge");
+  wait_tag_idle(2'd2);
+  wait_tag_idle(2'd3);
+  thr_read_tokens(0, tokens, "after the refill was taken");
+  last = ctrl(2'd1, 0, 1'b1, 1'b0);
+  wait_tag_idle(2'd1);
+
+  thr_settle();
+  thr_expect(a0, THR_PASS, "first token");
+  thr_expect(a1, THR_PASS, "last token");
+  thr_expect(a2, THR_THROTTLED, "ARM after the last token");
+  thr_expect(prior, THR_THROTTLED, "ARM before the refill");
+  thr_expect(on_edge, THR_PASS, "ARM on the refill edge");
+  if (sb.outcome_count[MST_ST_REJ_THROTTLED] != 2)
+    tb_error($sformatf("%0d REJ_THROTTLED statuses, 2 expected", sb.outcome_count[MST_ST_REJ_THROTTLED]));
+  check_counters(2, "end of test");
+endtask
+
+// TOKEN RETURNS
+
+task automatic test_thr_returns();
+  mst_strat_beat a, x, y, b;
+  longint start_edge, answer_edge;
+  int tokens;
+  string names[3] = '{"abort", "late miss", "range"};
+  thr_env(1, 1'b0);
+
+  // one token and no refill for the length of the test
+  thr_setup(0, 1, 65535);
+  foreach (names[k]) begin
+    a = arm(2'd0, 0, TMPL_BIN);
+    wait_numbered(a);
+    x = arm(2'd1, 0, TMPL_BIN);
+    wait_tag_idle(2'd1);
+    thr_read_tokens(0, tokens, {names[k], ": token held"});
+    case (k)
+      0: b = ctrl(2'd0, 0, 1'b0, 1'b1);
+      1: b = ctrl(2'd0, 0, 1'b1, 1'b0);
+      default: b = field(2'd0, 0, 0, sb.tmpl[0][TMPL_BIN].field[0].limit + 1);
+    endcase
+    wait_tag_idle(2'd0);
+    thr_read_tokens(0, tokens, {names[k], ": token returned"});
+    y = arm(2'd1, 0, TMPL_NO_FIELDS, 0, 1'b1);
+    wait_tag_idle(2'd1);
+    thr_settle();
+    thr_expect(a, THR_PASS, {names[k], ": order"});
+    thr_expect(x, THR_THROTTLED, {names[k], ": ARM while the token is held"});
+    thr_expect(y, THR_PASS, {names[k], ": ARM after the return"});
+
+    // the sent order spent the token, a new enable fills the bucket again
+    thr_write_ok(0, THR_REG_EN, 0);
+    thr_write_ok(0, THR_REG_EN, 1);
+  end
+  if (sb.outcome_count[MST_ST_ABORTED] != 1 || sb.outcome_count[MST_ST_LATE_MISS] != 1 || sb.outcome_count[MST_ST_RANGE] != 1)
+    tb_error($sformatf("%0d aborted, %0d late-miss and %0d range statuses, one each expected", sb.outcome_count[MST_ST_ABORTED],
+                       sb.outcome_count[MST_ST_LATE_MISS], sb.outcome_count[MST_ST_RANGE]));
+
+  // four open orders cut by one session reset return four tokens
+  thr_write_ok(0, THR_REG_BURST, 4);
+  thr_write_ok(0, THR_REG_EN, 0);
+  thr_write_ok(0, THR_REG_EN, 1);
+  for (int t = 0; t < 4; t++) begin
+    a = arm(2'(t), 0, TMPL_BIN);
+    wait_numbered(a);
+  end
+  wait_edges(8);
+  thr_read_tokens(0, tokens, "four orders open");
+  reset_by_abort(0, start_edge, answer_edge);
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  thr_settle();
+  thr_read_tokens(0, tokens, "after the session reset");
+  if (sb.outcome_count[MST_ST_SESS_RESET] != 4)
+    tb_error($sformatf("%0d session-reset statuses, 4 expected", sb.outcome_count[MST_ST_SESS_RESET]));
+
+  // a single order cut by a session reset, after a reopen
+  session_open(0, 32'h6800_0000);
+  thr_write_ok(0, THR_REG_BURST, 1);
+  a = arm(2'd0, 0, TMPL_BIN);
+  wait_numbered(a);
+  wait_edges(8);
+  thr_read_tokens(0, tokens, "one order open");
+  reset_by_abort(0, start_edge, answer_edge);
+  wait_tag_idle(2'd0);
+  thr_settle();
+  thr_read_tokens(0, tokens, "after the second session reset");
+  session_open(0, 32'h6900_0000);
+  y = arm(2'd1, 0, TMPL_NO_FIELDS, 0, 1'b1);
+  wait_tag_idle(2'd1);
+  thr_settle();
+  thr_expect(y, THR_PASS, "order after the reopen");
+  check_counters(1, "end of test");
+endtask
+
+// T1: ORDERS HELD OPEN ACROSS REFILLS
+
+// ARMs with a commit on every free tag of the list stop_edge edge 'stop_edge'
+task automatic thr_flood(int s, bit [3:0] tags, longint stop_edge, int gap = 0);
+  mst_strat_beat b;
+  while (edge_count < stop_edge) begin
+    for (int t = 0; t < 4; t++)
+      if (tags[t] && tag_free(2'(t)) && edge_count < stop_edge) begin
+        b = arm(2'(t), s, TMPL_NO_FIELDS, 0, 1'b1);
+        wait_numbered(b);
+        if (gap > 0) wait_edges(gap);
+      end
+    @(negedge clk);
+  end
+endtask
+
+task automatic test_thr_burst_held();
+  mst_strat_beat held[3], b;
+  longint from, hold_start, release_edge;
+  int tokens, frames;
+  thr_env(1, 1'b0);
+
+  // burst 1 and a refill every 64 edges: one conservative order holds the token while the other
+  // tags flood for twelve refills
+  thr_setup(0, 1, 1);
+  wait_edges(10);
+  from = edge_count;
+  held[0] = arm(2'd0, 0, TMPL_NO_FIELDS);
+  wait_numbered(held[0]);
+  hold_start = edge_count;
+  thr_flood(0, 4'b1110, edge_count + 12 * 64);
+  for (int t = 1; t < 4; t++) wait_tag_idle(2'(t));
+  thr_read_tokens(0, tokens, "burst 1 held");
+  frames = thr_frames(0, hold_start, edge_count);
+  if (frames != 0) tb_error($sformatf("burst 1: %0d frames left while the only token was held", frames));
+  release_edge = edge_count;
+  b = ctrl(2'd0, 0, 1'b1, 1'b0);
+  wait_tag_idle(2'd0);
+  wait_edges(20);
+  frames = thr_frames(0, release_edge, edge_count);
+  if (frames != 1) tb_error($sformatf("burst 1: %0d frames after the commit, 1 expected", frames));
+  thr_settle();
+  thr_bound_check(0, from, 1, "burst 1");
+
+  // burst 3: three orders hold the refilled bucket while the fourth tag floods
+  thr_write_ok(0, THR_REG_BURST, 3);
+  wait_edges(5 * 64);
+  thr_read_tokens(0, tokens, "burst 3 refilled");
+  from = edge_count;
+  for (int t = 0; t < 3; t++) begin
+    held[t] = arm(2'(t), 0, TMPL_NO_FIELDS);
+    wait_numbered(held[t]);
+  end
+  hold_start = edge_count;
+  thr_flood(0, 4'b1000, edge_count + 12 * 64);
+  wait_tag_idle(2'd3);
+  frames = thr_frames(0, hold_start, edge_count);
+  release_edge = edge_count;
+  for (int t = 0; t < 3; t++) b = ctrl(2'(t), 0, 1'b1, 1'b0);
+  for (int t = 0; t < 3; t++) wait_tag_idle(2'(t));
+  wait_edges(20);
+  frames += thr_frames(0, release_edge, edge_count);
+  if (frames != 3) tb_error($sformatf("burst 3: %0d frames from the held orders and the flood, 3 expected", frames));
+  thr_settle();
+  thr_bound_check(0, from, 3, "burst 3");
+  for (int t = 0; t < 3; t++) thr_expect(held[t], THR_PASS, "held order");
+  check_counters(1, "end of test");
+endtask
+
+// T2: HOST SEGMENT AND ARM ON THE LAST TOKEN
+
+// Posts the host frame to the model: queued from the doorbell, prepared on some edge before its
+// start word
+function automatic void thr_host_frame(int s, longint doorbell, longint start_edge);
+  sb.thr.host_wait(s, 1'b1, doorbell);
+  sb.thr.host_take(s, doorbell + 1, start_edge - 1);
+  sb.thr.host_wait(s, 1'b0, doorbell + 1, start_edge - 1);
+  sb.thr.host_spend(s, start_edge);
+endfunction
+
+// Start word of the next good host frame of session s, or -1
+task automatic wait_host_start(int s, output longint start_edge, input int timeout);
+  int from;
+  start_edge = -1;
+  from = sb.kept.size();
+  repeat (timeout) begin
+    @(negedge clk);
+    for (int i = from; i < sb.kept.size(); i++) begin
+      parsed_t p;
+      p = parse_frame(sb.kept[i].without_fcs());
+      if (sb.kept[i].status == FRAME_GOOD && p.ok && sb.session_of(p) == s && p.payload_len > 0 && p.payload_len != 20) begin
+        start_edge = sb.kept[i].start_edge;
+        return;
+      end
+    end
+  end
+endtask
+
+// One race: with the bucket full after a refill visit, a host segment is queued and an ARM with
+// its commit is aimed 'offset' edges after the doorbell's response. won is 1 when the order was
+// sent, 0 when the segment took the token, -1 when the case could not be placed.
+task automatic thr_race_once(int offset, int tag, output int won);
+  mst_strat_beat b;
+  longint doorbell, r, host_start, refill;
+  int hosts, orders, before_hosts, before_orders;
+  won = -1;
+  r = sb.thr.next_refill(0, edge_count + 2);
+  wait_until(r + 2);
+  refill = sb.thr.next_refill(0, r);
+  before_hosts = sb.host_frames;
+  before_orders = sb.order_frames;
+  host_segment_submit(0, host_payload(100, 0));
+  doorbell = thr_b_rise;
+  if (doorbell + offset > edge_count + 1) begin
+    b = arm(2'(tag), 0, TMPL_NO_FIELDS, doorbell + offset, 1'b1);
+    thr_aimed(b, doorbell + offset, "ARM against the host segment");
+  end
+  wait_host_start(0, host_start, 3000);
+  if (host_start < 0) begin
+    tb_error($sformatf("offset %0d: host segment never sent", offset));
+    return;
+  end
+  thr_host_frame(0, doorbell, host_start);
+  wait_tag_idle(2'(tag));
+  drain(50);
+  if (b == null) return;
+
+  // One token for the race: either the ARM took it and the segment waited for the refill, or the
+  // segment took it and the ARM was refused.
+  hosts = sb.host_frames - before_hosts;
+  orders = sb.order_frames - before_orders;
+  if (hosts != 1) tb_error($sformatf("offset %0d: %0d host frames, 1 expected", offset, hosts));
+  if (orders == 1 && host_start < refill)
+    tb_error($sformatf("offset %0d: order sent and host segment started on edge %0d, before the refill on %0d", offset,
+                       host_start, refill));
+  won = orders;
+  $display("offset %0d: ARM on edge %0d, doorbell answered on %0d, host start word on %0d, refill on %0d, order %0s", offset,
+           b.accepted_edge, doorbell, host_start, refill, (orders == 1) ? "sent" : "refused");
+endtask
+
+task automatic test_thr_host_race();
+  longint from;
+  int won[int];
+  int order_won, host_won, last_order, first_host, result, runs;
+  thr_env(1, 1'b0, 64, 1'b1);
+  sb.thr.undetermined_ok = 1'b1;
+
+  // burst 1 and a refill every 1,024 edges, host segments take tokens
+  thr_setup(0, 1, 16, 1'b1);
+  from = edge_count;
+  runs = 0;
+
+  // coarse sweep, then every offset between the last that the order won and the first that the
+  // host segment won, where the preparation and the ARM's check meet
+  for (int offset = 4; offset <= 124; offset += 8) begin
+    thr_race_once(offset, runs++ % 4, result);
+    if (result >= 0) won[offset] = result;
+  end
+  last_order = -1;
+  first_host = -1;
+  foreach (won[offset]) begin
+    if (won[offset] == 1 && first_host < 0) last_order = offset;
+    if (won[offset] == 0 && first_host < 0) first_host = offset;
+  end
+  if (last_order >= 0 && first_host > last_order)
+    for (int offset = last_order + 1; offset < first_host; offset++) begin
+      thr_race_once(offset, runs++ % 4, result);
+      if (result >= 0) won[offset] = result;
+    end
+  order_won = 0;
+  host_won = 0;
+  foreach (won[offset])
+    if (won[offset] == 1) order_won++;
+    else host_won++;
+  thr_settle();
+  thr_bound_check(0, from, 1, "host race");
+  $display("host race: %0d offsets, the ARM won %0d and the host segment %0d, crossing between offsets %0d and %0d", won.size(),
+           order_won, host_won, last_order, first_host);
+  if (order_won == 0 || host_won == 0) tb_error("the race was not won both ways over the offsets");
+  wait_tx_consumed();
+  host_final_check();
+endtask
+
+// T3: HOST QUEUE AND ARM FLOOD SHARE THE REFILLS
+
+task automatic test_thr_host_share();
+  longint from, stop_edge, t_end;
+  int hosts, orders, refills, queued;
+  thr_env(1, 1'b0, 64, 1'b1);
+  sb.thr.undetermined_ok = 1'b1;
+  thr_setup(0, 2, 1, 1'b1);
+  wait_edges(200);
+
+  // a queue of host segments, then ARMs on every free tag while the queue lasts
+  from = edge_count;
+  queued = 12;
+  for (int k = 0; k < queued; k++) host_segment_submit(0, host_payload(100, 0), 8'h08, 1'b0, 0, k == queued - 1);
+  stop_edge = edge_count + 40 * 64;
+  fork
+    thr_flood(0, 4'b1111, stop_edge);
+  join_none
+  while (edge_count < stop_edge && sb.host_queue[0].size() > 0) @(negedge clk);
+  t_end = edge_count;
+  wait_until(stop_edge);
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  drain(100);
+
+  hosts = thr_frames(0, from, t_end, 1'b1);
+  orders = thr_frames(0, from, t_end) - hosts;
+  thr_settle();
+  refills = sb.thr.early.refill_edges[0].size();
+  for (int i = 0; i < sb.thr.early.refill_edges[0].size(); i++)
+    if (sb.thr.early.refill_edges[0][i] <= from || sb.thr.early.refill_edges[0][i] > t_end) refills--;
+  $display("host share: %0d refill visits from edge %0d to %0d, %0d host frames and %0d orders", refills, from, t_end, hosts, orders);
+
+  // While a segment waits every second refill is kept for it, so the queue gets at least half of
+  // them, and the ARMs get the others unless a host preparation comes first
+  if (hosts < refills / 2 - 1) tb_error($sformatf("%0d host frames for %0d refills, at least %0d expected", hosts, refills, refills / 2 - 1));
+  if (orders < 1) tb_error("no order sent while the host queue waited");
+  thr_bound_check(0, from, 2, "host share");
+  wait_tx_consumed();
+  host_final_check();
+endtask
+
+// T4: FROM RESET, AND AFTER A PERIOD WRITE
+
+// The first order holds the bucket's only token and is committed after the refill visit that the
+// full bucket loses. ARMs then go on the edge before the next refill and on its edge.
+task automatic thr_refill_edge_case(int s, string what);
+  mst_strat_beat a, c, prior, on_edge;
+  longint r, v;
+  int tokens;
+  a = arm(2'd0, s, TMPL_NO_FIELDS);
+  wait_numbered(a);
+  r = sb.thr.next_refill(s, edge_count + 8);
+  c = ctrl(2'd0, s, 1'b1, 1'b0, r + 2);
+  wait_tag_idle(2'd0);
+  v = sb.thr.next_refill(s, r);
+  if (v < edge_count + 8) tb_error($sformatf("%s: refill on edge %0d comes too soon", what, v));
+  prior = arm(2'd2, s, TMPL_NO_FIELDS, v - 1, 1'b1);
+  on_edge = arm(2'd3, s, TMPL_NO_FIELDS, v, 1'b1);
+  thr_aimed(prior, v - 1, {what, ": ARM before the refill"});
+  thr_aimed(on_edge, v, {what, ": ARM on the refill edge"});
+  wait_tag_idle(2'd2);
+  wait_tag_idle(2'd3);
+  thr_settle();
+  thr_read_tokens(s, tokens, what);
+  thr_expect(a, THR_PASS, {what, ": holding order"});
+  thr_expect(prior, THR_THROTTLED, {what, ": ARM before the refill"});
+  thr_expect(on_edge, THR_PASS, {what, ": ARM on the refill edge"});
+  $display("%s: refill visits on edges %0d and %0d, cycle counts %0d and %0d", what, r, v, r - sb.thr.early.origin,
+           v - sb.thr.early.origin);
+endtask
+
+task automatic thr_check_reset_values(int s, string what);
+  bit [31:0] v;
+  bit [31:0] want[5] = '{0, THR_BURST_RESET, THR_PERIOD_RESET, 0, 0};
+  bit [19:0] offsets[5] = '{REG_S_THR_EN, REG_S_THR_BURST, REG_S_THR_PERIOD, REG_S_THR_HOST, REG_S_THR_TOKENS};
+  string names[5] = '{"THR_EN", "THR_BURST", "THR_PERIOD", "THR_HOST", "THR_TOKENS"};
+  foreach (offsets[i]) begin
+    axil.read_ok(session_reg(s, offsets[i]), v);
+    if (v != want[i]) tb_error($sformatf("%s: session %0d %s reads %0d, reset value %0d", what, s, names[i], v, want[i]));
+  end
+  axil.read_ok(REG_THR_TICK_CYCLES, v);
+  if (v != THR_TICK_RESET) tb_error($sformatf("%s: THR_TICK_CYCLES reads %0d, reset value %0d", what, v, THR_TICK_RESET));
+endtask
+
+task automatic test_thr_from_reset();
+  mst_strat_beat b;
+  longint r;
+  thr_check_reset_values(0, "after power-on");
+
+  // the tick keeps its reset value, so refills fall on cycle counts that are multiples of 391
+  thr_env(1, 1'b0, THR_TICK_RESET);
+  thr_setup(0, 1, 1);
+  thr_refill_edge_case(0, "period 1 from reset");
+
+  // a period write reloads the countdown on its edge: the next refill comes three visits after it
+  r = sb.thr.next_refill(0, edge_count + 2);
+  wait_until(r + 100);
+  thr_write_ok(0, THR_REG_PERIOD, 3);
+  thr_refill_edge_case(0, "period 3 after its write");
+
+  // rst in mid-traffic clears the throttle, and the refills follow the tick from its end
+  b = arm(2'd1, 0, TMPL_NO_FIELDS, 0, 1'b1);
+  wait_edges(3);
+  reset_core_alone();
+  wait_edges(20);
+  thr_check_reset_values(0, "after rst");
+  setup_sessions(1, 1'b0, 32'h6a00_0000, 1'b0);
+  template_must_load(0, TMPL_NO_FIELDS, order_template(20));
+  thr_setup(0, 1, 2);
+  thr_refill_edge_case(0, "period 2 after rst");
+endtask
+
+// T5: WRITES IN MID-TRAFFIC
+
+task automatic test_thr_mid_traffic();
+  mst_strat_beat held[4], b;
+  int tokens;
+  longint stop_edge;
+  thr_env(2, 1'b0);
+
+  // Lowered burst: eight tokens, two held, the burst written to 3 while ARMs flow on the other
+  // tags. The count is clamped to one on the write's edge.
+  thr_setup(0, 8, 1000);
+  wait_edges(10);
+  for (int t = 0; t < 2; t++) begin
+    held[t] = arm(2'(t), 0, TMPL_BIN);
+    wait_numbered(held[t]);
+  end
+  fork
+    thr_flood(0, 4'b1100, edge_count + 400, 40);
+    begin
+      wait_edges(90);
+      thr_write_ok(0, THR_REG_BURST, 3);
+      thr_read_tokens(0, tokens, "after the lowered burst");
+    end
+  join
+  for (int t = 2; t < 4; t++) wait_tag_idle(2'(t));
+  for (int t = 0; t < 2; t++) b = ctrl(2'(t), 0, 1'b0, 1'b1);
+  for (int t = 0; t < 2; t++) wait_tag_idle(2'(t));
+  thr_read_tokens(0, tokens, "holds returned under the lowered burst");
+
+  // Enable with four orders open that took no token: the load is the burst, and their ends
+  // return nothing
+  thr_write_ok(0, THR_REG_EN, 0);
+  thr_write_ok(0, THR_REG_BURST, 2);
+  for (int t = 0; t < 4; t++) begin
+    held[t] = arm(2'(t), 0, TMPL_BIN);
+    wait_numbered(held[t]);
+  end
+  thr_write_ok(0, THR_REG_EN, 1);
+  thr_read_tokens(0, tokens, "enabled with four unmarked orders");
+  for (int t = 0; t < 2; t++) begin
+    mst_strat_beat last;
+    foreach (sb.tmpl[0][TMPL_BIN].field[i]) last = field(2'(t), 0, i, random_value(sb.tmpl[0][TMPL_BIN], i), 0, i == 3);
+  end
+  for (int t = 2; t < 4; t++) b = ctrl(2'(t), 0, 1'b0, 1'b1);
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  thr_read_tokens(0, tokens, "unmarked orders ended");
+  thr_flood(0, 4'b1111, edge_count + 300, 20);
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  thr_settle();
+  if (sb.thr.early.throttled[0] == 0) tb_error("no ARM was throttled after the enable with unmarked orders");
+
+  // Period written during a flood: the refills follow the new period from the write's edge
+  thr_flood(0, 4'b1111, edge_count + 200, 10);
+  stop_edge = edge_count + 1200;
+  fork
+    thr_flood(0, 4'b1111, stop_edge, 10);
+    begin
+      wait_edges(300);
+      thr_write_ok(0, THR_REG_PERIOD, 1);
+      wait_edges(400);
+      thr_write_ok(0, THR_REG_PERIOD, 5);
+    end
+  join
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+
+  // Enable cleared with marked holds: ARMs are not checked, the holds still return on their ends,
+  // and the next enable loads the burst less the holds still open
+  thr_write_ok(0, THR_REG_BURST, 3);
+  thr_write_ok(0, THR_REG_EN, 0);
+  thr_write_ok(0, THR_REG_EN, 1);
+  for (int t = 0; t < 2; t++) begin
+    held[t] = arm(2'(t), 0, TMPL_BIN);
+    wait_numbered(held[t]);
+  end
+  thr_write_ok(0, THR_REG_EN, 0);
+  thr_flood(0, 4'b1100, edge_count + 200, 10);
+  for (int t = 2; t < 4; t++) wait_tag_idle(2'(t));
+  b = ctrl(2'd0, 0, 1'b0, 1'b1);
+  wait_tag_idle(2'd0);
+  thr_read_tokens(0, tokens, "disabled, one hold returned");
+  thr_write_ok(0, THR_REG_EN, 1);
+  thr_read_tokens(0, tokens, "enabled again with one hold open");
+  b = ctrl(2'd1, 0, 1'b0, 1'b1);
+  wait_tag_idle(2'd1);
+  thr_flood(0, 4'b1111, edge_count + 200, 10);
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  thr_settle();
+  thr_read_tokens(0, tokens, "end of test");
+  check_counters(2, "end of test");
+endtask
+
+// T6: HOST SEGMENT WAITING FOR A TOKEN PAST THE PERSIST BASE
+
+task automatic test_thr_host_persist();
+  mst_strat_beat a, c;
+  longint doorbell, host_start, refill, quiet_until;
+  int probes_before;
+  thr_env(1, 1'b0, 64, 1'b1);
+
+  // The open order holds the only token, so the host segment waits for it. The first refill comes
+  // 64 x 1,500 edges after the enable, later than two persist intervals of RTO_INIT (100 ticks of
+  // 391 edges).
+  thr_setup(0, 1, 1500, 1'b1);
+  a = arm(2'd0, 0, TMPL_NO_FIELDS);
+  wait_numbered(a);
+  probes_before = peer.conn[0].probes;
+  host_segment_submit(0, host_payload(200, 0));
+  doorbell = thr_b_rise;
+  quiet_until = doorbell + 2 * 100 * 391 + 1000;
+  refill = sb.thr.next_refill(0, doorbell);
+  if (refill < quiet_until) tb_error($sformatf("refill on edge %0d falls inside the quiet time to %0d", refill, quiet_until));
+  wait_until(quiet_until);
+  if (peer.conn[0].probes != probes_before)
+    tb_error($sformatf("%0d window probes while the host segment waited for a token", peer.conn[0].probes - probes_before));
+  if (sb.host_queue[0].size() != 1) tb_error("host segment left without a token");
+
+  // the commit spends the order's token, and the segment leaves after the next refill
+  c = ctrl(2'd0, 0, 1'b1, 1'b0);
+  wait_tag_idle(2'd0);
+  refill = sb.thr.next_refill(0, edge_count);
+  wait_host_start(0, host_start, int'(refill - edge_count) + 2000);
+  if (host_start < 0) tb_error("host segment never sent after the refill");
+  else begin
+    thr_host_frame(0, doorbell, host_start);
+    if (host_start <= refill) tb_error($sformatf("host segment started on edge %0d, before the refill on %0d", host_start, refill));
+    $display("host segment waited from edge %0d, refill on %0d, start word on %0d", doorbell, refill, host_start);
+  end
+  if (peer.conn[0].probes != probes_before) tb_error("window probe sent while the host segment waited");
+  wait_tx_consumed();
+  thr_settle();
+  host_final_check();
+endtask
+
+// T7: INSTRUMENTATION COUNTERS
+
+task automatic test_thr_counters();
+  longint stop_edge, value;
+  int tokens;
+  thr_env(2, 1'b0);
+  thr_setup(0, 2, 2);
+  thr_setup(1, 1, 4);
+  stop_edge = edge_count + 3000;
+  fork
+    thr_flood(0, 4'b0011, stop_edge);
+    thr_flood(1, 4'b1100, stop_edge);
+    while (edge_count < stop_edge) begin
+      thr_read_counter(0, value, "session 0 during the flood");
+      thr_read_counter(1, value, "session 1 during the flood");
+      thr_read_tokens(0, tokens, "session 0 during the flood");
+      wait_edges(50);
+    end
+  join
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  thr_settle();
+  check_counters(2, "after the flood");
+  if (sb.instr.counters[0][CNT_THROTTLED] == 0 || sb.instr.counters[1][CNT_THROTTLED] == 0)
+    tb_error("the flood throttled no ARM on one of the sessions");
+
+  // clear, then count again from zero
+  axil.write_ok(INS_COUNTER_CLEAR, 32'd1);
+  sb.instr.clear_counters();
+  check_counters(2, "after the clear");
+  thr_flood(0, 4'b1111, edge_count + 600);
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  thr_settle();
+  check_counters(2, "after the clear and a second flood");
+endtask
+
+// REGISTERS
+
+task automatic thr_write_expect(int s, int which, bit [31:0] value, bit [1:0] want, string what, bit [3:0] strb = 4'hf);
+  bit [1:0] resp;
+  thr_write(s, which, value, resp, strb);
+  if (resp != want) tb_error($sformatf("%s: answered %0d, %0d expected", what, resp, want));
+endtask
+
+task automatic thr_read_expect(bit [19:0] addr, bit [31:0] want, string what);
+  bit [31:0] v;
+  axil.read_ok(addr, v);
+  if (v != want) tb_error($sformatf("%s: reads %0d, %0d expected", what, v, want));
+endtask
+
+// Every THR_* register written and read back in the session's present state
+task automatic thr_write_in_state(int s, int salt, output bit [3:0] state);
+  int tokens;
+  session_state(s, state);
+  thr_write_expect(s, THR_REG_BURST, 10 + salt, MST_RESP_OKAY, $sformatf("THR_BURST in state %0d", state));
+  thr_write_expect(s, THR_REG_PERIOD, 100 + salt, MST_RESP_OKAY, $sformatf("THR_PERIOD in state %0d", state));
+  thr_write_expect(s, THR_REG_HOST, salt % 2, MST_RESP_OKAY, $sformatf("THR_HOST in state %0d", state));
+  thr_write_expect(s, THR_REG_EN, (salt + 1) % 2, MST_RESP_OKAY, $sformatf("THR_EN in state %0d", state));
+  thr_read_expect(session_reg(s, REG_S_THR_BURST), 10 + salt, $sformatf("THR_BURST in state %0d", state));
+  thr_read_expect(session_reg(s, REG_S_THR_PERIOD), 100 + salt, $sformatf("THR_PERIOD in state %0d", state));
+  thr_read_expect(session_reg(s, REG_S_THR_HOST), salt % 2, $sformatf("THR_HOST in state %0d", state));
+  thr_read_expect(session_reg(s, REG_S_THR_EN), (salt + 1) % 2, $sformatf("THR_EN in state %0d", state));
+  thr_read_tokens(s, tokens, $sformatf("THR_TOKENS in state %0d", state));
+endtask
+
+task automatic test_thr_registers();
+  bit [3:0] state;
+  bit [15:0] states_seen;
+  int tokens;
+  for (int s = 0; s < 64; s += 21) thr_check_reset_values(s, "after power-on");
+  thr_env(2, 1'b0, THR_TICK_RESET);
+
+  // refused values leave the register as it was
+  thr_write_expect(0, THR_REG_BURST, 0, MST_RESP_SLVERR, "THR_BURST of 0");
+  thr_write_expect(0, THR_REG_BURST, 1024, MST_RESP_SLVERR, "THR_BURST of 1,024");
+  thr_write_expect(0, THR_REG_BURST, 0, MST_RESP_SLVERR, "THR_BURST made 0 by its byte strobe", 4'b0001);
+  thr_read_expect(session_reg(0, REG_S_THR_BURST), THR_BURST_RESET, "THR_BURST after refused writes");
+  thr_write_expect(0, THR_REG_PERIOD, 0, MST_RESP_SLVERR, "THR_PERIOD of 0");
+  thr_write_expect(0, THR_REG_PERIOD, 32'h0001_0000, MST_RESP_SLVERR, "THR_PERIOD of 65,536");
+  thr_read_expect(session_reg(0, REG_S_THR_PERIOD), THR_PERIOD_RESET, "THR_PERIOD after refused writes");
+  for (int v = 0; v < 64; v += 21) begin
+    bit [1:0] resp;
+    axil.write(REG_THR_TICK_CYCLES, v, resp);
+    if (resp != MST_RESP_SLVERR) tb_error($sformatf("THR_TICK_CYCLES of %0d answered %0d", v, resp));
+  end
+  axil.write_ok(REG_THR_TICK_CYCLES, 64);
+  thr_read_expect(REG_THR_TICK_CYCLES, 64, "THR_TICK_CYCLES of 64");
+  begin
+    bit [1:0] resp;
+    axil.write(REG_THR_TICK_CYCLES, 63, resp);
+    if (resp != MST_RESP_SLVERR) tb_error($sformatf("THR_TICK_CYCLES of 63 answered %0d", resp));
+  end
+  thr_read_expect(REG_THR_TICK_CYCLES, 64, "THR_TICK_CYCLES after a refused 63");
+  axil.write_ok(REG_THR_TICK_CYCLES, 65535);
+  thr_read_expect(REG_THR_TICK_CYCLES, 65535, "THR_TICK_CYCLES of 65,535");
+  axil.write_ok(REG_THR_TICK_CYCLES, 64);
+
+  // extreme values that are taken
+  thr_write_expect(1, THR_REG_BURST, 1, MST_RESP_OKAY, "THR_BURST of 1");
+  thr_read_expect(session_reg(1, REG_S_THR_BURST), 1, "THR_BURST of 1");
+  thr_write_expect(1, THR_REG_BURST, 1023, MST_RESP_OKAY, "THR_BURST of 1,023");
+  thr_read_expect(session_reg(1, REG_S_THR_BURST), 1023, "THR_BURST of 1,023");
+  thr_write_expect(1, THR_REG_PERIOD, 1, MST_RESP_OKAY, "THR_PERIOD of 1");
+  thr_write_expect(1, THR_REG_PERIOD, 65535, MST_RESP_OKAY, "THR_PERIOD of 65,535");
+  thr_read_expect(session_reg(1, REG_S_THR_PERIOD), 65535, "THR_PERIOD of 65,535");
+  thr_write_expect(1, THR_REG_BURST, 32'h0000_0300, MST_RESP_OKAY, "THR_BURST byte 1 merged into 1,023", 4'b0010);
+  thr_read_expect(session_reg(1, REG_S_THR_BURST), 32'h3ff, "THR_BURST after a byte write");
+  thr_write_expect(1, THR_REG_EN, 1, MST_RESP_OKAY, "THR_EN");
+  thr_read_tokens(1, tokens, "enabled with a burst of 1,023");
+
+  // writes in every state that the session passes through: ESTABLISHED, CLOSE-WAIT, LAST-ACK or
+  // CLOSED, LISTEN, FIN-WAIT and TIME-WAIT
+  states_seen = 0;
+  thr_write_in_state(0, 1, state);
+  states_seen[state] = 1'b1;
+  peer.send_fin(0, edge_count);
+  wait_edges(400);
+  thr_write_in_state(0, 2, state);
+  states_seen[state] = 1'b1;
+  session_command(0, MST_CMD_CLOSE, 32'd0, 1'b0);
+  sb.sendable[0] = 1'b0;
+  thr_write_in_state(0, 3, state);
+  states_seen[state] = 1'b1;
+  wait_edges(400);
+  thr_write_in_state(0, 4, state);
+  states_seen[state] = 1'b1;
+  session_command(0, MST_CMD_LISTEN, 32'd0, 1'b0);
+  thr_write_in_state(0, 5, state);
+  states_seen[state] = 1'b1;
+  session_command(0, MST_CMD_ABORT, 32'd0, 1'b0);
+  thr_write_in_state(0, 6, state);
+  states_seen[state] = 1'b1;
+  session_command(1, MST_CMD_CLOSE, 32'd0, 1'b0);
+  sb.sendable[1] = 1'b0;
+  thr_write_in_state(1, 7, state);
+  states_seen[state] = 1'b1;
+  for (int k = 0; k < 20 && state != TCP_TIME_WAIT; k++) begin
+    wait_edges(100);
+    session_state(1, state);
+  end
+  thr_write_in_state(1, 8, state);
+  states_seen[state] = 1'b1;
+  $display("THR_* written in session states %b", states_seen);
+  if (states_seen[TCP_ESTABLISHED] == 0 || states_seen[TCP_CLOSE_WAIT] == 0 || states_seen[TCP_CLOSED] == 0 ||
+      states_seen[1] == 0 || states_seen[TCP_TIME_WAIT] == 0)
+    tb_error($sformatf("THR_* writes missed a state, states seen %b", states_seen));
+  thr_settle();
+endtask
+
+// DISPATCH
+task automatic run_throttle(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "thr_last_token":  fork test_thr_last_token(); join
+    "thr_returns":     fork test_thr_returns(); join
+    "thr_burst_held":  fork test_thr_burst_held(); join
+    "thr_host_race":   fork test_thr_host_race(); join
+    "thr_host_share":  fork test_thr_host_share(); join
+    "thr_from_reset":  fork test_thr_from_reset(); join
+    "thr_mid_traffic": fork test_thr_mid_traffic(); join
+    "thr_host_persist": fork test_thr_host_persist(); join
+    "thr_counters":    fork test_thr_counters(); join
+    "thr_registers":   fork test_thr_registers(); join
+    default:           found = 1'b0;
+  endcase
+endtask
