@@ -12,6 +12,7 @@ package mst_strat_pkg;
     longint    at_edge;         // 0 for as soon as possible
     longint    accepted_edge = -1;
     int        order_id = -1;   // set by the scoreboard for an ARM
+    int        arm_serial = -1; // the same, counted over the whole run
 
     function new(bit [1:0] op = 0, bit [1:0] tag = 0, longint at_edge = 0);
       this.op = op;

@@ -852,6 +852,7 @@ package mst_model_pkg;
     bit        planned_lane4;
     bit [31:0] seq;
     bit [15:0] order_id;
+    int        arm_serial = -1;    // ARMs counted over the whole run, never reset
 
     function new();
       foreach (present[i]) begin

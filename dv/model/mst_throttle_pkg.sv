@@ -402,6 +402,7 @@ package mst_throttle_pkg;
     int                serial;
     int                observed[int];       // 1 REJ_THROTTLED seen, 0 another status, by order id
     int                arm_session[int];
+    int                arm_order_id[int];
     bit                judged[int];
     string             errors[$];
     int                undetermined;
@@ -466,9 +467,12 @@ package mst_throttle_pkg;
 
     // opens: the ARM passes every earlier check and opens an order unless throttled, that is no
     // other rejection, no abort on the ARM and no commit on it that finds a late field missing
-    function void arm(int session, int order_id, longint accepted_edge, bit opens);
-      arm_session[order_id] = session;
-      post(THR_EV_ARM, session, order_id, 0, opens, accepted_edge + 1, accepted_edge + 1);
+    // key: a number of the ARM that no other ARM of the run shares (order ids repeat after rst and
+    // wrap), order_id for the messages
+    function void arm(int session, int key, longint accepted_edge, bit opens, int order_id = -1);
+      arm_session[key] = session;
+      arm_order_id[key] = (order_id < 0) ? key : order_id;
+      post(THR_EV_ARM, session, key, 0, opens, accepted_edge + 1, accepted_edge + 1);
     endfunction
 
     function void end_order(int order_id, bit sent, longint lo, longint hi = -1);
@@ -552,14 +556,14 @@ package mst_throttle_pkg;
         undetermined++;
         if (undetermined_ok) return;
         error($sformatf("order id %0d of session %0d: the throttle outcome depends on edges the top does not show",
-                        order_id, arm_session[order_id]));
+                        arm_order_id[order_id], arm_session[order_id]));
         return;
       end
       if (r == THR_THROTTLED) throttled_total++;
       else passed_total++;
       if ((r == THR_THROTTLED) != (observed[order_id] != 0)) begin
         mismatches++;
-        error($sformatf("order id %0d of session %0d: %s, model %s", order_id, arm_session[order_id],
+        error($sformatf("order id %0d of session %0d: %s, model %s", arm_order_id[order_id], arm_session[order_id],
                         observed[order_id] ? "REJ_THROTTLED" : "not throttled", r.name()));
       end
     endfunction
@@ -622,11 +626,17 @@ package mst_throttle_pkg;
       return early.throttled_until(s, e);
     endfunction
 
+    function void forget_unobserved();
+      int gone[$];
+      foreach (arm_session[key]) if (!observed.exists(key)) gone.push_back(key);
+      foreach (gone[i]) arm_session.delete(gone[i]);
+    endfunction
+
     // Every ARM posted must have been judged against a status by the end of a test
     function void final_check();
       foreach (arm_session[id])
         if (!judged.exists(id))
-          error($sformatf("order id %0d of session %0d: %s", id, arm_session[id],
+          error($sformatf("order id %0d of session %0d: %s", arm_order_id[id], arm_session[id],
                           observed.exists(id) ? "checked after the last modelled edge" : "no status seen"));
     endfunction
 

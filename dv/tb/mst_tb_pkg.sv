@@ -137,8 +137,9 @@ package mst_tb_pkg;
     // the token check is posted to it, an order stays open until its status shows whether it was
     // throttled, and every judged order posts its end.
     mst_throttle_model thr;
-    mst_order         thr_open[int];     // accepted ARMs whose throttle outcome is not yet seen, by order id
-    bit               thr_rejected[int]; // ARMs expected REJ_BLOCKS that the throttle may reject first
+    mst_order         thr_open[int];     // accepted ARMs whose throttle outcome is not yet seen, by ARM serial
+    int               thr_rejected[int]; // serial of each ARM expected REJ_BLOCKS that the throttle may reject first, by order id
+    int               arm_serial;
 
     function new();
       foreach (cfg[s]) begin
@@ -203,6 +204,7 @@ package mst_tb_pkg;
       if (b.op == MST_OP_ARM) begin
         id = next_order_id++;
         b.order_id = id;
+        b.arm_serial = arm_serial++;
         arm_template[id] = b.template_id;
         if (o != null)
           expect_status(b.tag, b.session, MST_ST_REJ_TAG, b.accepted_edge, sendable[s] ? MST_ST_REJ_TAG : MST_ST_REJ_SESSION,
@@ -212,8 +214,8 @@ package mst_tb_pkg;
         else if (window_blocked[s] && waiting_order(s)) expect_status(b.tag, b.session, MST_ST_REJ_WAITING, b.accepted_edge, 4'hf, 1'b1, id);
         else if (order_credit >= 0 && order_blocks(tmpl[s][b.template_id].length()) > order_credit) begin
           if (thr != null) begin
-            thr.arm(s, id, b.accepted_edge, 1'b0);
-            thr_rejected[id] = 1'b1;
+            thr.arm(s, b.arm_serial, b.accepted_edge, 1'b0, id);
+            thr_rejected[id] = b.arm_serial;
           end
           expect_status(b.tag, b.session, MST_ST_REJ_BLOCKS, b.accepted_edge, (thr != null) ? MST_ST_REJ_THROTTLED : 4'hf,
                         1'b1, id);
@@ -229,6 +231,7 @@ package mst_tb_pkg;
           o.speculative = spec_mode[s] && spec_built;
           o.arm_edge = b.accepted_edge;
           o.order_id = id;
+          o.arm_serial = b.arm_serial;
           if (b.commit) o.commit_edge = b.accepted_edge;
           if (b.abort) o.abort_edge = b.accepted_edge;
           open_order[b.tag] = o;
@@ -236,8 +239,8 @@ package mst_tb_pkg;
           instr.arm(o);
           if (b.commit && !b.abort) instr.commit(o, b.accepted_edge);
           if (thr != null) begin
-            thr.arm(s, id, b.accepted_edge, !b.abort && !(b.commit && tmpl[s][b.template_id].field_count() > 0));
-            thr_open[id] = o;
+            thr.arm(s, b.arm_serial, b.accepted_edge, !b.abort && !(b.commit && tmpl[s][b.template_id].field_count() > 0), id);
+            thr_open[b.arm_serial] = o;
           end
         end
         return;
@@ -576,7 +579,7 @@ package mst_tb_pkg;
       statuses++;
       outcome_count[st.code]++;
       if (st.code == MST_ST_REJ_THROTTLED && thr != null && open_order[st.tag] != null &&
-          open_order[st.tag].order_id == st.order_id && thr_open.exists(st.order_id)) begin
+          open_order[st.tag].order_id == st.order_id && thr_open.exists(open_order[st.tag].arm_serial)) begin
         throttled_order(open_order[st.tag], st);
         return;
       end
@@ -595,9 +598,9 @@ package mst_tb_pkg;
       f.order = o;
       f.status = st;
       finals.push_back(f);
-      if (thr_open.exists(o.order_id)) begin
-        thr.observe(o.order_id, 1'b0);
-        thr_open.delete(o.order_id);
+      if (thr_open.exists(o.arm_serial)) begin
+        thr.observe(o.arm_serial, 1'b0);
+        thr_open.delete(o.arm_serial);
       end
     endfunction
 
@@ -605,8 +608,8 @@ package mst_tb_pkg;
     // found no open order, and the rejection is counted instead
     function void throttled_order(mst_order o, strat_status_t st);
       open_order[o.tag] = null;
-      thr_open.delete(o.order_id);
-      thr.observe(o.order_id, 1'b1);
+      thr_open.delete(o.arm_serial);
+      thr.observe(o.arm_serial, 1'b1);
       for (int k = 0; k < session_orders[o.session].size(); k++)
         if (session_orders[o.session][k] == o) begin
           session_orders[o.session].delete(k);
@@ -644,7 +647,7 @@ package mst_tb_pkg;
             instr.reject_record(st.session, arm_template[expected[i].order_id], expected[i].order_id, st.code,
                                 expected[i].beat_edge);
           if (expected[i].check_id && thr_rejected.exists(expected[i].order_id)) begin
-            thr.observe(expected[i].order_id, st.code == MST_ST_REJ_THROTTLED);
+            thr.observe(thr_rejected[expected[i].order_id], st.code == MST_ST_REJ_THROTTLED);
             thr_rejected.delete(expected[i].order_id);
           end
           expected.delete(i);
@@ -685,9 +688,9 @@ package mst_tb_pkg;
         // than the edge before the status beat
         if (thr != null) begin
           if (code == MST_ST_SESS_RESET || (o.start_edge < 0 && code == MST_ST_LATE_MISS))
-            thr.end_order(o.order_id, 1'b0, (decided < finals[i].status.at_edge) ? decided : finals[i].status.at_edge - 1,
+            thr.end_order(o.arm_serial, 1'b0, (decided < finals[i].status.at_edge) ? decided : finals[i].status.at_edge - 1,
                           finals[i].status.at_edge - 1);
-          else thr.end_order(o.order_id, code == MST_ST_SENT, decided);
+          else thr.end_order(o.arm_serial, code == MST_ST_SENT, decided);
         end
 
         // an order that never became a descriptor gives its blocks back

@@ -90,6 +90,10 @@ always @(negedge clk) begin
   #0.7;
   if (sb != null && sb.thr != null) begin
     if (thr_rst_pending && !rst) begin
+      // ARMs whose status rst took away are judged no more
+      sb.thr.forget_unobserved();
+      sb.thr_open.delete();
+      sb.thr_rejected.delete();
       sb.thr.reset(thr_rst_edge);
       thr_shadow_reset();
       thr_rst_pending = 1'b0;
@@ -205,7 +209,7 @@ function automatic int throttle_finish();
   sb.thr.final_check();
   sb.thr.report();
   foreach (sb.thr.errors[i]) $error("throttle model: %s", sb.thr.errors[i]);
-  foreach (sb.thr_open[id]) $error("throttle model: order id %0d never got a status that tells its throttle outcome", id);
+  foreach (sb.thr_open[key]) $error("throttle model: order id %0d never got a status that tells its throttle outcome", sb.thr_open[key].order_id);
   errors = sb.thr.errors.size() + sb.thr_open.size();
   return errors;
 endfunction

@@ -43,7 +43,7 @@ endtask
 // judged against the model separately, on every ARM.
 function automatic void thr_expect(mst_strat_beat b, thr_result_t want, string what);
   thr_result_t got;
-  got = sb.thr.result(b.order_id);
+  got = sb.thr.result(b.arm_serial);
   if (got != want) tb_error($sformatf("%s: order id %0d is %s in the model, the case needs %s", what, b.order_id, got.name(), want.name()));
 endfunction
 
@@ -776,7 +776,8 @@ task automatic test_thr_registers();
   thr_write_expect(1, THR_REG_PERIOD, 1, MST_RESP_OKAY, "THR_PERIOD of 1");
   thr_write_expect(1, THR_REG_PERIOD, 65535, MST_RESP_OKAY, "THR_PERIOD of 65,535");
   thr_read_expect(session_reg(1, REG_S_THR_PERIOD), 65535, "THR_PERIOD of 65,535");
-  thr_write_expect(1, THR_REG_BURST, 32'h0000_0300, MST_RESP_OKAY, "THR_BURST byte 1 merged into 1,023", 4'b0010);
+  thr_write_expect(1, THR_REG_BURST, 255, MST_RESP_OKAY, "THR_BURST of 255");
+  thr_write_expect(1, THR_REG_BURST, 32'h0000_0300, MST_RESP_OKAY, "THR_BURST byte 1 merged into 255", 4'b0010);
   thr_read_expect(session_reg(1, REG_S_THR_BURST), 32'h3ff, "THR_BURST after a byte write");
   thr_write_expect(1, THR_REG_EN, 1, MST_RESP_OKAY, "THR_EN");
   thr_read_tokens(1, tokens, "enabled with a burst of 1,023");
