@@ -838,6 +838,123 @@ order-reserve-full              ``ORDER_RESERVE`` 8 while the peer holds   ``REJ
                                 every ARM is checked
 ==============================  =========================================  ===============================  ===============
 
+Message-rate throttle
+---------------------
+
+The throttle has a model of its own, ``mst_throttle_model`` in
+``dv/model/mst_throttle_pkg.sv``, written from the specification (Orders,
+Message-rate throttle) and the interface document. It keeps every session's
+free count, countdown, host credit, phase bit and holds, and the tick
+counter, and steps them edge by edge in the order that the specification
+gives: the tick and the visit decide from the state before the edge, then
+the checks, takes, ends and host moves of the edge, then loads and writes,
+and the burst clamp last. The testbench tells it the edge of every event
+that the top shows:
+
+==========================  ==============================================================
+event                       edge, and where the testbench finds it
+==========================  ==============================================================
+``rst``                     the last edge that samples it high. The cycle count of edge e
+                            is e less that edge
+``THR_TICK_CYCLES`` write   the edge that raises ``s_axil_bvalid`` of the write
+``THR_*`` write             one edge before the edge that raises ``s_axil_bvalid``
+open command                the edge after the one that raises ``s_axil_bvalid`` of an open
+                            answered ``OKAY``
+ARM                         the edge that accepted it on the strategy port. The model
+                            checks it one edge later
+order end                   the decision edge from the scoreboard's outcome model. A session
+                            reset, and a miss before a start that the wire did not show,
+                            fall between that edge and the one before the status beat
+host segment                queued from the doorbell's response and prepared before its
+                            start word, which is seen on the wire
+==========================  ==============================================================
+
+An event that the top does not place exactly is given as a window, and the
+model applies it at both ends of the window in two copies of its state. An
+ARM whose outcome differs between the copies is undetermined, which fails a
+test unless the test judges that ARM itself. ``THR_TOKENS`` is judged
+against every value that the model's free count held from the edge on which
+the read started to the edge on which its data came, and counter 5 against
+the model's count from 32 edges before the read to its end.
+
+The scoreboard follows the model when a test turns it on. Every ARM that
+passes the checks before the throttle's is posted to it. The order stays
+open in the scoreboard until its status shows the outcome: ``REJ_THROTTLED``
+removes it, and beats of its tag sent in the meantime then expect
+``PROTOCOL``. The model compares each outcome with the status and counts
+throttled ARMs into counter 5 of the instrumentation model. The model is
+stepped 1,000 edges behind the wire, so that every order that ended before
+that edge has been judged and posted. ``make test-model-selftest`` checks the
+model on cases worked by hand from the specification.
+
+================================  =========================================  ==========================================
+target                            stimulus                                   checks
+================================  =========================================  ==========================================
+test-top-thr-last-token           burst 2, a token every 4 ticks of 64       the ARM after the last take is refused,
+                                  cycles. Two conservative orders take both  the one before the refill is refused and
+                                  tokens on back-to-back edges and a third   the one on its edge is taken, all against
+                                  ARM follows on the next edge. The first    the model, ``THR_TOKENS`` after each step,
+                                  order is committed after a refill visit    the six counters, an unthrottled session
+                                  that the full bucket loses, then ARMs go   beside it
+                                  on the edge before the next refill and on
+                                  its edge, as the model places it
+test-top-thr-last-token-nospec    the same without speculation               as above
+test-top-thr-last-token-noinstr   the same without instrumentation           as above, counters read 0
+test-top-thr-returns              burst 1 and no refill. An order ends by    the ARM while the token is held is
+                                  strategy abort, by a commit with its       refused, the one after the end is taken,
+                                  fields missing and by an out-of-range      ``THR_TOKENS`` before and after each end,
+                                  field. Four open orders are cut by one     4 after the four-order reset and 1 after
+                                  host abort, then one order after a reopen  the single one
+test-top-thr-burst-held           burst 1, a refill every 64 cycles. One     no frame while the token is held, one
+                                  conservative order holds the token for 12  after the commit, then three frames for
+                                  refills while three tags flood ARMs. Then  the burst of 3, and no more good frames
+                                  burst 3 with three orders held and one     by any edge than the level at the start
+                                  tag flooding                               and the tokens the model made since (T1)
+test-top-thr-host-race            ``THR_HOST``, burst 1, a refill every      one host frame per race, never an order
+                                  1,024 cycles. A host segment is queued     and the segment both before the refill,
+                                  and an ARM with its commit aimed 4 to 124  both winners seen over the sweep, the
+                                  edges after the doorbell, then every       frame bound as above (T2)
+                                  offset between the last that the ARM won
+                                  and the first that the segment won
+test-top-thr-host-share           ``THR_HOST``, burst 2, a refill every 64   host frames at least half the refill
+                                  cycles. Twelve host segments queued and    visits less one while the queue waits,
+                                  ARMs on every free tag until the queue is  at least one order, the frame bound (T3)
+                                  empty or 40 refills have passed
+test-top-thr-from-reset           ``THR_TICK_CYCLES`` at its reset value.    the refill edge case of
+                                  The refill edge case with period 1, again  test-top-thr-last-token each time, so the
+                                  after a period write of 3, then ``rst``    refills follow the tick from ``rst`` and
+                                  with an order in flight and the case with  the countdown from the write, reset values
+                                  period 2                                   after power-on and after ``rst`` (T4)
+test-top-thr-from-reset-random    the same from a random start state         as above
+test-top-thr-mid-traffic          a lowered burst (8 to 3 with two holds)    every ARM against the model, the clamp
+                                  during ARMs every 40 edges, an enable      on the write's edge in ``THR_TOKENS``,
+                                  with four unmarked orders open (two sent,  no return from unmarked orders, throttled
+                                  two aborted), period writes of 1 and 5     ARMs after that enable, holds that return
+                                  during a flood, and an enable cleared      while disabled (T5)
+                                  with two marked holds open
+test-top-thr-host-persist         ``THR_HOST``, burst 1, the token held by   no window probe at the peer while the
+                                  an open order, a host segment queued. The  segment waits, the segment leaves only
+                                  first refill comes after two persist       after the refill that follows the order's
+                                  intervals of ``RTO_INIT``                  commit (T6)
+test-top-thr-counters             two throttled sessions flooded with ARMs   counter 5 and ``THR_TOKENS`` read every
+                                  for 3,000 edges, then a counter clear and  50 edges during the flood, all six
+                                  a second flood                             counters of both sessions after each
+                                                                             phase (T7)
+test-top-thr-registers            reset values of sessions 0, 21, 42 and     values refused with ``SLVERR`` leave the
+                                  63, out-of-range and byte-strobe writes,   register, extreme values are taken, every
+                                  ``THR_TICK_CYCLES`` of 0, 21, 42, 63, 64   register reads back in ESTABLISHED,
+                                  and 65,535, writes while the session       CLOSE-WAIT, LAST-ACK, CLOSED, LISTEN,
+                                  passes through its states                  FIN-WAIT and TIME-WAIT, ``THR_TOKENS``
+                                                                             against the model
+================================  =========================================  ==========================================
+
+T1 to T7 are the rows of the throttle's design review. A host segment's
+preparation is not seen at the top, so the host tests check bounds that hold
+wherever it falls: no good frame of the session is ever without a token that
+the model made available, and each test checks its own rule of the race or
+the share. Their ARMs are still judged by the model where the window of the
+preparation does not decide them.
+
 DMA unit tests
 --------------
 

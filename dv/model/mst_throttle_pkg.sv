@@ -290,7 +290,7 @@ package mst_throttle_pkg;
         s = v.session;
         case (v.kind)
           THR_EV_OPEN: load(s);
-          THR_EV_TICK_WRITE: next_tick_cycles = int'(v.value);
+          THR_EV_TICK_WRITE: next_tick_cycles = int'(v.value[15:0]);
           THR_EV_REG_WRITE:
             case (v.which)
               THR_REG_EN: begin
@@ -300,12 +300,12 @@ package mst_throttle_pkg;
                 end else if (!v.value[0]) en[s] = 1'b0;
               end
               THR_REG_PERIOD: begin
-                period[s] = int'(v.value);
+                period[s] = int'(v.value[15:0]);
                 countdown[s] = period[s];
               end
               THR_REG_HOST: host_mode[s] = v.value[0];
               THR_REG_BURST: begin
-                burst[s] = int'(v.value);
+                burst[s] = int'(v.value[9:0]);
                 clamp[s] = 1'b1;
               end
               default: ;
