@@ -407,6 +407,8 @@ package mst_throttle_pkg;
     string             errors[$];
     int                undetermined;
     bit                undetermined_ok;     // the test judges such ARMs itself, they are reported only
+    bit                unjudged[THR_SESSIONS];  // sessions whose host preparations the top cannot place
+    int                skipped;
     int                mismatches;
     int                passed_total;
     int                throttled_total;
@@ -552,6 +554,10 @@ package mst_throttle_pkg;
       r = result(order_id);
       if (r == THR_PENDING) return;
       judged[order_id] = 1'b1;
+      if (unjudged[arm_session[order_id]]) begin
+        skipped++;
+        return;
+      end
       if (r == THR_UNDETERMINED) begin
         undetermined++;
         if (undetermined_ok) return;
@@ -641,8 +647,8 @@ package mst_throttle_pkg;
     endfunction
 
     function void report(string name = "throttle model");
-      $display("%s: %0d ARMs passed, %0d throttled, %0d undetermined, %0d mismatches", name, passed_total,
-               throttled_total, undetermined, mismatches);
+      $display("%s: %0d ARMs passed, %0d throttled, %0d undetermined, %0d mismatches, %0d not judged", name, passed_total,
+               throttled_total, undetermined, mismatches, skipped);
       foreach (early.notes[i]) $display("%s: note: %s", name, early.notes[i]);
     endfunction
   endclass

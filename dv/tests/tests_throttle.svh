@@ -10,7 +10,15 @@ task automatic thr_env(int n, bit speculative, int tick = 64, bit with_host = 1'
   if (with_host) host_rings_setup(4, 4, 10, DMA_TX_RING);
   setup_sessions(n, speculative, 32'h6000_0000, 1'b0);
   for (int s = 0; s < n; s++) template_must_load(s, TMPL_NO_FIELDS, order_template(20));
-  if (tick != THR_TICK_RESET) axil.write_ok(REG_THR_TICK_CYCLES, tick);
+  if (tick != THR_TICK_RESET) thr_tick_write(tick);
+endtask
+
+// A tick write that lowers THR_TICK_CYCLES below the tick counter is left alone, because the
+// specification does not say whether the counter then fires at once or runs on to wrap. The write
+// is made early in a tick of the reset value, so the counter is below 64 when it applies.
+task automatic thr_tick_write(int tick);
+  while ((edge_count - thr_rst_edge) % THR_TICK_RESET < 2 || (edge_count - thr_rst_edge) % THR_TICK_RESET > 40) @(negedge clk);
+  axil.write_ok(REG_THR_TICK_CYCLES, tick);
 endtask
 
 task automatic wait_until(longint e);
@@ -85,8 +93,9 @@ endfunction
 
 // No token is ever made: from an edge on which the session's level is known, the good frames
 // started by every later edge never outnumber that level and the tokens that the model made
-// available since
-function automatic void thr_bound_check(int s, longint from, int level, string what);
+// available since, or with by_visits the refills made since, which holds wherever a host
+// preparation fell
+function automatic void thr_bound_check(int s, longint from, int level, string what, bit by_visits = 1'b0);
   longint starts[$];
   bit [31:0] seen[$];
   foreach (sb.kept[i]) begin
@@ -103,7 +112,8 @@ function automatic void thr_bound_check(int s, longint from, int level, string w
   starts.sort();
   foreach (starts[i]) begin
     int allowed;
-    allowed = level + sb.thr.supplied(s, starts[i]) - sb.thr.supplied(s, from);
+    if (by_visits) allowed = level + thr_visits(s, from, starts[i]);
+    else allowed = level + sb.thr.supplied(s, starts[i]) - sb.thr.supplied(s, from);
     if (i + 1 > allowed) begin
       tb_error($sformatf("%s: %0d frames of session %0d started by edge %0d, %0d tokens were there to take", what, i + 1, s,
                          starts[i], allowed));
@@ -111,6 +121,15 @@ function automatic void thr_bound_check(int s, longint from, int level, string w
     end
   end
   $display("%s: %0d frames of session %0d after edge %0d, within the tokens available", what, starts.size(), s, from);
+endfunction
+
+// Refills made in (from, to], each of which adds at most one token
+function automatic int thr_visits(int s, longint from, longint to);
+  int n;
+  n = 0;
+  for (int i = 0; i < sb.thr.early.refill_edges[s].size(); i++)
+    if (sb.thr.early.refill_edges[s][i] > from && sb.thr.early.refill_edges[s][i] <= to) n++;
+  return n;
 endfunction
 
 // LAST TOKEN AND FIRST REFILL
@@ -152,11 +171,11 @@ task automatic test_thr_last_token();
   on_edge = arm(2'd3, 0, TMPL_NO_FIELDS, v, 1'b1);
   thr_aimed(prior, v - 1, "ARM on the edge before the refill");
   thr_aimed(on_edge, v, "ARM on the refill edge");
-  wait_tag_idle(2'd2);
-  wait_tag_idle(2'd3);
   thr_read_tokens(0, tokens, "after the refill was taken");
+
+  // the new order starts once the older one still held is committed and sent
   last = ctrl(2'd1, 0, 1'b1, 1'b0);
-  wait_tag_idle(2'd1);
+  for (int t = 1; t < 4; t++) wait_tag_idle(2'(t));
 
   thr_settle();
   thr_expect(a0, THR_PASS, "first token");
@@ -316,21 +335,19 @@ endtask
 // T2: HOST SEGMENT AND ARM ON THE LAST TOKEN
 
 // Posts the host frame to the model: queued from the doorbell, prepared on some edge before its
-// start word
-function automatic void thr_host_frame(int s, longint doorbell, longint start_edge);
+// start word and not before the first edge on which a token was there for it
+function automatic void thr_host_frame(int s, longint doorbell, longint start_edge, longint earliest_take = -1);
+  if (earliest_take < 0) earliest_take = doorbell + 1;
   sb.thr.host_wait(s, 1'b1, doorbell);
-  sb.thr.host_take(s, doorbell + 1, start_edge - 1);
-  sb.thr.host_wait(s, 1'b0, doorbell + 1, start_edge - 1);
+  sb.thr.host_take(s, earliest_take, start_edge - 1);
+  sb.thr.host_wait(s, 1'b0, earliest_take, start_edge - 1);
   sb.thr.host_spend(s, start_edge);
 endfunction
 
 // Start word of the next good host frame of session s, or -1
-task automatic wait_host_start(int s, output longint start_edge, input int timeout);
-  int from;
+task automatic wait_host_start(int s, int from, output longint start_edge, input int timeout);
   start_edge = -1;
-  from = sb.kept.size();
   repeat (timeout) begin
-    @(negedge clk);
     for (int i = from; i < sb.kept.size(); i++) begin
       parsed_t p;
       p = parse_frame(sb.kept[i].without_fcs());
@@ -339,6 +356,7 @@ task automatic wait_host_start(int s, output longint start_edge, input int timeo
         return;
       end
     end
+    @(negedge clk);
   end
 endtask
 
@@ -348,25 +366,29 @@ endtask
 task automatic thr_race_once(int offset, int tag, output int won);
   mst_strat_beat b;
   longint doorbell, r, host_start, refill;
-  int hosts, orders, before_hosts, before_orders;
+  int hosts, orders, before_hosts, before_orders, kept_from;
   won = -1;
   r = sb.thr.next_refill(0, edge_count + 2);
   wait_until(r + 2);
   refill = sb.thr.next_refill(0, r);
   before_hosts = sb.host_frames;
   before_orders = sb.order_frames;
+  kept_from = sb.kept.size();
+  thr_hold = edge_count;
   host_segment_submit(0, host_payload(100, 0));
   doorbell = thr_b_rise;
   if (doorbell + offset > edge_count + 1) begin
     b = arm(2'(tag), 0, TMPL_NO_FIELDS, doorbell + offset, 1'b1);
     thr_aimed(b, doorbell + offset, "ARM against the host segment");
   end
-  wait_host_start(0, host_start, 3000);
+  wait_host_start(0, kept_from, host_start, 3000);
+  if (host_start < 0) thr_hold = -1;
   if (host_start < 0) begin
     tb_error($sformatf("offset %0d: host segment never sent", offset));
     return;
   end
   thr_host_frame(0, doorbell, host_start);
+  thr_hold = -1;
   wait_tag_idle(2'(tag));
   drain(50);
   if (b == null) return;
@@ -389,7 +411,10 @@ task automatic test_thr_host_race();
   int won[int];
   int order_won, host_won, last_order, first_host, result, runs;
   thr_env(1, 1'b0, 64, 1'b1);
-  sb.thr.undetermined_ok = 1'b1;
+
+  // The top does not show where a host preparation falls, so the ARMs of this session are not
+  // judged one by one and each race is judged by its own rule below.
+  sb.thr.unjudged[0] = 1'b1;
 
   // burst 1 and a refill every 1,024 edges, host segments take tokens
   thr_setup(0, 1, 16, 1'b1);
@@ -419,7 +444,7 @@ task automatic test_thr_host_race();
     if (won[offset] == 1) order_won++;
     else host_won++;
   thr_settle();
-  thr_bound_check(0, from, 1, "host race");
+  thr_bound_check(0, from, 1, "host race", 1'b1);
   $display("host race: %0d offsets, the ARM won %0d and the host segment %0d, crossing between offsets %0d and %0d", won.size(),
            order_won, host_won, last_order, first_host);
   if (order_won == 0 || host_won == 0) tb_error("the race was not won both ways over the offsets");
@@ -433,7 +458,7 @@ task automatic test_thr_host_share();
   longint from, stop_edge, t_end;
   int hosts, orders, refills, queued;
   thr_env(1, 1'b0, 64, 1'b1);
-  sb.thr.undetermined_ok = 1'b1;
+  sb.thr.unjudged[0] = 1'b1;
   thr_setup(0, 2, 1, 1'b1);
   wait_edges(200);
 
@@ -463,7 +488,7 @@ task automatic test_thr_host_share();
   // them, and the ARMs get the others unless a host preparation comes first
   if (hosts < refills / 2 - 1) tb_error($sformatf("%0d host frames for %0d refills, at least %0d expected", hosts, refills, refills / 2 - 1));
   if (orders < 1) tb_error("no order sent while the host queue waited");
-  thr_bound_check(0, from, 2, "host share");
+  thr_bound_check(0, from, 2, "host share", 1'b1);
   wait_tx_consumed();
   host_final_check();
 endtask
@@ -541,32 +566,49 @@ endtask
 
 // T5: WRITES IN MID-TRAFFIC
 
+// Edges from a THR_* write's call to the edge that raises its bvalid, for aiming beats at it
+task automatic thr_write_latency(int s, output longint latency);
+  longint called;
+  @(negedge clk);
+  called = edge_count;
+  thr_write_ok(s, THR_REG_HOST, 0);
+  latency = thr_b_rise - called;
+endtask
+
 task automatic test_thr_mid_traffic();
-  mst_strat_beat held[4], b;
+  mst_strat_beat held[4], b, take, after;
   int tokens;
-  longint stop_edge;
+  longint stop_edge, latency, called, write_edge;
   thr_env(2, 1'b0);
 
-  // Lowered burst: eight tokens, two held, the burst written to 3 while ARMs flow on the other
-  // tags. The count is clamped to one on the write's edge.
+  // Lowered burst: eight tokens, two held by open orders, the burst written to 3. An ARM checked
+  // on the write's edge takes a token there, and the clamp on the same edge leaves none for the
+  // ARM checked on the next edge. Later orders of the session wait behind the held ones.
   thr_setup(0, 8, 1000);
   wait_edges(10);
   for (int t = 0; t < 2; t++) begin
     held[t] = arm(2'(t), 0, TMPL_BIN);
     wait_numbered(held[t]);
   end
-  fork
-    thr_flood(0, 4'b1100, edge_count + 400, 40);
-    begin
-      wait_edges(90);
-      thr_write_ok(0, THR_REG_BURST, 3);
-      thr_read_tokens(0, tokens, "after the lowered burst");
-    end
-  join
-  for (int t = 2; t < 4; t++) wait_tag_idle(2'(t));
+  thr_write_latency(0, latency);
+  @(negedge clk);
+  called = edge_count;
+  write_edge = called + latency - 1;
+  take = arm(2'd2, 0, TMPL_NO_FIELDS, write_edge - 1, 1'b1);
+  after = arm(2'd3, 0, TMPL_NO_FIELDS, write_edge, 1'b1);
+  thr_write_ok(0, THR_REG_BURST, 3);
+  thr_read_tokens(0, tokens, "after the lowered burst");
+  if (thr_b_rise - 1 != write_edge)
+    tb_error($sformatf("burst write took effect on edge %0d, aimed at %0d", thr_b_rise - 1, write_edge));
+  thr_aimed(take, write_edge - 1, "ARM checked on the burst write's edge");
+  thr_aimed(after, write_edge, "ARM checked after the burst write");
+  wait_tag_idle(2'd3);
   for (int t = 0; t < 2; t++) b = ctrl(2'(t), 0, 1'b0, 1'b1);
-  for (int t = 0; t < 2; t++) wait_tag_idle(2'(t));
+  for (int t = 0; t < 3; t++) wait_tag_idle(2'(t));
   thr_read_tokens(0, tokens, "holds returned under the lowered burst");
+  thr_settle();
+  thr_expect(take, THR_PASS, "ARM checked on the burst write's edge");
+  thr_expect(after, THR_THROTTLED, "ARM checked after the burst write");
 
   // Enable with four orders open that took no token: the load is the burst, and their ends
   // return nothing
@@ -588,10 +630,9 @@ task automatic test_thr_mid_traffic();
   thr_flood(0, 4'b1111, edge_count + 300, 20);
   for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
   thr_settle();
-  if (sb.thr.early.throttled[0] == 0) tb_error("no ARM was throttled after the enable with unmarked orders");
+  if (sb.thr.early.throttled[0] < 2) tb_error("too few ARMs throttled after the enable with unmarked orders");
 
   // Period written during a flood: the refills follow the new period from the write's edge
-  thr_flood(0, 4'b1111, edge_count + 200, 10);
   stop_edge = edge_count + 1200;
   fork
     thr_flood(0, 4'b1111, stop_edge, 10);
@@ -604,8 +645,8 @@ task automatic test_thr_mid_traffic();
   join
   for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
 
-  // Enable cleared with marked holds: ARMs are not checked, the holds still return on their ends,
-  // and the next enable loads the burst less the holds still open
+  // Enable cleared with two marked holds: an ARM passes unchecked, a hold still returns on its
+  // end, and the next enable loads the burst less the hold still marked
   thr_write_ok(0, THR_REG_BURST, 3);
   thr_write_ok(0, THR_REG_EN, 0);
   thr_write_ok(0, THR_REG_EN, 1);
@@ -614,15 +655,16 @@ task automatic test_thr_mid_traffic();
     wait_numbered(held[t]);
   end
   thr_write_ok(0, THR_REG_EN, 0);
-  thr_flood(0, 4'b1100, edge_count + 200, 10);
-  for (int t = 2; t < 4; t++) wait_tag_idle(2'(t));
+  b = arm(2'd2, 0, TMPL_NO_FIELDS, 0, 1'b1);
+  wait_numbered(b);
   b = ctrl(2'd0, 0, 1'b0, 1'b1);
   wait_tag_idle(2'd0);
   thr_read_tokens(0, tokens, "disabled, one hold returned");
   thr_write_ok(0, THR_REG_EN, 1);
   thr_read_tokens(0, tokens, "enabled again with one hold open");
   b = ctrl(2'd1, 0, 1'b0, 1'b1);
-  wait_tag_idle(2'd1);
+  for (int t = 1; t < 3; t++) wait_tag_idle(2'(t));
+  thr_read_tokens(0, tokens, "last hold returned");
   thr_flood(0, 4'b1111, edge_count + 200, 10);
   for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
   thr_settle();
@@ -635,7 +677,7 @@ endtask
 task automatic test_thr_host_persist();
   mst_strat_beat a, c;
   longint doorbell, host_start, refill, quiet_until;
-  int probes_before;
+  int probes_before, kept_from;
   thr_env(1, 1'b0, 64, 1'b1);
 
   // The open order holds the only token, so the host segment waits for it. The first refill comes
@@ -645,6 +687,8 @@ task automatic test_thr_host_persist();
   a = arm(2'd0, 0, TMPL_NO_FIELDS);
   wait_numbered(a);
   probes_before = peer.conn[0].probes;
+  kept_from = sb.kept.size();
+  thr_hold = edge_count;
   host_segment_submit(0, host_payload(200, 0));
   doorbell = thr_b_rise;
   quiet_until = doorbell + 2 * 100 * 391 + 1000;
@@ -659,10 +703,11 @@ task automatic test_thr_host_persist();
   c = ctrl(2'd0, 0, 1'b1, 1'b0);
   wait_tag_idle(2'd0);
   refill = sb.thr.next_refill(0, edge_count);
-  wait_host_start(0, host_start, int'(refill - edge_count) + 2000);
+  wait_host_start(0, kept_from, host_start, int'(refill - edge_count) + 2000);
+  thr_hold = -1;
   if (host_start < 0) tb_error("host segment never sent after the refill");
   else begin
-    thr_host_frame(0, doorbell, host_start);
+    thr_host_frame(0, doorbell, host_start, refill + 1);
     if (host_start <= refill) tb_error($sformatf("host segment started on edge %0d, before the refill on %0d", host_start, refill));
     $display("host segment waited from edge %0d, refill on %0d, start word on %0d", doorbell, refill, host_start);
   end
@@ -745,18 +790,18 @@ task automatic test_thr_registers();
 
   // refused values leave the register as it was
   thr_write_expect(0, THR_REG_BURST, 0, MST_RESP_SLVERR, "THR_BURST of 0");
-  thr_write_expect(0, THR_REG_BURST, 1024, MST_RESP_SLVERR, "THR_BURST of 1,024");
+  thr_write_expect(0, THR_REG_BURST, 1024, MST_RESP_SLVERR, "THR_BURST of 1,024, whose bits 9:0 are 0");
   thr_write_expect(0, THR_REG_BURST, 0, MST_RESP_SLVERR, "THR_BURST made 0 by its byte strobe", 4'b0001);
   thr_read_expect(session_reg(0, REG_S_THR_BURST), THR_BURST_RESET, "THR_BURST after refused writes");
   thr_write_expect(0, THR_REG_PERIOD, 0, MST_RESP_SLVERR, "THR_PERIOD of 0");
-  thr_write_expect(0, THR_REG_PERIOD, 32'h0001_0000, MST_RESP_SLVERR, "THR_PERIOD of 65,536");
+  thr_write_expect(0, THR_REG_PERIOD, 32'h0001_0000, MST_RESP_SLVERR, "THR_PERIOD of 65,536, whose bits 15:0 are 0");
   thr_read_expect(session_reg(0, REG_S_THR_PERIOD), THR_PERIOD_RESET, "THR_PERIOD after refused writes");
   for (int v = 0; v < 64; v += 21) begin
     bit [1:0] resp;
     axil.write(REG_THR_TICK_CYCLES, v, resp);
     if (resp != MST_RESP_SLVERR) tb_error($sformatf("THR_TICK_CYCLES of %0d answered %0d", v, resp));
   end
-  axil.write_ok(REG_THR_TICK_CYCLES, 64);
+  thr_tick_write(64);
   thr_read_expect(REG_THR_TICK_CYCLES, 64, "THR_TICK_CYCLES of 64");
   begin
     bit [1:0] resp;
@@ -766,7 +811,6 @@ task automatic test_thr_registers();
   thr_read_expect(REG_THR_TICK_CYCLES, 64, "THR_TICK_CYCLES after a refused 63");
   axil.write_ok(REG_THR_TICK_CYCLES, 65535);
   thr_read_expect(REG_THR_TICK_CYCLES, 65535, "THR_TICK_CYCLES of 65,535");
-  axil.write_ok(REG_THR_TICK_CYCLES, 64);
 
   // extreme values that are taken
   thr_write_expect(1, THR_REG_BURST, 1, MST_RESP_OKAY, "THR_BURST of 1");
@@ -779,6 +823,9 @@ task automatic test_thr_registers();
   thr_write_expect(1, THR_REG_BURST, 255, MST_RESP_OKAY, "THR_BURST of 255");
   thr_write_expect(1, THR_REG_BURST, 32'h0000_0300, MST_RESP_OKAY, "THR_BURST byte 1 merged into 255", 4'b0010);
   thr_read_expect(session_reg(1, REG_S_THR_BURST), 32'h3ff, "THR_BURST after a byte write");
+  thr_write_expect(1, THR_REG_BURST, 32'h401, MST_RESP_OKAY, "THR_BURST of 0x401, whose bits 9:0 are 1");
+  thr_read_expect(session_reg(1, REG_S_THR_BURST), 1, "THR_BURST after 0x401");
+  thr_write_expect(1, THR_REG_BURST, 1023, MST_RESP_OKAY, "THR_BURST of 1,023");
   thr_write_expect(1, THR_REG_EN, 1, MST_RESP_OKAY, "THR_EN");
   thr_read_tokens(1, tokens, "enabled with a burst of 1,023");
 
