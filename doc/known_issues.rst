@@ -298,6 +298,22 @@ Known limits and weaknesses
   the latest at WC, not the spread of each corner, so the physical design
   note cannot show where each reference register lies within one corner.
 
+* The top does not show where a host segment is prepared, so the throttle
+  model cannot place the token that it takes. ``test-top-thr-host-race`` and
+  ``test-top-thr-host-share`` therefore do not judge the ARMs of their
+  session one by one against the model. They check their own rules (one
+  winner per race, the host queue's share of the refills) and that no good
+  frame ever lacks a token, counting every refill visit as one token.
+* The specification does not say what the throttle's tick counter does when
+  ``THR_TICK_CYCLES`` is written below its present count, whether it fires at
+  once or runs on to its wrap. The model fires at once and notes the case,
+  and the tests write the register early in a tick so that they never make
+  it.
+* The host credit's phase bit is taken as read before the refill toggles it,
+  and a refill lost at a full bucket as toggling it too. The specification
+  can be read either way. ``test-top-thr-host-share`` checks only a share
+  that holds under both readings.
+
 Unmet targets
 -------------
 
@@ -313,12 +329,11 @@ Unrun checks
   tested in the scheduler's unit test only (``test-tx_sched-requeue``).
   Whether the session engine does this within one frame was not checked at
   the top level.
-* The ``THR_*`` registers, ``THR_TICK_CYCLES`` and counter 5 (throttled
-  ARMs) are checked by unit tests only (``test-session_table``,
-  ``test-axil_regs``, ``test-instr``). The session table's test takes the
-  throttle's read-back from a model in its testbench, and the counter read
-  bound is checked with the hold taken by the testbench, not by order
-  control.
+* The counter read bound of the interface (a low-word read answered 4 to 6
+  edges after it starts) is checked by ``test-instr`` only. The top-level
+  throttle tests judge counter 5 against the model from 32 edges before a
+  read to its response, and ``THR_TOKENS`` over the edges of the whole
+  access, not on the edge on which the access starts.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
 * The cover points that ``make coverage`` collects are the three cover groups

@@ -3,6 +3,7 @@
 +incdir+../tests
 ../model/mst_types_pkg.sv
 ../model/mst_model_pkg.sv
+../model/mst_throttle_pkg.sv
 ../bfm/mst_bfm_pkg.sv
 ../bfm/mst_strat_pkg.sv
 ../bfm/mst_pcs_bfm.sv

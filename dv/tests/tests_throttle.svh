@@ -829,8 +829,8 @@ task automatic test_thr_registers();
   thr_write_expect(1, THR_REG_EN, 1, MST_RESP_OKAY, "THR_EN");
   thr_read_tokens(1, tokens, "enabled with a burst of 1,023");
 
-  // writes in every state that the session passes through: ESTABLISHED, CLOSE-WAIT, LAST-ACK or
-  // CLOSED, LISTEN, FIN-WAIT and TIME-WAIT
+  // writes in the states that the sessions pass through: ESTABLISHED, CLOSE-WAIT, LAST-ACK or
+  // CLOSED, LISTEN, FIN-WAIT, TIME-WAIT and SYN-SENT
   states_seen = 0;
   thr_write_in_state(0, 1, state);
   states_seen[state] = 1'b1;
@@ -861,9 +861,18 @@ task automatic test_thr_registers();
   end
   thr_write_in_state(1, 8, state);
   states_seen[state] = 1'b1;
+
+  // SYN-SENT, held there by a peer that answers nothing
+  session_setup(2, 1'b0, 1'b0, 1'b0);
+  peer.conn[2].scripted = 1'b1;
+  session_command(2, MST_CMD_OPEN, 32'h6b00_0000, 1'b1);
+  thr_write_in_state(2, 9, state);
+  states_seen[state] = 1'b1;
+  session_command(2, MST_CMD_ABORT, 32'd0, 1'b0);
+  peer.conn[2].scripted = 1'b0;
   $display("THR_* written in session states %b", states_seen);
   if (states_seen[TCP_ESTABLISHED] == 0 || states_seen[TCP_CLOSE_WAIT] == 0 || states_seen[TCP_CLOSED] == 0 ||
-      states_seen[1] == 0 || states_seen[TCP_TIME_WAIT] == 0)
+      states_seen[1] == 0 || states_seen[TCP_TIME_WAIT] == 0 || states_seen[TCP_SYN_SENT] == 0)
     tb_error($sformatf("THR_* writes missed a state, states seen %b", states_seen));
   thr_settle();
 endtask
