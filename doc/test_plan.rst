@@ -944,16 +944,49 @@ test-top-thr-registers            reset values of sessions 0, 21, 42 and     val
                                   63, out-of-range and byte-strobe writes,   register, extreme values are taken, every
                                   ``THR_TICK_CYCLES`` of 0, 21, 42, 63, 64   register reads back in ESTABLISHED,
                                   and 65,535, writes while the session       CLOSE-WAIT, LAST-ACK, CLOSED, LISTEN,
-                                  passes through its states                  FIN-WAIT and TIME-WAIT, ``THR_TOKENS``
-                                                                             against the model
+                                  passes through its states                  FIN-WAIT, TIME-WAIT and SYN-SENT,
+                                                                             ``THR_TOKENS`` against the model
 ================================  =========================================  ==========================================
 
 T1 to T7 are the rows of the throttle's design review. A host segment's
-preparation is not seen at the top, so the host tests check bounds that hold
-wherever it falls: no good frame of the session is ever without a token that
-the model made available, and each test checks its own rule of the race or
-the share. Their ARMs are still judged by the model where the window of the
-preparation does not decide them.
+preparation is not seen at the top, so the model cannot place the token that
+it takes, and ``test-top-thr-host-race`` and ``test-top-thr-host-share`` do
+not judge the ARMs of their session one by one. They check bounds that hold
+wherever the preparation falls: no good frame of the session is ever without
+a token, counting every refill visit as one, and each test checks its own
+rule of the race or the share. ``test-top-thr-host-persist`` places the
+preparation between the refill and the start word, where the model is exact.
+A test that holds a token with an open order also holds every later order of
+that session, which starts only once the older ones have started, so those
+tests commit or abort the held orders before they wait for the later ones.
+
+We ran every ``test-top-thr-*`` target with seeds 1, 2 and 3 on the RTL of
+``e4ca52f``, and all 39 runs pass, in 29 to 77 s each with eight runs at a
+time. Over the runs the
+model judged 321 ARMs that passed and 9,507 that were throttled, with no
+mismatch and none undetermined, and 3,468 ARMs of the two host tests were
+left to their own checks. The figures of the host tests, the same with every
+seed:
+
+==============================  =========================================================================
+target                          result
+==============================  =========================================================================
+test-top-thr-host-race          23 races. The ARM won every race with its ARM up to 40 edges after the
+                                doorbell's response and the host segment every race from 41 edges on,
+                                and a segment that lost always started after the next refill
+test-top-thr-host-share         26 refill visits while the queue of 12 host segments lasted, 12 host
+                                frames and 15 orders, 27 frames against 2 + 26 tokens at most
+test-top-thr-host-persist       no window probe in the 95,956 edges that the segment waited, its start
+                                word 10 edges after the refill that followed the order's commit
+==============================  =========================================================================
+
+The other 83 top-level targets of ``make test`` were run with seed 1 on the
+same RTL and scoreboard, and 82 pass, ``test-top-campaign-short`` included. ``test-bfm-selftest`` failed there at first because its file list
+lacked the model's package, and passes with it. We made three faults in a
+copy of the model (a token seen on its refill edge, returns dropped, no burst
+clamp) and ``test-top-thr-last-token``, ``test-top-thr-returns`` and
+``test-top-thr-mid-traffic`` each failed on its fault. The unit tests, the
+full campaign and coverage were not run on these changes by us.
 
 DMA unit tests
 --------------
