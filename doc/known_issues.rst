@@ -81,14 +81,7 @@ Simulator faults
 Missing features
 ----------------
 
-* The top does not yet connect the throttle's ports of the global registers
-  (``cfg_thr_tick_cycles``), the session table (``thr_wr_*``, ``thr_rd_*``),
-  the host counts (``hsc_open_*``) and the instrumentation
-  (``ins_evt_hold``), and order control does not yet hold its event queue on
-  ``ins_evt_hold``. ``make lint`` and ``make elab`` therefore fail at the
-  top on those pins, the ``THR_*`` session registers read unknown values
-  there, and the counter read bound of the interface holds at the top only
-  once order control takes the hold.
+No feature of the specification is missing.
 
 Known limits and weaknesses
 ---------------------------
@@ -317,7 +310,16 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-No target is unmet at present.
+* ``make synth-mst_order_ctrl`` misses the 2,560 ps clock by 90 ps by the
+  layout estimate of synthesis (42,535 cells, 5,790 registers, with the
+  throttle inside). Every failing path starts at an input of the start
+  decision (``eng_data_ok``), runs through an order's end (``slot_end`` of
+  the throttle) and ends at a free count of the throttle, after the return
+  count, the count's adder and the clamp of a ``THR_BURST`` write. The same
+  run takes the output ``ord_fld_wr`` from 19 ps of slack without the
+  throttle to 71 ps short, because the order ends now drive the throttle
+  too. ``make synth-mst_tx_sched`` meets the clock with 11 ps to spare. The
+  other units were not synthesized again.
 
 Unrun checks
 ------------
@@ -334,6 +336,18 @@ Unrun checks
   throttle tests judge counter 5 against the model from 32 edges before a
   read to its response, and ``THR_TOKENS`` over the edges of the whole
   access, not on the edge on which the access starts.
+* The order path test drives the throttle's registers and host pulses at
+  order control's ports and takes its expected free counts from the token
+  rules of the specification. Its refill case checks only that the count
+  stays within the burst and refills after a spend, not the edge on which a
+  refilled token becomes usable.
+* The order control proofs replace the throttle by free outputs, so they
+  prove order control's side of the token accounting (take at the check,
+  token owners, ends) but none of the throttle's own rules.
+* Order control's side of the event hold is tested in ``test-order_path``,
+  whose testbench raises it at random for at most one cycle in two and
+  checks that every event arrives once and in order. We did not check that
+  a top-level test raises the hold while order events wait.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
 * The cover points that ``make coverage`` collects are the three cover groups
