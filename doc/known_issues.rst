@@ -9,7 +9,17 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass. No test is listed at present.
+and reports it if one starts to pass.
+
+* ``test-top-thr-spend-edge``: the engine ends the hold of an order that
+  ends ``SENT`` one edge after the order's decision edge, where the
+  specification (Orders, Message-rate throttle) ends it on the edge of the
+  end. With burst 1, the refill visit on the edge after the decision then
+  finds the bucket full and is lost. With seed 1 the order armed on edge
+  3758 is decided on edge 3770, the visit of session 0 on edge 3771 adds no
+  token, and the probe ARM accepted on edge 3771 (order id 11) is refused
+  ``REJ_THROTTLED`` where the model takes the refilled token. Either the RTL
+  or the specification must change.
 
 Failing under Verilator only
 ----------------------------

@@ -905,6 +905,10 @@ test-top-thr-returns              burst 1 and no refill. An order ends by    the
                                   fields missing and by an out-of-range      ``THR_TOKENS`` before and after each end,
                                   field. Four open orders are cut by one     4 after the four-order reset and 1 after
                                   host abort, then one order after a reopen  the single one
+test-top-thr-spend-edge           burst 1, a refill every 64 cycles. An      the probe is taken exactly when the
+                                  order with its commit is armed 8 to 26     order's decision came before the visit,
+                                  edges before a refill visit, and a probe   against the model, and the sweep puts a
+                                  ARM goes on the visit's edge               decision on the edge before a visit
 test-top-thr-burst-held           burst 1, a refill every 64 cycles. One     no frame while the token is held, one
                                   conservative order holds the token for 12  after the commit, then three frames for
                                   refills while three tags flood ARMs. Then  the burst of 3, and no more good frames
@@ -960,9 +964,13 @@ A test that holds a token with an open order also holds every later order of
 that session, which starts only once the older ones have started, so those
 tests commit or abort the held orders before they wait for the later ones.
 
-We ran every ``test-top-thr-*`` target with seeds 1, 2 and 3 on the RTL of
-``e4ca52f``, and all 39 runs pass, in 29 to 77 s each with eight runs at a
-time. Over the runs the
+We ran every ``test-top-thr-*`` target but the spend test with seeds 1, 2
+and 3 on the RTL of ``e4ca52f``, and all 39 runs pass, in 29 to 77 s each
+with eight runs at a time. On the RTL of ``e9bafaf`` the same 13 targets pass
+with seed 1, and ``test-top-thr-spend-edge`` fails on one ARM: the engine
+spends a sent order's token one edge after its decision, so a refill visit on
+the next edge is lost at burst 1 (known issues, Failing tests). The model
+follows the engine's outcome after a mismatch, so the fault is reported once. Over the runs the
 model judged 321 ARMs that passed and 9,507 that were throttled, with no
 mismatch and none undetermined, and 3,468 ARMs of the two host tests were
 left to their own checks. The figures of the host tests, the same with every

@@ -93,6 +93,7 @@ package mst_throttle_pkg;
     thr_sample_t supply[THR_SESSIONS][$];    // tokens made available by loads and refills, cumulative
     thr_sample_t history[THR_SESSIONS][$];
     int     results[int];              // thr_result_t of each ARM by order id
+    bit     steer[int];                // the engine's outcome (1 throttled) of each ARM seen so far
     string  notes[$];                  // events that the specification does not decide
 
     function new();
@@ -227,17 +228,20 @@ package mst_throttle_pkg;
         v = events[i];
         s = v.session;
         case (v.kind)
+          // After a mismatch the state follows the engine's outcome, so that one fault is
+          // reported once and not again on every later ARM.
           THR_EV_ARM: begin
             checked_here[s] = 1'b1;
             if (!en_before[s]) results[v.order_id] = THR_PASS;
             else begin
+              bit refused;
               checked[s]++;
-              if (free_before[s] == 0) begin
-                results[v.order_id] = THR_THROTTLED;
+              results[v.order_id] = (free_before[s] == 0) ? THR_THROTTLED : THR_PASS;
+              refused = steer.exists(v.order_id) ? steer[v.order_id] : free_before[s] == 0;
+              if (refused) begin
                 throttled[s]++;
                 throttle_edges[s].push_back(e);
-              end else begin
-                results[v.order_id] = THR_PASS;
+              end else if (free_before[s] > 0) begin
                 if (v.value != 0) begin
                   free_count[s]--;
                   holds[s]++;
@@ -500,6 +504,8 @@ package mst_throttle_pkg;
     // The status that the engine gave the ARM: REJ_THROTTLED or any other
     function void observe(int order_id, bit throttled);
       observed[order_id] = throttled;
+      early.steer[order_id] = throttled;
+      late.steer[order_id] = throttled;
       judge(order_id);
     endfunction
 

@@ -263,6 +263,46 @@ task automatic test_thr_returns();
   check_counters(1, "end of test");
 endtask
 
+// SPEND ON THE DECISION EDGE
+
+// Burst 1 and a refill visit every 64 edges. An order armed k edges before a visit v takes the
+// token and ends SENT near v, and a probe ARM on v is checked on the edge after it. The visit
+// adds a token, which the probe takes, exactly when the order's decision came before v. Over the
+// sweep of k the decision falls on every edge around v.
+task automatic test_thr_spend_edge();
+  mst_strat_beat a, probe;
+  longint r, v, decided;
+  int on_edge_before, passed, throttled;
+  thr_env(1, 1'b0);
+  thr_setup(0, 1, 1);
+  on_edge_before = 0;
+  passed = 0;
+  throttled = 0;
+  for (int k = 8; k <= 26; k++) begin
+    mst_order o;
+    r = sb.thr.next_refill(0, edge_count + 2);
+    wait_until(r + 2);
+    v = sb.thr.next_refill(0, r);
+    a = arm(2'(k % 2), 0, TMPL_NO_FIELDS, v - k, 1'b1);
+    probe = arm(2'(2 + k % 2), 0, TMPL_NO_FIELDS, v, 1'b1);
+    thr_aimed(a, v - k, "order before the visit");
+    o = sb.open_order[k % 2];
+    thr_aimed(probe, v, "probe on the visit");
+    wait_tag_idle(2'(k % 2));
+    wait_tag_idle(2'(2 + k % 2));
+    decided = -1;
+    if (o != null && o.start_edge >= 0) decided = o.start_edge + commit_deadline(sb.cfg[0], 20, o.lane4);
+    if (decided == v - 1) on_edge_before++;
+    thr_settle();
+    if (sb.thr.result(probe.arm_serial) == THR_PASS) passed++;
+    else throttled++;
+    $display("k %0d: order decided on edge %0d, visit on %0d, probe %s in the model", k, decided, v,
+             sb.thr.result(probe.arm_serial).name());
+  end
+  if (on_edge_before == 0) tb_error("no order was decided on the edge before a visit");
+  if (passed == 0 || throttled == 0) tb_error($sformatf("probes: %0d taken and %0d refused, both needed", passed, throttled));
+endtask
+
 // T1: ORDERS HELD OPEN ACROSS REFILLS
 
 // ARMs with a commit on every free tag of the list stop_edge edge 'stop_edge'
@@ -883,6 +923,7 @@ task automatic run_throttle(input string name, output bit found);
   case (name)
     "thr_last_token":  fork test_thr_last_token(); join
     "thr_returns":     fork test_thr_returns(); join
+    "thr_spend_edge":  fork test_thr_spend_edge(); join
     "thr_burst_held":  fork test_thr_burst_held(); join
     "thr_host_race":   fork test_thr_host_race(); join
     "thr_host_share":  fork test_thr_host_share(); join
