@@ -989,8 +989,10 @@ test-top-thr-host-persist       no window probe in the 95,956 edges that the seg
 ==============================  =========================================================================
 
 The other 83 top-level targets of ``make test`` were run with seed 1 on the
-same RTL and scoreboard, and 82 pass, ``test-top-campaign-short`` included. ``test-bfm-selftest`` failed there at first because its file list
-lacked the model's package, and passes with it. We made three faults in a
+same RTL and scoreboard, and 82 pass, ``test-top-campaign-short`` included.
+``test-bfm-selftest`` failed there at first because its file list lacked the
+model's package, and passes with it. On ``e9bafaf`` all 83 pass with seed 1.
+We made three faults in a
 copy of the model (a token seen on its refill edge, returns dropped, no burst
 clamp) and ``test-top-thr-last-token``, ``test-top-thr-returns`` and
 ``test-top-thr-mid-traffic`` each failed on its fault. The unit tests, the
