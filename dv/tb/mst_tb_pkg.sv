@@ -120,6 +120,7 @@ package mst_tb_pkg;
     int               control_frames;
     int               statuses;
     int               outcome_count[16];
+    int               session_outcomes[64][16];
     latency_t         latency;
     order_cover_t     order_samples[$];
     field_cover_t     field_samples[$];
@@ -530,7 +531,7 @@ package mst_tb_pkg;
     endfunction
 
     // A frame aborted before its header was out belongs to the oldest order still waiting to start
-    // that can be aborted on it
+    // that can be aborted on it. A conservative order starts only after its commit.
     function void start_unknown_order(mst_wire_frame w);
       mst_order best;
       best = null;
@@ -538,6 +539,8 @@ package mst_tb_pkg;
         for (int i = 0; i < session_orders[s].size(); i++)
           if (session_orders[s][i].start_edge < 0 && session_orders[s][i].arm_edge < w.start_edge &&
               !ended_unsent(session_orders[s][i], w.start_edge) && !cannot_abort(session_orders[s][i], w.start_edge) &&
+              (session_orders[s][i].speculative || (session_orders[s][i].commit_edge >= 0 &&
+                                                    session_orders[s][i].commit_edge < w.start_edge)) &&
               (best == null || session_orders[s][i].arm_edge < best.arm_edge))
             best = session_orders[s][i];
       if (best == null) return;
@@ -578,6 +581,7 @@ package mst_tb_pkg;
       final_t f;
       statuses++;
       outcome_count[st.code]++;
+      session_outcomes[st.session][st.code]++;
       if (st.code == MST_ST_REJ_THROTTLED && thr != null && open_order[st.tag] != null &&
           open_order[st.tag].order_id == st.order_id && thr_open.exists(open_order[st.tag].arm_serial)) begin
         throttled_order(open_order[st.tag], st);
