@@ -404,6 +404,7 @@ package mst_throttle_pkg;
     int                arm_session[int];
     int                arm_order_id[int];
     bit                judged[int];
+    bit                unjudged[int];       // ARMs posted and not yet judged
     string             errors[$];
     int                undetermined;
     bit                undetermined_ok;     // the test judges such ARMs itself, they are reported only
@@ -471,6 +472,7 @@ package mst_throttle_pkg;
     // wrap), order_id for the messages
     function void arm(int session, int key, longint accepted_edge, bit opens, int order_id = -1);
       arm_session[key] = session;
+      unjudged[key] = 1'b1;
       arm_order_id[key] = (order_id < 0) ? key : order_id;
       post(THR_EV_ARM, session, key, 0, opens, accepted_edge + 1, accepted_edge + 1);
     endfunction
@@ -537,7 +539,11 @@ package mst_throttle_pkg;
       run(early, pending_early, h);
       run(late, pending_late, h);
       horizon = h;
-      foreach (arm_session[id]) judge(id);
+      begin
+        int ready[$];
+        foreach (unjudged[id]) if (observed.exists(id)) ready.push_back(id);
+        foreach (ready[i]) judge(ready[i]);
+      end
     endfunction
 
     function thr_result_t result(int order_id);
@@ -552,6 +558,7 @@ package mst_throttle_pkg;
       r = result(order_id);
       if (r == THR_PENDING) return;
       judged[order_id] = 1'b1;
+      unjudged.delete(order_id);
       if (r == THR_UNDETERMINED) begin
         undetermined++;
         if (undetermined_ok) return;
@@ -629,7 +636,10 @@ package mst_throttle_pkg;
     function void forget_unobserved();
       int gone[$];
       foreach (arm_session[key]) if (!observed.exists(key)) gone.push_back(key);
-      foreach (gone[i]) arm_session.delete(gone[i]);
+      foreach (gone[i]) begin
+        arm_session.delete(gone[i]);
+        unjudged.delete(gone[i]);
+      end
     endfunction
 
     // Every ARM posted must have been judged against a status by the end of a test
