@@ -316,6 +316,7 @@ module tb_top;
   `include "tests_bus_reset2.svh"
   `include "tests_cover.svh"
   `include "tests_throttle.svh"
+  `include "tests_throttle_stream.svh"
 
   // COVER POINTS
   covergroup order_cg with function sample (order_cover_t c);
@@ -454,6 +455,7 @@ module tb_top;
 `define TB_GROUP_bus_reset2
 `define TB_GROUP_cover
 `define TB_GROUP_throttle
+`define TB_GROUP_throttle_stream
 `endif
 
   bit dispatch_open;
@@ -628,6 +630,16 @@ module tb_top;
     groups_built++;
     wait (dispatch_open);
     run_throttle(test_name, found);
+    test_found |= found;
+    groups_done++;
+  end
+`endif
+`ifdef TB_GROUP_throttle_stream
+  initial begin
+    bit found;
+    groups_built++;
+    wait (dispatch_open);
+    run_throttle_stream(test_name, found);
     test_found |= found;
     groups_done++;
   end

@@ -147,6 +147,11 @@ $(eval $(call dv_top_test,thr-host-persist,thr_host_persist,0,0,))
 $(eval $(call dv_top_test,thr-counters,thr_counters,0,0,))
 $(eval $(call dv_top_test,thr-registers,thr_registers,0,0,))
 
+# THROTTLE UNDER LOAD
+$(eval $(call dv_top_test,throttle-stream,throttle_stream,0,0,))
+$(eval $(call dv_top_test,latency-targets-throttled,latency_targets,0,0,+THROTTLE=1))
+$(eval $(call dv_top_test,sustained-rate-throttled,sustained_rate,0,0,+THROTTLE=1))
+
 # SEEDED CAMPAIGN (a 3,000-frame slice runs in CI)
 # The pcap check compares tshark's retransmission count with the engine's counters.
 .PHONY: test-top-campaign-short campaign

@@ -436,6 +436,7 @@ task automatic test_latency_targets();
   mst_strat_beat a, c;
   mst_wire_frame w;
   setup_sessions(2, 1'b1, 32'h9000_0000, 1'b0, 64'b10);
+  if (rate_throttled()) rate_throttle_on(2);
   worst_arm = -1;
   worst_commit = -1;
   for (int k = 0; k < 16; k++) begin
@@ -456,6 +457,7 @@ task automatic test_latency_targets();
   $display("measured: commit to start word %0d edges (target <= 8, conservative, idle link)", worst_commit);
   if (worst_arm < 0 || worst_arm > 3) tb_error($sformatf("arm to start word %0d edges, target 3", worst_arm));
   if (worst_commit < 0 || worst_commit > 8) tb_error($sformatf("commit to start word %0d edges, target 8", worst_commit));
+  if (rate_throttled()) rate_throttle_check(2);
   check_counters(2, "end of test");
 endtask
 
@@ -468,6 +470,7 @@ task automatic test_sustained_rate();
   longint first_start, last_start, base;
   int sent, starts;
   setup_sessions(1, 1'b1, 32'h9100_0000, 1'b0);
+  if (rate_throttled()) rate_throttle_on(1);
   drain(100);
   pcs.tx_starts.delete();
   sent = sb.order_frames;
@@ -498,7 +501,9 @@ task automatic test_sustained_rate();
     $display("measured: %0d orders in %0d edges, %0.2f edges per order (target 10.5, no arm lost)", starts,
              last_start - first_start, real'(last_start - first_start) / (starts - 1));
   if (sb.order_frames - sent != ORDERS) tb_error($sformatf("%0d of %0d orders sent", sb.order_frames - sent, ORDERS));
-  if (sb.outcome_count[MST_ST_REJ_TAG] + sb.outcome_count[MST_ST_REJ_BLOCKS] != 0) tb_error($sformatf("arms refused at the target rate"));
+  if (sb.outcome_count[MST_ST_REJ_TAG] + sb.outcome_count[MST_ST_REJ_BLOCKS] + sb.outcome_count[MST_ST_REJ_THROTTLED] != 0)
+    tb_error($sformatf("arms refused at the target rate"));
+  if (rate_throttled()) rate_throttle_check(1);
   check_counters(1, "end of test");
 endtask
 
