@@ -67,6 +67,12 @@ package mst_tb_pkg;
     longint    end_edge;
   } tx_event_t;
 
+  // First transmission of a host segment, for a test that posts host frames to the throttle model
+  typedef struct {
+    int     session;
+    longint start_edge;
+  } host_start_t;
+
   // Latency figures of one run, reported against their targets
   typedef struct {
     longint arm_to_start_worst;
@@ -125,6 +131,8 @@ package mst_tb_pkg;
     order_cover_t     order_samples[$];
     field_cover_t     field_samples[$];
     host_segment_t    host_queue[64][$];   // submitted and not yet seen on the wire
+    bit               keep_host_starts;
+    host_start_t      host_starts[$];
     bit               host_check;          // new data that is not an order must be a queued host segment
     bit               keep_judged;
     bit               keep_tx_events;
@@ -488,6 +496,7 @@ package mst_tb_pkg;
         if (p.h.seq == snd_nxt[s]) begin
           host_frames++;
           check_host_segment(s, payload, p.h.flags);
+          if (keep_host_starts) host_starts.push_back('{s, w.start_edge});
           foreach (payload[i]) committed[s].push_back(payload[i]);
           snd_nxt[s] += p.payload_len;
           if (keep_tx_events) tx_events.push_back('{s, 1'b0, snd_nxt[s], w.end_edge});

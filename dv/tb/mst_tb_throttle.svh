@@ -27,6 +27,7 @@ longint    thr_rst_edge;
 bit        thr_rst_pending;
 bit [31:0] thr_shadow[64][4];
 bit [31:0] thr_tick_shadow;
+longint    thr_hold = -1;    // a test with events still to post on this edge keeps the model behind it
 
 // register write seen at the port, paired with its response
 bit [19:0] thr_aw_addr;
@@ -102,7 +103,7 @@ always @(negedge clk) begin
       thr_b_rise = edge_count;
       if (axil_bresp == MST_RESP_OKAY && !rst) thr_on_write(edge_count);
     end
-    if (edge_count > THR_LAG) throttle_advance(edge_count - THR_LAG);
+    if (edge_count > THR_LAG) throttle_advance((thr_hold >= 0 && thr_hold < edge_count - THR_LAG) ? thr_hold : edge_count - THR_LAG);
   end
   thr_b_was_valid = axil_bvalid === 1'b1;
   thr_b_taken = 1'b0;
