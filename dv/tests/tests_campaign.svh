@@ -1119,6 +1119,108 @@ task automatic wait_link_idle(inout int tag);
   if (sb.open_order[tag] != null || tag_in_driver(2'(tag))) wait_free_tag(tag);
 endtask
 
+// THROTTLED SESSIONS
+
+// One session in four has its message-rate throttle on, with a random burst and period, and every
+// second of them lets its host segments take tokens as well. The preparation of a host segment is
+// not seen at the ports, so each host segment of such a session is posted to the model as a window
+// from its doorbell to its start word, and the model is kept behind the oldest doorbell until that
+// start word has been seen.
+localparam int CAMPAIGN_THR_TICK = 64;
+
+typedef struct {
+  int     session;
+  longint doorbell;
+} thr_doorbell_t;
+
+bit            thr_session[64];
+bit            thr_host_session[64];
+int            thr_burst[64];
+int            thr_period[64];
+thr_doorbell_t thr_doorbells[$];
+int            thr_host_posted;
+bit            thr_hosts_stop;
+
+task automatic campaign_throttle_setup(int s);
+  if (s % 4 != 1) return;
+  thr_session[s] = 1'b1;
+  thr_host_session[s] = s % 8 == 1;
+  thr_burst[s] = ($urandom_range(9) < 6) ? $urandom_range(1, 3) : $urandom_range(4, 40);
+  thr_period[s] = thr_host_session[s] ? $urandom_range(40, 120) : $urandom_range(8, 80);
+  thr_setup(s, thr_burst[s], thr_period[s], thr_host_session[s]);
+endtask
+
+function automatic void thr_hold_update();
+  thr_hold = -1;
+  foreach (thr_doorbells[i]) if (thr_hold < 0 || thr_doorbells[i].doorbell - 1 < thr_hold) thr_hold = thr_doorbells[i].doorbell - 1;
+endfunction
+
+// Called right after the doorbell write of a host segment returns
+function automatic void campaign_throttle_doorbell(int s);
+  if (!thr_host_session[s]) return;
+  thr_doorbells.push_back('{s, thr_b_rise});
+  thr_hold_update();
+endfunction
+
+// Each first transmission of a host segment of a THR_HOST session closes the window of the oldest
+// doorbell of that session
+task automatic campaign_throttle_hosts();
+  while (!thr_hosts_stop) begin
+    @(negedge clk);
+    #0.6;
+    while (sb.host_starts.size() > 0) begin
+      host_start_t h;
+      h = sb.host_starts.pop_front();
+      if (!thr_host_session[h.session]) continue;
+      foreach (thr_doorbells[i])
+        if (thr_doorbells[i].session == h.session) begin
+          thr_host_frame(h.session, thr_doorbells[i].doorbell, h.start_edge);
+          thr_host_posted++;
+          thr_doorbells.delete(i);
+          break;
+        end
+    end
+    thr_hold_update();
+  end
+endtask
+
+// Statuses and counts of every throttled session against the model, and THR_TOKENS read back
+task automatic campaign_throttle_check();
+  int tokens, sessions_on, host_sessions, refused, undecided_sessions;
+  sessions_on = 0;
+  host_sessions = 0;
+  refused = 0;
+  undecided_sessions = 0;
+  if (thr_doorbells.size() != 0) tb_error($sformatf("%0d host segments of THR_HOST sessions never seen on the wire", thr_doorbells.size()));
+  thr_doorbells.delete();
+  thr_hold = -1;
+  throttle_advance(edge_count - 1);
+  for (int s = 0; s < 64; s++) begin
+    int sent, throttled_seen;
+    if (!thr_session[s]) begin
+      if (sb.session_outcomes[s][MST_ST_REJ_THROTTLED] != 0)
+        tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED with the throttle off", s, sb.session_outcomes[s][MST_ST_REJ_THROTTLED]));
+      continue;
+    end
+    sessions_on++;
+    if (thr_host_session[s]) host_sessions++;
+    sent = sb.session_outcomes[s][MST_ST_SENT];
+    throttled_seen = sb.session_outcomes[s][MST_ST_REJ_THROTTLED];
+    refused += throttled_seen;
+    if (sent != sb.thr.early.spent[s] || sent != sb.thr.late.spent[s])
+      tb_error($sformatf("session %0d: %0d orders SENT, the model spent %0d and %0d tokens", s, sent, sb.thr.early.spent[s],
+                         sb.thr.late.spent[s]));
+    if (sb.thr.early.throttled[s] != sb.thr.late.throttled[s]) undecided_sessions++;
+    else if (throttled_seen != sb.thr.early.throttled[s])
+      tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED, model %0d", s, throttled_seen, sb.thr.early.throttled[s]));
+    thr_read_tokens(s, tokens, "THR_TOKENS at the end of the campaign");
+  end
+  $display("campaign: %0d throttled sessions (%0d with THR_HOST), %0d ARMs REJ_THROTTLED, %0d host segments of THR_HOST sessions posted to the model, %0d ARMs and %0d sessions' counts left open by host windows",
+           sessions_on, host_sessions, refused, thr_host_posted, sb.thr.undetermined, undecided_sessions);
+  if (refused == 0) tb_error("no ARM of a throttled session was refused");
+  if (thr_host_posted == 0) tb_error("no host segment of a THR_HOST session was sent");
+endtask
+
 // ABORTS PLACED ON EACH PHASE
 
 // Random aborts seldom fall on the start edge or the decision edge, so every PLACED_EVERY orders
@@ -1187,7 +1289,7 @@ function automatic bit placed_pick(output int session, output int template_id);
     int s;
     s = (first + i) % 64;
     if (!sb.spec_built || !sb.spec_mode[s] || !sb.sendable[s] || squeezed[s] || sb.session_orders[s].size() != 0 ||
-        sb.host_queue[s].size() != 0)
+        sb.host_queue[s].size() != 0 || thr_session[s])
       continue;
     for (int j = 0; j < 4; j++) begin
       int t;
@@ -1353,9 +1455,13 @@ task automatic test_campaign();
   peer.out_rto_edges = 3000;
   peer.out_rto_limit = 12000;
 
+  throttle_on();
+  sb.thr.undetermined_ok = 1'b1;
+  sb.keep_host_starts = 1'b1;
   host_init();
   host_timers(rtt_tick, 1000, 100, rtt_rto_min, rtt_rto_max);
   axil.write_ok(REG_DELACK_TICKS, 32'd8);
+  axil.write_ok(REG_THR_TICK_CYCLES, CAMPAIGN_THR_TICK);
   host_rings_setup(6, CAMPAIGN_RX_LOG2, 2, DMA_TX_RING | DMA_RX_RING);
   sb.keep_judged = 1'b1;
   sb.keep_frames = 1'b1;
@@ -1375,6 +1481,7 @@ task automatic test_campaign();
       bit accepted;
       template_load(s, t, random_template(), accepted);
     end
+    campaign_throttle_setup(s);
     // every session crosses 2^32 within its first 150 KB. A lost SYN or SYN-ACK costs an RTO
     // of 100 ticks and then its doubling, so the open may take several of them.
     session_open(s, 32'hffff_ffff - $urandom_range(1000, 150000), 20 * 100 * rtt_tick);
@@ -1388,6 +1495,7 @@ task automatic test_campaign();
     campaign_peer_source();
     campaign_peer_pump();
     campaign_squeezes();
+    campaign_throttle_hosts();
   join_none
 
   // orders on free tags, beats as fast as the port takes them
@@ -1418,7 +1526,9 @@ task automatic test_campaign();
       int closed;
       closed = -1;
       for (int i = 0; i < sessions; i++)
-        if (squeezed[i] && sb.spec_mode[i] && sb.spec_built && sb.session_orders[i].size() == 0 && window_ceiling(i) == 0) closed = i;
+        if (squeezed[i] && sb.spec_mode[i] && sb.spec_built && sb.session_orders[i].size() == 0 && window_ceiling(i) == 0 &&
+            !thr_session[i])
+          closed = i;
       if (closed >= 0) begin
         fallback_order(closed, tag);
         issued++;
@@ -1503,6 +1613,7 @@ task automatic test_campaign();
       int host_session;
       host_session = $urandom_range(sessions - 1);
       host_segment_submit(host_session, host_payload($urandom_range(1, 1400), host_session), $urandom_range(1) ? 8'h08 : 8'h00);
+      campaign_throttle_doorbell(host_session);
       hosts++;
     end
     if ($urandom_range(399) == 0) begin
@@ -1597,11 +1708,11 @@ task automatic test_campaign();
            sb.checksum_errors, sb.length_errors, sb.decimal_errors);
   $display("campaign: %0d orders issued, %0d random aborts (%0d on the ARM, %0d on a field, %0d by CTRL)", issued,
            aborts_drawn[1] + aborts_drawn[2] + aborts_drawn[3], aborts_drawn[1], aborts_drawn[2], aborts_drawn[3]);
-  $display("campaign: statuses sent %0d, aborted %0d, late %0d, range %0d, session reset %0d, REJ_TAG %0d, REJ_SESSION %0d, REJ_TEMPLATE %0d, REJ_BLOCKS %0d, REJ_WAITING %0d, PROTOCOL %0d",
+  $display("campaign: statuses sent %0d, aborted %0d, late %0d, range %0d, session reset %0d, REJ_TAG %0d, REJ_SESSION %0d, REJ_TEMPLATE %0d, REJ_BLOCKS %0d, REJ_WAITING %0d, REJ_THROTTLED %0d, PROTOCOL %0d",
            sb.outcome_count[MST_ST_SENT], sb.outcome_count[MST_ST_ABORTED], sb.outcome_count[MST_ST_LATE_MISS],
            sb.outcome_count[MST_ST_RANGE], sb.outcome_count[MST_ST_SESS_RESET], sb.outcome_count[MST_ST_REJ_TAG],
            sb.outcome_count[MST_ST_REJ_SESSION], sb.outcome_count[MST_ST_REJ_TEMPLATE], sb.outcome_count[MST_ST_REJ_BLOCKS],
-           sb.outcome_count[MST_ST_REJ_WAITING], sb.outcome_count[MST_ST_PROTOCOL]);
+           sb.outcome_count[MST_ST_REJ_WAITING], sb.outcome_count[MST_ST_REJ_THROTTLED], sb.outcome_count[MST_ST_PROTOCOL]);
   $display("campaign: %0d host segments, %0d template reloads, %0d retransmissions seen, %0d by the engine's counters",
            hosts, reloads, sb.retransmits, engine_retransmits);
   $display("campaign: %0d stream bytes compared with the peer, %0d stream errors", campaign_bytes_compared, stream_errors);
@@ -1628,6 +1739,8 @@ task automatic test_campaign();
   $display("campaign: aborts before the start %0d, on the start edge %0d, in the header %0d, in the payload %0d, on the decision edge %0d",
            sb.abort_phases[0], sb.abort_phases[1], sb.abort_phases[2], sb.abort_phases[3], sb.abort_phases[4]);
   foreach (sb.abort_phases[i]) if (sb.abort_phases[i] == 0) tb_error($sformatf("no abort fell in phase %0d of an order", i));
+  thr_hosts_stop = 1'b1;
+  campaign_throttle_check();
   check_counters(sessions, "end of campaign");
 endtask
 
