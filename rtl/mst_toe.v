@@ -363,6 +363,27 @@ module mst_toe #(
   wire [           3:0] ord_slot_kill;
   wire [          15:0] ord_slot_kill_code;
 
+  // THROTTLE
+  wire [          15:0] cfg_thr_tick_cycles;
+  wire                  thr_wr_valid;
+  wire [           5:0] thr_wr_session;
+  wire [           1:0] thr_wr_sel;
+  wire [          15:0] thr_wr_data;
+  wire                  hsc_open_valid;
+  wire [           5:0] hsc_open_session;
+  wire [           5:0] thr_rd_session;
+  wire                  thr_rd_en;
+  wire                  thr_rd_host;
+  wire [           9:0] thr_rd_burst;
+  wire [          15:0] thr_rd_period;
+  wire [           9:0] thr_rd_tokens;
+  wire [  SESSIONS-1:0] thr_host_ok;
+  wire                  sch_thr_take;
+  wire [           5:0] sch_thr_take_session;
+  wire                  sch_thr_return;
+  wire                  sch_thr_spend;
+  wire                  ins_evt_hold;
+
   // PATCHER
   wire [           3:0] pt_rc_busy;
   wire [           3:0] pt_rc_fail;
@@ -645,6 +666,7 @@ module mst_toe #(
       .cfg_syn_retries   (cfg_syn_retries),
       .cfg_starve_limit  (cfg_starve_limit),
       .cfg_order_reserve (cfg_order_reserve),
+      .cfg_thr_tick_cycles(cfg_thr_tick_cycles),
       .cycle_count       (cycle_count),
       .irq_cause         (irq_cause),
       .irq               (irq)
@@ -1159,7 +1181,17 @@ module mst_toe #(
       .stb_tcp_sum          (stb_tcp_sum),
       .stb_mss              (stb_mss),
       .stb_wscale           (stb_wscale),
-      .stb_ts_offer         (stb_ts_offer)
+      .stb_ts_offer         (stb_ts_offer),
+      .thr_wr_valid         (thr_wr_valid),
+      .thr_wr_session       (thr_wr_session),
+      .thr_wr_sel           (thr_wr_sel),
+      .thr_wr_data          (thr_wr_data),
+      .thr_rd_session       (thr_rd_session),
+      .thr_rd_en            (thr_rd_en),
+      .thr_rd_host          (thr_rd_host),
+      .thr_rd_burst         (thr_rd_burst),
+      .thr_rd_period        (thr_rd_period),
+      .thr_rd_tokens        (thr_rd_tokens)
   );
 
   // TEMPLATE STORE
@@ -1285,7 +1317,27 @@ module mst_toe #(
       .pt_done_valid          (pt_done_valid),
       .pt_done_tag            (pt_done_tag),
       .pt_done_good           (pt_done_good),
-      .pt_done_code           (pt_done_code)
+      .pt_done_code           (pt_done_code),
+      .cfg_thr_tick_cycles    (cfg_thr_tick_cycles),
+      .thr_wr_valid           (thr_wr_valid),
+      .thr_wr_session         (thr_wr_session),
+      .thr_wr_sel             (thr_wr_sel),
+      .thr_wr_data            (thr_wr_data),
+      .thr_open_valid         (hsc_open_valid),
+      .thr_open_session       (hsc_open_session),
+      .thr_rd_session         (thr_rd_session),
+      .thr_rd_en              (thr_rd_en),
+      .thr_rd_host            (thr_rd_host),
+      .thr_rd_burst           (thr_rd_burst),
+      .thr_rd_period          (thr_rd_period),
+      .thr_rd_tokens          (thr_rd_tokens),
+      .rtb_host_pending       (rtb_host_pending),
+      .thr_host_ok            (thr_host_ok),
+      .sch_thr_take           (sch_thr_take),
+      .sch_thr_take_session   (sch_thr_take_session),
+      .sch_thr_return         (sch_thr_return),
+      .sch_thr_spend          (sch_thr_spend),
+      .ins_evt_hold           (ins_evt_hold)
   );
 
   // PATCHER
@@ -1369,6 +1421,11 @@ module mst_toe #(
       .rtb_host_pending     (rtb_host_pending),
       .sch_host_session     (sch_host_session),
       .rtb_host_head_len    (rtb_host_head_len),
+      .thr_host_ok          (thr_host_ok),
+      .sch_thr_take         (sch_thr_take),
+      .sch_thr_take_session (sch_thr_take_session),
+      .sch_thr_return       (sch_thr_return),
+      .sch_thr_spend        (sch_thr_spend),
       .sch_uw_session       (sch_uw_session),
       .sqa_uw_bytes         (sqa_sch_uw_bytes),
       .sqa_uw_idle          (sqa_sch_uw_idle),
@@ -1675,7 +1732,9 @@ module mst_toe #(
       .stb_status_session(stb_status_session),
       .hsc_st_segments   (hsc_st_segments),
       .hsc_st_bytes      (hsc_st_bytes),
-      .hsc_st_descriptors(hsc_st_descriptors)
+      .hsc_st_descriptors(hsc_st_descriptors),
+      .hsc_open_valid    (hsc_open_valid),
+      .hsc_open_session  (hsc_open_session)
   );
 
   // DMA
@@ -1841,6 +1900,7 @@ module mst_toe #(
           .ord_open_tag     (ord_open_tag),
           .ord_open_session (ord_open_session),
           .ord_open_order_id(ord_open_order_id),
+          .ins_evt_hold     (ins_evt_hold),
           .pt_valid         (pt_valid),
           .pt_first         (pt_first),
           .pt_copy          (pt_copy),
@@ -1912,6 +1972,7 @@ module mst_toe #(
       assign ins_rec_arm_ts    = 64'd0;
       assign ins_rec_first_ts  = 64'd0;
       assign ins_rec_last_ts   = 64'd0;
+      assign ins_evt_hold      = 1'b0;
     end
   endgenerate
 

@@ -404,10 +404,12 @@ package mst_throttle_pkg;
     int                arm_session[int];
     int                arm_order_id[int];
     bit                judged[int];
-    bit                unjudged[int];       // ARMs posted and not yet judged
+    bit                pending_arms[int];   // ARMs posted and not yet judged
     string             errors[$];
     int                undetermined;
     bit                undetermined_ok;     // the test judges such ARMs itself, they are reported only
+    bit                unjudged[THR_SESSIONS];  // sessions whose host preparations the top cannot place
+    int                skipped;
     int                mismatches;
     int                passed_total;
     int                throttled_total;
@@ -472,7 +474,7 @@ package mst_throttle_pkg;
     // wrap), order_id for the messages
     function void arm(int session, int key, longint accepted_edge, bit opens, int order_id = -1);
       arm_session[key] = session;
-      unjudged[key] = 1'b1;
+      pending_arms[key] = 1'b1;
       arm_order_id[key] = (order_id < 0) ? key : order_id;
       post(THR_EV_ARM, session, key, 0, opens, accepted_edge + 1, accepted_edge + 1);
     endfunction
@@ -541,7 +543,7 @@ package mst_throttle_pkg;
       horizon = h;
       begin
         int ready[$];
-        foreach (unjudged[id]) if (observed.exists(id)) ready.push_back(id);
+        foreach (pending_arms[id]) if (observed.exists(id)) ready.push_back(id);
         foreach (ready[i]) judge(ready[i]);
       end
     endfunction
@@ -558,7 +560,11 @@ package mst_throttle_pkg;
       r = result(order_id);
       if (r == THR_PENDING) return;
       judged[order_id] = 1'b1;
-      unjudged.delete(order_id);
+      pending_arms.delete(order_id);
+      if (unjudged[arm_session[order_id]]) begin
+        skipped++;
+        return;
+      end
       if (r == THR_UNDETERMINED) begin
         undetermined++;
         if (undetermined_ok) return;
@@ -638,7 +644,7 @@ package mst_throttle_pkg;
       foreach (arm_session[key]) if (!observed.exists(key)) gone.push_back(key);
       foreach (gone[i]) begin
         arm_session.delete(gone[i]);
-        unjudged.delete(gone[i]);
+        pending_arms.delete(gone[i]);
       end
     endfunction
 
@@ -651,8 +657,8 @@ package mst_throttle_pkg;
     endfunction
 
     function void report(string name = "throttle model");
-      $display("%s: %0d ARMs passed, %0d throttled, %0d undetermined, %0d mismatches", name, passed_total,
-               throttled_total, undetermined, mismatches);
+      $display("%s: %0d ARMs passed, %0d throttled, %0d undetermined, %0d mismatches, %0d not judged", name, passed_total,
+               throttled_total, undetermined, mismatches, skipped);
       foreach (early.notes[i]) $display("%s: note: %s", name, early.notes[i]);
     endfunction
   endclass

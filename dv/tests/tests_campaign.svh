@@ -1152,7 +1152,7 @@ endtask
 
 function automatic void thr_hold_update();
   thr_hold = -1;
-  foreach (thr_doorbells[i]) if (thr_hold < 0 || thr_doorbells[i].doorbell - 1 < thr_hold) thr_hold = thr_doorbells[i].doorbell - 1;
+  foreach (thr_doorbells[i]) if (thr_hold < 0 || thr_doorbells[i].doorbell < thr_hold) thr_hold = thr_doorbells[i].doorbell;
 endfunction
 
 // Called right after the doorbell write of a host segment returns
