@@ -1461,7 +1461,7 @@ task automatic test_campaign();
   host_init();
   host_timers(rtt_tick, 1000, 100, rtt_rto_min, rtt_rto_max);
   axil.write_ok(REG_DELACK_TICKS, 32'd8);
-  axil.write_ok(REG_THR_TICK_CYCLES, CAMPAIGN_THR_TICK);
+  thr_tick_write(CAMPAIGN_THR_TICK);
   host_rings_setup(6, CAMPAIGN_RX_LOG2, 2, DMA_TX_RING | DMA_RX_RING);
   sb.keep_judged = 1'b1;
   sb.keep_frames = 1'b1;

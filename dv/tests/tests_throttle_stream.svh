@@ -83,7 +83,7 @@ task automatic test_throttle_stream();
   throttle_on();
   setup_sessions(STREAM_SESSIONS, 1'b1, 32'h7000_0000, 1'b1, 64'b1010);
   for (int s = 0; s < STREAM_SESSIONS; s++) template_must_load(s, STREAM_TEMPLATE, order_template(20));
-  axil.write_ok(REG_THR_TICK_CYCLES, STREAM_TICK);
+  thr_tick_write(STREAM_TICK);
   for (int s = 0; s < STREAM_SESSIONS; s++) thr_setup(s, burst[s], period[s], host[s]);
   drain(100);
 
@@ -200,6 +200,7 @@ task automatic test_throttle_stream();
            stream_token_reads, stream_counter_reads);
   if (on_visit_refused == 0 || after_visit_taken == 0) tb_error("no ARM was checked on a refill visit or on the edge after it");
   if (sb.thr.undetermined != 0) tb_error($sformatf("%0d ARMs left undetermined by the model", sb.thr.undetermined));
+  if (sb.thr.early.notes.size() != 0) tb_error("the stream met a case that the specification does not decide");
   check_counters(STREAM_SESSIONS, "end of stream");
 endtask
 
@@ -214,7 +215,7 @@ endfunction
 
 task automatic rate_throttle_on(int sessions);
   throttle_on();
-  axil.write_ok(REG_THR_TICK_CYCLES, STREAM_TICK);
+  thr_tick_write(STREAM_TICK);
   for (int s = 0; s < sessions; s++) thr_setup(s, 1023, 1);
   drain(100);
 endtask
@@ -241,6 +242,7 @@ task automatic rate_throttle_check(int sessions);
     thr_read_counter(s, count, "counter 5 after the rate run");
   end
   if (sb.thr.undetermined != 0) tb_error($sformatf("%0d ARMs left undetermined by the model", sb.thr.undetermined));
+  if (sb.thr.early.notes.size() != 0) tb_error("the run met a case that the specification does not decide");
 endtask
 
 // DISPATCH
