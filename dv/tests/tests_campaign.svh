@@ -1186,15 +1186,20 @@ endtask
 
 // Statuses and counts of every throttled session against the model, and THR_TOKENS read back
 task automatic campaign_throttle_check();
-  int tokens, sessions_on, host_sessions, refused, undecided_sessions;
+  int tokens, sessions_on, host_sessions, refused, open_sessions;
+  int undecided[64];
   sessions_on = 0;
   host_sessions = 0;
   refused = 0;
-  undecided_sessions = 0;
+  open_sessions = 0;
   if (thr_doorbells.size() != 0) tb_error($sformatf("%0d host segments of THR_HOST sessions never seen on the wire", thr_doorbells.size()));
   thr_doorbells.delete();
   thr_hold = -1;
   throttle_advance(edge_count - 1);
+  foreach (undecided[s]) undecided[s] = 0;
+  foreach (sb.thr.arm_session[key]) if (sb.thr.result(key) == THR_UNDETERMINED) undecided[sb.thr.arm_session[key]]++;
+
+  // A session with an ARM that a host window leaves open has its counts open as well
   for (int s = 0; s < 64; s++) begin
     int sent, throttled_seen;
     if (!thr_session[s]) begin
@@ -1207,16 +1212,21 @@ task automatic campaign_throttle_check();
     sent = sb.session_outcomes[s][MST_ST_SENT];
     throttled_seen = sb.session_outcomes[s][MST_ST_REJ_THROTTLED];
     refused += throttled_seen;
-    if (sent != sb.thr.early.spent[s] || sent != sb.thr.late.spent[s])
-      tb_error($sformatf("session %0d: %0d orders SENT, the model spent %0d and %0d tokens", s, sent, sb.thr.early.spent[s],
-                         sb.thr.late.spent[s]));
-    if (sb.thr.early.throttled[s] != sb.thr.late.throttled[s]) undecided_sessions++;
-    else if (throttled_seen != sb.thr.early.throttled[s])
-      tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED, model %0d", s, throttled_seen, sb.thr.early.throttled[s]));
+    $display("campaign: session %0d burst %0d period %0d%0s: SENT %0d, REJ_THROTTLED %0d, model %0d to %0d, %0d ARMs open", s,
+             thr_burst[s], thr_period[s], thr_host_session[s] ? " THR_HOST" : "", sent, throttled_seen, sb.thr.early.throttled[s],
+             sb.thr.late.throttled[s], undecided[s]);
+    if (undecided[s] != 0 || sb.thr.early.throttled[s] != sb.thr.late.throttled[s] || sb.thr.early.spent[s] != sb.thr.late.spent[s])
+      open_sessions++;
+    else begin
+      if (sent != sb.thr.early.spent[s])
+        tb_error($sformatf("session %0d: %0d orders SENT, the model spent %0d tokens", s, sent, sb.thr.early.spent[s]));
+      if (throttled_seen != sb.thr.early.throttled[s])
+        tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED, model %0d", s, throttled_seen, sb.thr.early.throttled[s]));
+    end
     thr_read_tokens(s, tokens, "THR_TOKENS at the end of the campaign");
   end
-  $display("campaign: %0d throttled sessions (%0d with THR_HOST), %0d ARMs REJ_THROTTLED, %0d host segments of THR_HOST sessions posted to the model, %0d ARMs and %0d sessions' counts left open by host windows",
-           sessions_on, host_sessions, refused, thr_host_posted, sb.thr.undetermined, undecided_sessions);
+  $display("campaign: %0d throttled sessions (%0d with THR_HOST), %0d ARMs REJ_THROTTLED, %0d host segments of THR_HOST sessions posted to the model, %0d ARMs and the counts of %0d sessions left open by host windows",
+           sessions_on, host_sessions, refused, thr_host_posted, sb.thr.undetermined, open_sessions);
   if (refused == 0) tb_error("no ARM of a throttled session was refused");
   if (thr_host_posted == 0) tb_error("no host segment of a THR_HOST session was sent");
 endtask
