@@ -9,7 +9,22 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass. No test is listed at present.
+and reports it if one starts to pass.
+
+* ``test-top-throttle-stream``: the engine ends the hold of an order that
+  ends ``SENT`` one edge after the order's decision edge, where the
+  specification (Orders, Message-rate throttle) ends it on the edge of the
+  end, as it does for every other end. On a session with ``THR_BURST`` 1 a
+  refill visit on the edge after the decision then finds the bucket full and
+  is lost. With seed 1, session 0 (burst 1, period 1) sends an order armed on
+  edge 15828 whose start word leaves on edge 15841 in lane 4, so its
+  decision is on edge 15850. The visit on edge 15851 adds no token, and the
+  ARM accepted on edge 15854 is refused ``REJ_THROTTLED`` where the model
+  has a token. From there the model holds a token that the engine never
+  gave, so 611 later ARMs of the session differ. Sessions with a larger
+  burst match on every ARM, and with the spend moved one edge later in the
+  model the whole run matches. Either the RTL or the specification must
+  change.
 
 Failing under Verilator only
 ----------------------------
@@ -297,6 +312,18 @@ Known limits and weaknesses
 * ``syn/signoff.tcl`` records the earliest register clock arrival at BC and
   the latest at WC, not the spread of each corner, so the physical design
   note cannot show where each reference register lies within one corner.
+
+* In the campaign, a host segment of a ``THR_HOST`` session takes its token
+  on an edge that the ports do not show, anywhere from the edge after its
+  doorbell's response to the edge before its start word. An ARM of that
+  session whose outcome depends on that edge is left undetermined and is not
+  judged, and the session's totals are compared only when the model decides
+  every ARM of it. ``test-top-campaign-short`` with seed 1 left 24 ARMs and
+  the totals of 7 of the 8 ``THR_HOST`` sessions open. The ARMs of the other
+  throttled sessions are all judged.
+* The throttle tests of the stream, the campaign and the rate targets write
+  ``THR_TICK_CYCLES`` early in a tick of the reset value, because the
+  specification does not say what a write below the tick counter does.
 
 Unmet targets
 -------------

@@ -955,6 +955,42 @@ the model made available, and each test checks its own rule of the race or
 the share. Their ARMs are still judged by the model where the window of the
 preparation does not decide them.
 
+Throttle under load
+~~~~~~~~~~~~~~~~~~~
+
+These tests run the throttle with orders flowing at their full rate. Every
+ARM is judged by the model as above, and each test also compares its totals
+with the model at the end.
+
+=====================================  ========================================  ==========================================
+target                                 stimulus                                  checks
+=====================================  ========================================  ==========================================
+test-top-throttle-stream               4,000 ARMs (``+ARMS``) on four sessions   the outcome of every ARM, per session the
+                                       with a tick of 64 cycles, bursts 1, 4,    ``SENT`` and ``REJ_THROTTLED`` counts
+                                       12 and 2 and periods 1, 2, 1 and 3        against the model's spent tokens and
+                                       (``THR_HOST`` on the last). Each session  refused ARMs, ``THR_TOKENS`` and counter 5
+                                       arms every 1 to 64 x ``THR_PERIOD``       of random sessions every 200 to 900
+                                       edges, twice its refill rate on average,  edges, both again after the throttles are
+                                       two speculative and two conservative,     turned off at the end (then exactly), the
+                                       VLAN and timestamps varied. 81 % of the   six counters. The run fails if a session
+                                       ARMs carry their commit, 7 % an abort,    gets fewer than 1.8 ARMs per refill visit,
+                                       9 % are aborted 1 to 16 edges later and   if a session never has an ARM refused, an
+                                       3 % committed 60 to 250 edges later,      order sent and a token returned, and if no
+                                       which a speculative order misses          ARM is refused on a refill visit or takes
+                                                                                 the token of the visit on the edge before
+test-top-latency-targets-throttled     ``latency-targets`` with ``+THROTTLE=1``  the checks of ``latency-targets``
+                                       on both sessions: a tick of 64 cycles,    unchanged, and every ARM checked by the
+                                       burst 1,023, period 1, so a token is      throttle and taking a token, none refused,
+                                       always free                               ``THR_TOKENS`` and counter 5 against the
+                                                                                 model
+test-top-sustained-rate-throttled      ``sustained-rate`` with ``+THROTTLE=1``   as above, with the checks of
+                                       as above                                  ``sustained-rate`` unchanged
+=====================================  ========================================  ==========================================
+
+The stream writes ``THR_TICK_CYCLES`` early in a tick of the reset value, and
+it fails if the model meets a case that the specification leaves open (a
+tick counter already past a lowered ``THR_TICK_CYCLES``).
+
 DMA unit tests
 --------------
 
@@ -1136,6 +1172,29 @@ checks run:
   sent one until 1,000 edges after an ACK certainly covered it, count as
   held, and the campaign holds an ARM while it could find fewer than 48
   blocks left, because the model cannot tell when the engine frees them.
+
+Throttled sessions
+~~~~~~~~~~~~~~~~~~
+
+One session in four (those with an index of 1 modulo 4) has its
+message-rate throttle on, with ``THR_TICK_CYCLES`` of 64, a burst of 1 to 3
+(or 4 to 40 for four sessions in ten) and a period of 8 to 80. Every second
+of them (index 1 modulo 8) also has ``THR_HOST`` and a period of 40 to 120.
+The registers are written before the open, so the open loads each bucket.
+Placed aborts and fall backs avoid throttled sessions, because a refused ARM
+would not build their case.
+
+Every ARM on a throttled session is judged by the model as in the directed
+tests. A host segment's preparation is not seen at the ports, so a segment
+of a ``THR_HOST`` session is posted to the model as taken somewhere from the
+edge after its doorbell's response to the edge before its start word, and
+the model is kept behind the doorbell until that start word has been seen.
+An ARM that this window decides is left undetermined and is not judged. At
+the end, for each throttled session whose ARMs the model all decided, the
+``SENT`` count must equal the tokens the model spent and the
+``REJ_THROTTLED`` count its refused ARMs. ``THR_TOKENS`` of every throttled
+session is read against the model, counter 5 of every session against the
+statuses, and no session without a throttle may get ``REJ_THROTTLED``.
 
 Transmit checks
 ~~~~~~~~~~~~~~~
@@ -1454,6 +1513,11 @@ commit to start word, conservative          8 edges or fewer            2 edges 
 sustained orders on one session             one per 10.5 words, no arm  10.50 edges per order over 200
                                             lost                        orders, no arm lost
                                                                         (sustained-rate)
+the same three with the throttle on and a    unchanged                   3 edges, 2 edges
+token always free                                                       (latency-targets-throttled),
+                                                                        10.50 edges per order over 200
+                                                                        orders, no arm lost
+                                                                        (sustained-rate-throttled)
 the same beside queued host segments        no arm lost. The rate       no arm lost. 49.37 edges per
                                             target is for an idle link  order and 15.68 Gb/s of host
                                                                         payload with STARVE_LIMIT 16,
