@@ -1203,13 +1203,17 @@ package mst_model_pkg;
       if (code == MST_ST_REJ_THROTTLED) counters[session][CNT_THROTTLED]++;
     endfunction
 
-    // An ARM first taken as accepted that turned out rejected: its arm and commit are undone
+    // An ARM first taken as accepted that turned out rejected: its arm and commit are undone. The
+    // search stops at its own ARM event, because order ids repeat once the count wraps.
     function void unarm(mst_order o);
       for (int i = events.size() - 1; i >= 0; i--)
         if (events[i].order_id == o.order_id && events[i].session == o.session &&
             (events[i].kind == TRC_ARM || events[i].kind == TRC_COMMIT)) begin
-          counters[o.session][(events[i].kind == TRC_ARM) ? CNT_ARMS : CNT_COMMITS]--;
+          bit armed;
+          armed = events[i].kind == TRC_ARM;
+          counters[o.session][armed ? CNT_ARMS : CNT_COMMITS]--;
           events.delete(i);
+          if (armed) break;
         end
     endfunction
 
