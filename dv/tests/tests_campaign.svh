@@ -456,6 +456,7 @@ function automatic void window_engine_frames();
     end
     if (sb.kept[i].status != FRAME_GOOD) continue;
     p = parse_frame(sb.kept[i].without_fcs());
+    campaign_throttle_frame(p, sb.kept[i].start_edge);
     if (!p.ok || !p.h.flags[MST_TCP_ACK] || p.h.flags[MST_TCP_RST] || p.h.flags[MST_TCP_SYN]) continue;
     s = sb.session_of(p);
     if (s < 0 || rx_quota[s] == 0) continue;
@@ -1125,7 +1126,9 @@ endtask
 // second of them lets its host segments take tokens as well. The preparation of a host segment is
 // not seen at the ports, so each host segment of such a session is posted to the model as a window
 // from its doorbell to its start word, and the model is kept behind the oldest doorbell until that
-// start word has been seen.
+// start word has been seen. Host segments that wait for tokens, several at a time, leave the
+// state of such a session open beyond what the two ends of the windows cover, so its ARMs are not
+// judged one by one. Its frames are bounded by the tokens that it can have had instead.
 localparam int CAMPAIGN_THR_TICK = 64;
 
 typedef struct {
@@ -1148,7 +1151,44 @@ task automatic campaign_throttle_setup(int s);
   thr_burst[s] = ($urandom_range(9) < 6) ? $urandom_range(1, 3) : $urandom_range(4, 40);
   thr_period[s] = thr_host_session[s] ? $urandom_range(40, 120) : $urandom_range(8, 80);
   thr_setup(s, thr_burst[s], thr_period[s], thr_host_session[s]);
+  sb.thr.unjudged[s] = thr_host_session[s];
 endtask
+
+// Start words of the good frames with new data of each THR_HOST session, orders and host segments
+// alike, as the engine's frames are taken from the scoreboard
+longint thr_frame_starts[64][$];
+bit     thr_frame_seen[64][bit [31:0]];
+
+function automatic void campaign_throttle_frame(parsed_t p, longint start_edge);
+  int s;
+  if (!p.ok || p.payload_len == 0) return;
+  s = sb.session_of(p);
+  if (s < 0 || !thr_host_session[s] || thr_frame_seen[s].exists(p.h.seq)) return;
+  thr_frame_seen[s][p.h.seq] = 1'b1;
+  thr_frame_starts[s].push_back(start_edge);
+endfunction
+
+// Such frames never outnumber the burst and the refill visits made by their start word, wherever
+// the preparations fell
+function automatic void campaign_throttle_bounds(output int checked);
+  checked = 0;
+  foreach (sb.kept[i]) if (sb.kept[i].status == FRAME_GOOD) campaign_throttle_frame(parse_frame(sb.kept[i].without_fcs()), sb.kept[i].start_edge);
+  foreach (thr_frame_starts[s]) begin
+    int v;
+    if (!thr_host_session[s]) continue;
+    thr_frame_starts[s].sort();
+    v = 0;
+    foreach (thr_frame_starts[s][i]) begin
+      while (v < sb.thr.early.refill_edges[s].size() && sb.thr.early.refill_edges[s][v] <= thr_frame_starts[s][i]) v++;
+      if (i + 1 > thr_burst[s] + v) begin
+        tb_error($sformatf("session %0d: %0d frames with new data by edge %0d, at most %0d tokens by then", s, i + 1,
+                           thr_frame_starts[s][i], thr_burst[s] + v));
+        break;
+      end
+      checked++;
+    end
+  end
+endfunction
 
 function automatic void thr_hold_update();
   thr_hold = -1;
@@ -1186,7 +1226,7 @@ endtask
 
 // Statuses and counts of every throttled session against the model, and THR_TOKENS read back
 task automatic campaign_throttle_check();
-  int tokens, sessions_on, host_sessions, refused, open_sessions;
+  int tokens, sessions_on, host_sessions, refused, open_sessions, bounded;
   int undecided[64];
   sessions_on = 0;
   host_sessions = 0;
@@ -1199,7 +1239,7 @@ task automatic campaign_throttle_check();
   foreach (undecided[s]) undecided[s] = 0;
   foreach (sb.thr.arm_session[key]) if (sb.thr.result(key) == THR_UNDETERMINED) undecided[sb.thr.arm_session[key]]++;
 
-  // A session with an ARM that a host window leaves open has its counts open as well
+  // Counts are compared on sessions whose ARMs the model all decided
   for (int s = 0; s < 64; s++) begin
     int sent, throttled_seen;
     if (!thr_session[s]) begin
@@ -1215,7 +1255,8 @@ task automatic campaign_throttle_check();
     $display("campaign: session %0d burst %0d period %0d%0s: SENT %0d, REJ_THROTTLED %0d, model %0d to %0d, %0d ARMs open", s,
              thr_burst[s], thr_period[s], thr_host_session[s] ? " THR_HOST" : "", sent, throttled_seen, sb.thr.early.throttled[s],
              sb.thr.late.throttled[s], undecided[s]);
-    if (undecided[s] != 0 || sb.thr.early.throttled[s] != sb.thr.late.throttled[s] || sb.thr.early.spent[s] != sb.thr.late.spent[s])
+    if (thr_host_session[s] || undecided[s] != 0 || sb.thr.early.throttled[s] != sb.thr.late.throttled[s] ||
+        sb.thr.early.spent[s] != sb.thr.late.spent[s])
       open_sessions++;
     else begin
       if (sent != sb.thr.early.spent[s])
@@ -1223,10 +1264,17 @@ task automatic campaign_throttle_check();
       if (throttled_seen != sb.thr.early.throttled[s])
         tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED, model %0d", s, throttled_seen, sb.thr.early.throttled[s]));
     end
-    thr_read_tokens(s, tokens, "THR_TOKENS at the end of the campaign");
+    if (!thr_host_session[s]) thr_read_tokens(s, tokens, "THR_TOKENS at the end of the campaign");
+    else begin
+      bit [31:0] value;
+      axil.read_ok(session_reg(s, REG_S_THR_TOKENS), value);
+      if (value > thr_burst[s]) tb_error($sformatf("session %0d: THR_TOKENS %0d above the burst of %0d", s, value, thr_burst[s]));
+    end
   end
-  $display("campaign: %0d throttled sessions (%0d with THR_HOST), %0d ARMs REJ_THROTTLED, %0d host segments of THR_HOST sessions posted to the model, %0d ARMs and the counts of %0d sessions left open by host windows",
-           sessions_on, host_sessions, refused, thr_host_posted, sb.thr.undetermined, open_sessions);
+  campaign_throttle_bounds(bounded);
+  $display("campaign: %0d throttled sessions (%0d with THR_HOST), %0d ARMs REJ_THROTTLED, %0d host segments of THR_HOST sessions posted to the model, %0d frames of THR_HOST sessions within their tokens, %0d of their ARMs not judged, %0d ARMs of other sessions undetermined, the counts of %0d sessions not compared",
+           sessions_on, host_sessions, refused, thr_host_posted, bounded, sb.thr.skipped, sb.thr.undetermined, open_sessions);
+  if (bounded == 0) tb_error("no frame of a THR_HOST session was bounded");
   if (refused == 0) tb_error("no ARM of a throttled session was refused");
   if (thr_host_posted == 0) tb_error("no host segment of a THR_HOST session was sent");
 endtask
