@@ -23,7 +23,8 @@ and reports it if one starts to pass.
   has a token. From there the model holds a token that the engine never
   gave, so 611 later ARMs of the session differ. Sessions with a larger
   burst match on every ARM, and with the spend moved one edge later in the
-  model the whole run matches. Either the RTL or the specification must
+  model the whole run matches. ``make campaign`` with seed 1 meets the same
+  on sessions 29 and 37 (burst 1). Either the RTL or the specification must
   change.
 
 Failing under Verilator only
@@ -307,13 +308,13 @@ Known limits and weaknesses
   note cannot show where each reference register lies within one corner.
 
 * In the campaign, a host segment of a ``THR_HOST`` session takes its token
-  on an edge that the ports do not show, anywhere from the edge after its
-  doorbell's response to the edge before its start word. An ARM of that
-  session whose outcome depends on that edge is left undetermined and is not
-  judged, and the session's totals are compared only when the model decides
-  every ARM of it. ``test-top-campaign-short`` with seed 1 left 24 ARMs and
-  the totals of 7 of the 8 ``THR_HOST`` sessions open. The ARMs of the other
-  throttled sessions are all judged.
+  on an edge that the ports do not show, and such segments often wait for
+  tokens several at a time while the refills alternate between the free
+  count and the host credit. The ARMs of those sessions are therefore not
+  judged one by one (459 to 510 ARMs in ``test-top-campaign-short`` with
+  seeds 1 to 3). Their frames are only bounded by the burst and the refill
+  visits, and their free count by the burst. Every ARM of the other
+  throttled sessions is judged.
 * The throttle tests of the stream, the campaign and the rate targets write
   ``THR_TICK_CYCLES`` early in a tick of the reset value, because the
   specification does not say what a write below the tick counter does.

@@ -991,6 +991,18 @@ The stream writes ``THR_TICK_CYCLES`` early in a tick of the reset value, and
 it fails if the model meets a case that the specification leaves open (a
 tick counter already past a lowered ``THR_TICK_CYCLES``).
 
+We ran the three targets with seed 1 on ``007544c``. Both rate targets pass
+with the figures of the unthrottled runs: 3 edges from ARM to start word and
+2 from commit to start word over 16 orders each, and 10.50 edges per order
+over 200 orders, with every ARM checked and taking a token and none refused.
+``test-top-throttle-stream`` fails (Known issues). Its 4,000 ARMs came at
+1.92 to 1.99 times the refill rate of each session, 47 were refused on a
+refill visit and 28 took the token of the visit on the edge before. Sessions
+1 to 3 match the model on every ARM and in every count. Session 0, the only
+one with a burst of 1, parts from the model on edge 15854, where the engine
+refuses an ARM for a token that the specification gives back on the
+decision edge of the order before it.
+
 DMA unit tests
 --------------
 
@@ -1178,23 +1190,43 @@ Throttled sessions
 
 One session in four (those with an index of 1 modulo 4) has its
 message-rate throttle on, with ``THR_TICK_CYCLES`` of 64, a burst of 1 to 3
-(or 4 to 40 for four sessions in ten) and a period of 8 to 80. Every second
+(of 4 to 40 with a chance of four in ten) and a period of 8 to 80. Every second
 of them (index 1 modulo 8) also has ``THR_HOST`` and a period of 40 to 120.
 The registers are written before the open, so the open loads each bucket.
 Placed aborts and fall backs avoid throttled sessions, because a refused ARM
 would not build their case.
 
-Every ARM on a throttled session is judged by the model as in the directed
-tests. A host segment's preparation is not seen at the ports, so a segment
-of a ``THR_HOST`` session is posted to the model as taken somewhere from the
-edge after its doorbell's response to the edge before its start word, and
-the model is kept behind the doorbell until that start word has been seen.
-An ARM that this window decides is left undetermined and is not judged. At
-the end, for each throttled session whose ARMs the model all decided, the
-``SENT`` count must equal the tokens the model spent and the
-``REJ_THROTTLED`` count its refused ARMs. ``THR_TOKENS`` of every throttled
-session is read against the model, counter 5 of every session against the
-statuses, and no session without a throttle may get ``REJ_THROTTLED``.
+Every ARM of a throttled session without ``THR_HOST`` is judged by the model
+as in the directed tests, and at the end its ``SENT`` count must equal the
+tokens that the model spent and its ``REJ_THROTTLED`` count the ARMs that the
+model refused, and ``THR_TOKENS`` is read against the model.
+
+A host segment's preparation is not seen at the ports. A segment of a
+``THR_HOST`` session is posted to the model as taken somewhere from the edge
+after its doorbell's response to the edge before its start word, and the
+model is kept behind the doorbell until that start word has been seen. In
+the campaign such segments often wait for tokens, several at a time, while
+the refills alternate between the free count and the host credit, so the
+state of the session can lie outside both ends of those windows. The ARMs of
+``THR_HOST`` sessions are therefore not judged one by one. Instead, the good
+frames with new data of such a session, orders and first transmissions of
+host segments alike, may at no start word outnumber its burst plus the
+refill visits made by then, and ``THR_TOKENS`` may not exceed the burst.
+Counter 5 of every session must equal its ``REJ_THROTTLED`` statuses, and no
+session without a throttle may get one.
+
+=====================================================  ==========  ==========  ==========
+count (test-top-campaign-short on 007544c)             seed 1      seed 2      seed 3
+=====================================================  ==========  ==========  ==========
+ARMs issued                                            4,096       3,897       4,185
+``REJ_THROTTLED``, all throttled sessions              353         172         360
+ARMs judged by the model (sessions without THR_HOST)   3,311       3,162       3,353
+of which refused                                       77          63          140
+mismatches and undetermined ARMs                       0           0           0
+ARMs of ``THR_HOST`` sessions not judged               510         452         459
+host segments of ``THR_HOST`` sessions                 23          34          29
+frames of ``THR_HOST`` sessions within the bound       229         319         236
+=====================================================  ==========  ==========  ==========
 
 Transmit checks
 ~~~~~~~~~~~~~~~
@@ -1224,10 +1256,12 @@ Transmit checks
 
 The campaign passes with zero checksum, length and decimal errors against
 the model and zero stream mismatches. The first differing byte of a frame
-decides which of the three counts it goes to. At the end the five counters of
+decides which of the three counts it goes to. At the end the six counters of
 every session must equal the model's.
 ``test-top-campaign-short`` is the same with 3,000 frames and runs in CI
-(45 to 70 seconds in the simulator, tshark included).
+(45 to 70 seconds in the simulator, tshark included, before the throttled
+sessions, and 53 to 89 seconds with them with seeds 1 to 3 on ``007544c``,
+on a machine shared with other runs, in about the same processor time).
 
 We ran ``make test-top-campaign-short`` on ``6dea4d3`` with seeds 1, 2 and 3
 in the simulator, and all three pass. Under Verilator we ran the same target
