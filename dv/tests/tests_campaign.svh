@@ -1227,7 +1227,7 @@ endtask
 // Statuses and counts of every throttled session against the model, and THR_TOKENS read back
 task automatic campaign_throttle_check();
   int tokens, sessions_on, host_sessions, refused, open_sessions, bounded;
-  int undecided[64];
+  int undecided[64], predicted[64];
   sessions_on = 0;
   host_sessions = 0;
   refused = 0;
@@ -1236,10 +1236,19 @@ task automatic campaign_throttle_check();
   thr_doorbells.delete();
   thr_hold = -1;
   throttle_advance(edge_count - 1);
-  foreach (undecided[s]) undecided[s] = 0;
-  foreach (sb.thr.arm_session[key]) if (sb.thr.result(key) == THR_UNDETERMINED) undecided[sb.thr.arm_session[key]]++;
+  foreach (undecided[s]) begin
+    undecided[s] = 0;
+    predicted[s] = 0;
+  end
+  foreach (sb.thr.arm_session[key]) begin
+    thr_result_t r;
+    r = sb.thr.result(key);
+    if (r == THR_UNDETERMINED) undecided[sb.thr.arm_session[key]]++;
+    if (r == THR_THROTTLED) predicted[sb.thr.arm_session[key]]++;
+  end
 
-  // Counts are compared on sessions whose ARMs the model all decided
+  // Counts are compared on sessions whose ARMs the model all decided. The model's state follows
+  // the engine's status after a mismatch, so its refusals are counted from its own outcomes.
   for (int s = 0; s < 64; s++) begin
     int sent, throttled_seen;
     if (!thr_session[s]) begin
@@ -1252,17 +1261,14 @@ task automatic campaign_throttle_check();
     sent = sb.session_outcomes[s][MST_ST_SENT];
     throttled_seen = sb.session_outcomes[s][MST_ST_REJ_THROTTLED];
     refused += throttled_seen;
-    $display("campaign: session %0d burst %0d period %0d%0s: SENT %0d, REJ_THROTTLED %0d, model %0d to %0d, %0d ARMs open", s,
-             thr_burst[s], thr_period[s], thr_host_session[s] ? " THR_HOST" : "", sent, throttled_seen, sb.thr.early.throttled[s],
-             sb.thr.late.throttled[s], undecided[s]);
-    if (thr_host_session[s] || undecided[s] != 0 || sb.thr.early.throttled[s] != sb.thr.late.throttled[s] ||
-        sb.thr.early.spent[s] != sb.thr.late.spent[s])
-      open_sessions++;
+    $display("campaign: session %0d burst %0d period %0d%0s: SENT %0d, REJ_THROTTLED %0d, model %0d, %0d ARMs open", s,
+             thr_burst[s], thr_period[s], thr_host_session[s] ? " THR_HOST" : "", sent, throttled_seen, predicted[s], undecided[s]);
+    if (thr_host_session[s] || undecided[s] != 0 || sb.thr.early.spent[s] != sb.thr.late.spent[s]) open_sessions++;
     else begin
       if (sent != sb.thr.early.spent[s])
         tb_error($sformatf("session %0d: %0d orders SENT, the model spent %0d tokens", s, sent, sb.thr.early.spent[s]));
-      if (throttled_seen != sb.thr.early.throttled[s])
-        tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED, model %0d", s, throttled_seen, sb.thr.early.throttled[s]));
+      if (throttled_seen != predicted[s])
+        tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED, model %0d", s, throttled_seen, predicted[s]));
     end
     if (!thr_host_session[s]) thr_read_tokens(s, tokens, "THR_TOKENS at the end of the campaign");
     else begin

@@ -73,7 +73,7 @@ task automatic test_throttle_stream();
   int period[STREAM_SESSIONS] = '{1, 2, 1, 3};
   bit host[STREAM_SESSIONS] = '{1'b0, 1'b0, 1'b0, 1'b1};
   longint due[STREAM_SESSIONS];
-  int arms[STREAM_SESSIONS], kinds[4];
+  int arms[STREAM_SESSIONS], kinds[4], predicted[STREAM_SESSIONS];
   int total, issued, tokens, observed_sent, observed_throttled, refills, on_visit_refused, after_visit_taken;
   longint from, upto, count;
   real ratio;
@@ -157,11 +157,15 @@ task automatic test_throttle_stream();
     if (tokens != sb.thr.tokens(s, edge_count - 1))
       tb_error($sformatf("session %0d: THR_TOKENS %0d at the end, model %0d", s, tokens, sb.thr.tokens(s, edge_count - 1)));
     thr_read_counter(s, count, "counter 5 at the end");
-    if (INSTR_EN != 0 && count != sb.thr.early.throttled[s])
-      tb_error($sformatf("session %0d: counter 5 reads %0d at the end, model %0d", s, count, sb.thr.early.throttled[s]));
+    if (INSTR_EN != 0 && count != sb.session_outcomes[s][MST_ST_REJ_THROTTLED])
+      tb_error($sformatf("session %0d: counter 5 reads %0d at the end, %0d ARMs were refused", s, count,
+                         sb.session_outcomes[s][MST_ST_REJ_THROTTLED]));
   end
 
-  // counts per session against the model
+  // Counts per session against the model. The model's state follows the engine's status after a
+  // mismatch, so its refusals are counted from its own outcome of each ARM.
+  foreach (predicted[s]) predicted[s] = 0;
+  foreach (stream_arm_beats[i]) if (sb.thr.result(stream_arm_beats[i].arm_serial) == THR_THROTTLED) predicted[stream_arm_beats[i].session]++;
   for (int s = 0; s < STREAM_SESSIONS; s++) begin
     observed_sent = sb.session_outcomes[s][MST_ST_SENT];
     observed_throttled = sb.session_outcomes[s][MST_ST_REJ_THROTTLED];
@@ -169,13 +173,12 @@ task automatic test_throttle_stream();
     ratio = (refills > 0) ? real'(arms[s]) / refills : 0.0;
     $display("stream: session %0d burst %0d period %0d: %0d ARMs against %0d refills (%0.2f), SENT %0d (model %0d), REJ_THROTTLED %0d (model %0d), %0d returned, %0d refills lost",
              s, burst[s], period[s], arms[s], refills, ratio, observed_sent, sb.thr.early.spent[s], observed_throttled,
-             sb.thr.early.throttled[s], sb.thr.early.returned[s], sb.thr.early.lost[s]);
+             predicted[s], sb.thr.early.returned[s], sb.thr.early.lost[s]);
     if (observed_sent != sb.thr.early.spent[s] || observed_sent != sb.thr.late.spent[s])
       tb_error($sformatf("session %0d: %0d orders SENT, the model spent %0d and %0d tokens", s, observed_sent,
                          sb.thr.early.spent[s], sb.thr.late.spent[s]));
-    if (observed_throttled != sb.thr.early.throttled[s] || observed_throttled != sb.thr.late.throttled[s])
-      tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED, model %0d and %0d", s, observed_throttled,
-                         sb.thr.early.throttled[s], sb.thr.late.throttled[s]));
+    if (observed_throttled != predicted[s])
+      tb_error($sformatf("session %0d: %0d ARMs REJ_THROTTLED, model %0d", s, observed_throttled, predicted[s]));
     if (ratio < 1.8) tb_error($sformatf("session %0d: ARMs came at %0.2f times the refill rate, the stream needs 2", s, ratio));
     if (observed_throttled == 0 || observed_sent == 0 || sb.thr.early.returned[s] == 0)
       tb_error($sformatf("session %0d: the stream never throttled, sent or returned a token", s));
