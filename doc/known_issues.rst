@@ -25,6 +25,7 @@ and reports it if one starts to pass.
   15828 whose start word leaves on edge 15841 in lane 4, so its decision is
   on edge 15850. The visit on edge 15851 adds no token, and the ARM accepted
   on edge 15854 is refused ``REJ_THROTTLED`` where the model has a token.
+  Session 0 has 7 such ARMs in the run (696 refused, 689 in the model).
   Sessions with a larger burst match on every ARM, and with the spend moved
   one edge later in the model the whole run matches. ``make campaign`` with
   seed 1 meets the same on sessions 29 and 37 (burst 1).

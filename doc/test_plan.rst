@@ -1032,17 +1032,17 @@ The stream writes ``THR_TICK_CYCLES`` early in a tick of the reset value, and
 it fails if the model meets a case that the specification leaves open (a
 tick counter already past a lowered ``THR_TICK_CYCLES``).
 
-We ran the three targets with seed 1 on ``007544c``. Both rate targets pass
+We ran the three targets with seed 1 on ``fb03bbb``. Both rate targets pass
 with the figures of the unthrottled runs: 3 edges from ARM to start word and
 2 from commit to start word over 16 orders each, and 10.50 edges per order
 over 200 orders, with every ARM checked and taking a token and none refused.
 ``test-top-throttle-stream`` fails (Known issues). Its 4,000 ARMs came at
-1.92 to 1.99 times the refill rate of each session, 47 were refused on a
-refill visit and 28 took the token of the visit on the edge before. Sessions
+1.92 to 1.99 times the refill rate of each session, 43 were refused on a
+refill visit and 47 took the token of the visit on the edge before. Sessions
 1 to 3 match the model on every ARM and in every count. Session 0, the only
-one with a burst of 1, parts from the model on edge 15854, where the engine
-refuses an ARM for a token that the specification gives back on the
-decision edge of the order before it.
+one with a burst of 1, differs on 7 ARMs, the first on edge 15854, where
+the engine refuses an ARM for a token that the specification gives back on
+the decision edge of the order before it.
 
 DMA unit tests
 --------------
@@ -1257,7 +1257,7 @@ Counter 5 of every session must equal its ``REJ_THROTTLED`` statuses, and no
 session without a throttle may get one.
 
 =====================================================  ==========  ==========  ==========
-count (test-top-campaign-short on 007544c)             seed 1      seed 2      seed 3
+count (test-top-campaign-short on fb03bbb)             seed 1      seed 2      seed 3
 =====================================================  ==========  ==========  ==========
 ARMs issued                                            4,096       3,897       4,185
 ``REJ_THROTTLED``, all throttled sessions              353         172         360
@@ -1301,8 +1301,9 @@ decides which of the three counts it goes to. At the end the six counters of
 every session must equal the model's.
 ``test-top-campaign-short`` is the same with 3,000 frames and runs in CI
 (45 to 70 seconds in the simulator, tshark included, before the throttled
-sessions, and 53 to 89 seconds with them with seeds 1 to 3 on ``007544c``,
-on a machine shared with other runs, in about the same processor time).
+sessions, and 28 to 89 seconds with them with seeds 1 to 3 on ``007544c``
+and ``fb03bbb``, on a machine shared with other runs, in about the same
+processor time).
 
 We ran ``make test-top-campaign-short`` on ``6dea4d3`` with seeds 1, 2 and 3
 in the simulator, and all three pass. Under Verilator we ran the same target
