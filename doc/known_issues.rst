@@ -20,6 +20,15 @@ and reports it if one starts to pass.
   token, and the probe ARM accepted on edge 3771 (order id 11) is refused
   ``REJ_THROTTLED`` where the model takes the refilled token. Either the RTL
   or the specification must change.
+* ``test-top-throttle-stream``: the same spend edge, met by a long stream.
+  With seed 1, session 0 (burst 1, period 1) sends an order armed on edge
+  15828 whose start word leaves on edge 15841 in lane 4, so its decision is
+  on edge 15850. The visit on edge 15851 adds no token, and the ARM accepted
+  on edge 15854 is refused ``REJ_THROTTLED`` where the model has a token.
+  Session 0 has 7 such ARMs in the run (696 refused, 689 in the model).
+  Sessions with a larger burst match on every ARM, and with the spend moved
+  one edge later in the model the whole run matches. ``make campaign`` with
+  seed 1 meets the same on sessions 29 and 37 (burst 1).
 
 Failing under Verilator only
 ----------------------------
@@ -336,6 +345,14 @@ Known limits and weaknesses
   and a refill lost at a full bucket as toggling it too. The specification
   can be read either way. ``test-top-thr-host-share`` checks only a share
   that holds under both readings.
+* In the campaign, a host segment of a ``THR_HOST`` session takes its token
+  on an edge that the ports do not show, and such segments often wait for
+  tokens several at a time while the refills alternate between the free
+  count and the host credit. The ARMs of those sessions are therefore not
+  judged one by one (459 to 510 ARMs in ``test-top-campaign-short`` with
+  seeds 1 to 3). Their frames are only bounded by the burst and the refill
+  visits, and their free count by the burst. Every ARM of the other
+  throttled sessions is judged.
 
 Unmet targets
 -------------

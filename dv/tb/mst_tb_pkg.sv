@@ -67,6 +67,12 @@ package mst_tb_pkg;
     longint    end_edge;
   } tx_event_t;
 
+  // First transmission of a host segment, for a test that posts host frames to the throttle model
+  typedef struct {
+    int     session;
+    longint start_edge;
+  } host_start_t;
+
   // Latency figures of one run, reported against their targets
   typedef struct {
     longint arm_to_start_worst;
@@ -120,10 +126,13 @@ package mst_tb_pkg;
     int               control_frames;
     int               statuses;
     int               outcome_count[16];
+    int               session_outcomes[64][16];
     latency_t         latency;
     order_cover_t     order_samples[$];
     field_cover_t     field_samples[$];
     host_segment_t    host_queue[64][$];   // submitted and not yet seen on the wire
+    bit               keep_host_starts;
+    host_start_t      host_starts[$];
     bit               host_check;          // new data that is not an order must be a queued host segment
     bit               keep_judged;
     bit               keep_tx_events;
@@ -487,6 +496,7 @@ package mst_tb_pkg;
         if (p.h.seq == snd_nxt[s]) begin
           host_frames++;
           check_host_segment(s, payload, p.h.flags);
+          if (keep_host_starts) host_starts.push_back('{s, w.start_edge});
           foreach (payload[i]) committed[s].push_back(payload[i]);
           snd_nxt[s] += p.payload_len;
           if (keep_tx_events) tx_events.push_back('{s, 1'b0, snd_nxt[s], w.end_edge});
@@ -530,7 +540,7 @@ package mst_tb_pkg;
     endfunction
 
     // A frame aborted before its header was out belongs to the oldest order still waiting to start
-    // that can be aborted on it
+    // that can be aborted on it. A conservative order starts only after its commit.
     function void start_unknown_order(mst_wire_frame w);
       mst_order best;
       best = null;
@@ -538,6 +548,8 @@ package mst_tb_pkg;
         for (int i = 0; i < session_orders[s].size(); i++)
           if (session_orders[s][i].start_edge < 0 && session_orders[s][i].arm_edge < w.start_edge &&
               !ended_unsent(session_orders[s][i], w.start_edge) && !cannot_abort(session_orders[s][i], w.start_edge) &&
+              (session_orders[s][i].speculative || (session_orders[s][i].commit_edge >= 0 &&
+                                                    session_orders[s][i].commit_edge < w.start_edge)) &&
               (best == null || session_orders[s][i].arm_edge < best.arm_edge))
             best = session_orders[s][i];
       if (best == null) return;
@@ -578,6 +590,7 @@ package mst_tb_pkg;
       final_t f;
       statuses++;
       outcome_count[st.code]++;
+      session_outcomes[st.session][st.code]++;
       if (st.code == MST_ST_REJ_THROTTLED && thr != null && open_order[st.tag] != null &&
           open_order[st.tag].order_id == st.order_id && thr_open.exists(open_order[st.tag].arm_serial)) begin
         throttled_order(open_order[st.tag], st);
