@@ -769,3 +769,71 @@ the readies gated by both resets without a register.
        is in reset.
      - not tested, a rule for the integrator. Every testbench master
        follows it
+
+Review of the message-rate throttle plan
+----------------------------------------
+
+One reviewer who had no part in the plan read the requirements, the throttle
+plan and the block's specification, and worked cases through it. Every row
+held for the plan, and the plan was changed before the unit was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Burst 1: an ARM takes the token and waits for its commit, a refill
+       fills the bucket, a second order is sent, then the first commits.
+       Two frames leave against a burst of 1, and with four tags held,
+       burst + 4.
+     - serious
+     - Open orders hold their token by a bit of their slot, and a refill
+       stops at ``THR_BURST`` less the holds.
+     - ``test-top-thr-burst-held``, the throttle's bound checker,
+       ``formal-unit-order_throttle.prove``
+   * - Free count 1: the scheduler starts a host lookup, an ARM reserves the
+       token, then the host frame starts and takes it as well (count -1).
+     - serious
+     - A host frame takes its token when it is prepared, from the
+       registered count, waits a cycle behind an ARM of its session in the
+       check stage, and returns the token when it is cancelled.
+     - ``test-top-thr-host-race``, ``test-order_throttle``
+   * - With ``THR_HOST``, a queue of host segments takes each refill within
+       cycles, so every ARM is throttled for the whole queue. Or a flood of
+       ARMs takes each refill and a heartbeat never goes.
+     - serious
+     - While a host segment waits, every second refill goes to a host credit
+       that ARMs cannot see.
+     - ``test-top-thr-host-share``
+   * - The period countdowns sat in an unreset register file, so the first
+       refills came at a random time after ``rst``, and a new
+       ``THR_PERIOD`` waited for the old countdown.
+     - serious
+     - The countdowns are reset flops, loaded at the open, at the enable
+       and by a ``THR_PERIOD`` write.
+     - ``test-top-thr-from-reset``, ``test-top-thr-from-reset-random``
+   * - ``THR_*`` writes were refused while the session is open. Once they
+       were allowed, a lowered burst left the count high for up to a tick,
+       and enabling with four unthrottled orders open let six frames out
+       against a burst of 2.
+     - serious
+     - ``THR_*`` is writable while the session is open, a lowered burst
+       clamps on its write edge, only slots with a hold bit return a token,
+       and the enable load is ``THR_BURST`` less the holds.
+     - ``test-top-thr-mid-traffic``, ``test-order_throttle``
+   * - A host segment that waited for a token raised the blocked event, so
+       the persist timer sent window probes on an open window.
+     - minor
+     - A token wait raises no blocked event.
+     - ``test-top-thr-host-persist``, ``test-tx_sched``
+   * - The counter row (4 x 48 bits) filled its three register files, so a
+       fifth counter needed four per copy, two more macros.
+     - minor
+     - The register-read copy of the counter RAM is removed. Register reads
+       share the one read port, and the instrumentation holds the order
+       event queue for a cycle so that a read is never starved.
+     - ``test-top-thr-counters``, ``test-instr``, and the macro count in
+       the physical design note
