@@ -28,7 +28,7 @@ and reports it if one starts to pass.
   Session 0 has 7 such ARMs in the run (696 refused, 689 in the model).
   Sessions with a larger burst match on every ARM, and with the spend moved
   one edge later in the model the whole run matches. ``make campaign`` with
-  seed 1 meets the same on sessions 29 and 37 (burst 1).
+  seed 1 meets the same on one ARM each of sessions 29 and 37 (burst 1).
 
 Failing under Verilator only
 ----------------------------

@@ -1269,6 +1269,15 @@ host segments of ``THR_HOST`` sessions                 23          34          2
 frames of ``THR_HOST`` sessions within the bound       229         319         236
 =====================================================  ==========  ==========  ==========
 
+We ran ``make campaign`` with seed 1 on ``ca06297``. It checked 100,004
+order frames with no checksum, length, decimal or stream error and 13,096
+``REJ_THROTTLED`` statuses. The model judged 112,657 ARMs of the sessions
+without ``THR_HOST`` and found two that differ, one each on sessions 29 and
+37, both with a burst of 1: the spend edge of Known issues, so the run fails.
+The other six throttled sessions without ``THR_HOST`` match in every ARM and
+count. 6,615 frames of ``THR_HOST`` sessions were within their bound, and
+16,481 ARMs of those sessions were not judged.
+
 Transmit checks
 ~~~~~~~~~~~~~~~
 
