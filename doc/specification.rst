@@ -347,11 +347,14 @@ and the changes of one edge combine exactly:
 * An order that ends ``SENT`` spends its token: the hold ends and nothing
   returns. Every other end of an order that holds a token returns it to F.
   Both happen on the edge after the one on which the order ends, and the
-  hold counts in the level until then. An order ends on the edge of its
-  decision if its frame has not started, and on the edge after its decision
-  if it has (the patch point reports the frame's end one edge later).
-  Several orders of one session can end on one edge, and each returns its
-  own token.
+  hold counts in the level until then. An order ends on the edge that
+  queues its final status beat. That is the edge of its decision, except
+  for a frame on the wire that is sent, or cut by a strategy abort, a range
+  failure, a session reset or a commit with a field missing. The patch
+  point reports the end of those one edge after the decision. A frame on
+  the wire that misses a field or commit deadline ends on its decision
+  edge, because the patch point finds the miss itself. Several orders of
+  one session can end on one edge, and each returns its own token.
 * With ``THR_EN`` and ``THR_HOST`` set, a host segment of the session is
   prepared only when C = 1 or F is at least 1, and never on an edge on which
   an ARM of the session is checked. Preparation takes the credit if C = 1 and
