@@ -29,7 +29,7 @@ package mst_throttle_pkg;
     THR_EV_REG_WRITE,   // THR_* session register write, one edge before its bvalid rises
     THR_EV_OPEN,        // the edge after an open command is answered without error
     THR_EV_ARM,         // ARM accepted on edge e, checked on e + 1 (the event carries e + 1)
-    THR_EV_END,         // order end: SENT spends, every other end returns
+    THR_EV_END,         // token of an ended order moves: SENT spends, every other end returns
     THR_EV_HOST_WAIT,   // a THR_HOST segment of the session is queued (value 1) or none is (0)
     THR_EV_HOST_TAKE,   // host segment prepared, takes the credit or a free token
     THR_EV_HOST_SPEND,  // prepared host frame started
@@ -87,6 +87,8 @@ package mst_throttle_pkg;
     int     host_taken[THR_SESSIONS];
     int     host_spent[THR_SESSIONS];
     int     clamped[THR_SESSIONS];
+    int     dropped[THR_SESSIONS];     // returns dropped above a lowered burst
+    int     followed[THR_SESSIONS];    // ARMs on which the state took the engine's outcome over its own
     longint throttle_edges[THR_SESSIONS][$];
     longint reset_edges[$];
     longint refill_edges[THR_SESSIONS][$];   // visits that made a refill, added or lost
@@ -125,6 +127,8 @@ package mst_throttle_pkg;
         host_taken[s] = 0;
         host_spent[s] = 0;
         clamped[s] = 0;
+        dropped[s] = 0;
+        followed[s] = 0;
         history[s].push_back('{at, 0});
         supply[s].push_back('{at, 0});
       end
@@ -178,6 +182,7 @@ package mst_throttle_pkg;
       bit  checked_here[THR_SESSIONS];
       int  next_tick_cycles;
       bit  clamp[THR_SESSIONS];
+      int  returns[THR_SESSIONS];
 
       now = e;
       foreach (en[s]) begin
@@ -189,11 +194,11 @@ package mst_throttle_pkg;
         waiting_before[s] = en[s] && host_mode[s] && host_queued[s] && credit[s] == 0;
         checked_here[s] = 1'b0;
         clamp[s] = 1'b0;
+        returns[s] = 0;
       end
 
       // tick counter, from the register value before this edge
       tick = (tick_count + 1 >= tick_cycles);
-      if (tick && tick_count + 1 > tick_cycles) note($sformatf("tick counter %0d passed THR_TICK_CYCLES %0d", tick_count, tick_cycles));
       tick_count = tick ? 0 : tick_count + 1;
 
       // refill visit of the tick before, if one is due
@@ -228,26 +233,28 @@ package mst_throttle_pkg;
         v = events[i];
         s = v.session;
         case (v.kind)
-          // After a mismatch the state follows the engine's outcome, so that one fault is
-          // reported once and not again on every later ARM.
+          // The outcome is the model's own and is judged against the engine's. The state then
+          // follows the engine's outcome where the status came in time, so that one fault is
+          // reported once and not again on every later ARM. An ARM that the engine passed on an
+          // empty bucket takes its token all the same, and F stays below 0 until the token that
+          // the model still owes arrives.
           THR_EV_ARM: begin
             checked_here[s] = 1'b1;
             if (!en_before[s]) results[v.order_id] = THR_PASS;
             else begin
               bit refused;
               checked[s]++;
-              results[v.order_id] = (free_before[s] == 0) ? THR_THROTTLED : THR_PASS;
-              refused = steer.exists(v.order_id) ? steer[v.order_id] : free_before[s] == 0;
+              results[v.order_id] = (free_before[s] <= 0) ? THR_THROTTLED : THR_PASS;
+              refused = steer.exists(v.order_id) ? steer[v.order_id] : free_before[s] <= 0;
+              if (refused != (free_before[s] <= 0)) followed[s]++;
               if (refused) begin
                 throttled[s]++;
                 throttle_edges[s].push_back(e);
-              end else if (free_before[s] > 0) begin
-                if (v.value != 0) begin
-                  free_count[s]--;
-                  holds[s]++;
-                  taken[s]++;
-                  held[v.order_id] = s;
-                end
+              end else if (v.value != 0) begin
+                free_count[s]--;
+                holds[s]++;
+                taken[s]++;
+                held[v.order_id] = s;
               end
             end
           end
@@ -260,6 +267,7 @@ package mst_throttle_pkg;
               else begin
                 free_count[s]++;
                 returned[s]++;
+                returns[s]++;
               end
             end
           THR_EV_HOST_WAIT: host_queued[s] = v.value != 0;
@@ -281,10 +289,22 @@ package mst_throttle_pkg;
             if (host_holds[s] > 0) begin
               host_holds[s]--;
               free_count[s]++;
+              returns[s]++;
             end
           default: ;
         endcase
       end
+
+      // Returns that would lift the level above the burst are dropped. Only a session whose holds
+      // exceed a lowered burst can get there, because a return leaves the level as it was.
+      foreach (returns[s])
+        if (returns[s] > 0 && level(s) > burst_before[s]) begin
+          int excess;
+          excess = level(s) - burst_before[s];
+          if (excess > returns[s]) excess = returns[s];
+          free_count[s] -= excess;
+          dropped[s] += excess;
+        end
 
       // loads and writes
       foreach (events[i]) begin
@@ -325,6 +345,7 @@ package mst_throttle_pkg;
           int excess, cut;
           excess = level(s) - burst[s];
           cut = (free_count[s] < excess) ? free_count[s] : excess;
+          if (cut < 0) cut = 0;
           free_count[s] -= cut;
           excess -= cut;
           cut = (credit[s] < excess) ? credit[s] : excess;
@@ -392,7 +413,8 @@ package mst_throttle_pkg;
   //                deadline (from the start word's edge on the wire), SENT on the edge that
   //                places the last data word in the MAC's first register. A session reset is
   //                not seen exactly and is posted as a window from the command's write to its
-  //                answer.
+  //                answer. The order ends on its decision edge if no start word left, and on
+  //                the edge after if one did, and its token moves on the edge after the end.
   //   host moves   queued, prepared and cancelled are not seen at the top and are posted as
   //                windows. The spend is the start word's edge on the wire.
   // Outcomes that depend on where an event falls in its window are reported as undetermined
@@ -483,8 +505,12 @@ package mst_throttle_pkg;
       post(THR_EV_ARM, session, key, 0, opens, accepted_edge + 1, accepted_edge + 1);
     endfunction
 
-    function void end_order(int order_id, bit sent, longint lo, longint hi = -1);
-      post(THR_EV_END, 0, order_id, 0, sent, lo, (hi < 0) ? lo : hi);
+    // Decision edge, or a window of them, and whether the frame had started
+    function void end_order(int order_id, bit sent, bit started, longint lo, longint hi = -1);
+      int moves;
+      moves = started ? 2 : 1;
+      if (hi < 0) hi = lo;
+      post(THR_EV_END, 0, order_id, 0, sent, lo + moves, hi + moves);
     endfunction
 
     function void host_wait(int session, bit waiting, longint lo, longint hi = -1);
@@ -654,17 +680,30 @@ package mst_throttle_pkg;
       end
     endfunction
 
-    // Every ARM posted must have been judged against a status by the end of a test
+    // Every ARM posted must have been judged against a status by the end of a test, and the state
+    // may have taken the engine's outcome only where that outcome was reported as a mismatch or
+    // left undetermined
     function void final_check();
       foreach (arm_session[id])
         if (!judged.exists(id))
           error($sformatf("order id %0d of session %0d: %s", arm_order_id[id], arm_session[id],
                           observed.exists(id) ? "checked after the last modelled edge" : "no status seen"));
+      if (judged_follows() > mismatches + undetermined)
+        error($sformatf("the state took the engine's outcome on %0d ARMs, more than the %0d mismatches and %0d undetermined",
+                        judged_follows(), mismatches, undetermined));
+    endfunction
+
+    // ARMs of judged sessions on which a copy of the state took the engine's outcome over its own
+    function int judged_follows();
+      int n;
+      n = 0;
+      foreach (early.followed[s]) if (!unjudged[s]) n += (early.followed[s] > late.followed[s]) ? early.followed[s] : late.followed[s];
+      return n;
     endfunction
 
     function void report(string name = "throttle model");
-      $display("%s: %0d ARMs passed, %0d throttled, %0d undetermined, %0d mismatches, %0d not judged", name, passed_total,
-               throttled_total, undetermined, mismatches, skipped);
+      $display("%s: %0d ARMs passed, %0d throttled, %0d undetermined, %0d mismatches, %0d not judged, state set to the engine's outcome on %0d ARMs of judged sessions",
+               name, passed_total, throttled_total, undetermined, mismatches, skipped, judged_follows());
       foreach (early.notes[i]) $display("%s: note: %s", name, early.notes[i]);
     endfunction
   endclass

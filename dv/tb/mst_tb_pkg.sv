@@ -697,13 +697,14 @@ package mst_tb_pkg;
         end
         instr.finish(o, tmpl[o.session][o.tmpl], code, decided);
 
-        // A session reset, or a miss before a start that the wire did not show, is placed no later
-        // than the edge before the status beat
+        // A session reset, or a miss before a start that the wire did not show, is decided no later
+        // than the edge before the status beat. An order whose start word left had started.
         if (thr != null) begin
           if (code == MST_ST_SESS_RESET || (o.start_edge < 0 && code == MST_ST_LATE_MISS))
-            thr.end_order(o.arm_serial, 1'b0, (decided < finals[i].status.at_edge) ? decided : finals[i].status.at_edge - 1,
+            thr.end_order(o.arm_serial, 1'b0, o.start_edge >= 0,
+                          (decided < finals[i].status.at_edge) ? decided : finals[i].status.at_edge - 1,
                           finals[i].status.at_edge - 1);
-          else thr.end_order(o.arm_serial, code == MST_ST_SENT, decided);
+          else thr.end_order(o.arm_serial, code == MST_ST_SENT, o.start_edge >= 0, decided);
         end
 
         // an order that never became a descriptor gives its blocks back

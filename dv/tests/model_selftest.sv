@@ -559,9 +559,9 @@ module mst_model_selftest;
     m.arm(0, 1, 300, 1'b1);
     m.arm(0, 2, 301, 1'b1);
     m.arm(0, 3, 302, 1'b1);
-    m.end_order(2, 1'b0, 400);
+    m.end_order(2, 1'b0, 1'b0, 399);
     m.arm(0, 4, 400, 1'b1);
-    m.end_order(1, 1'b1, 450);
+    m.end_order(1, 1'b1, 1'b1, 448);
     m.arm(0, 5, 491, 1'b1);
     m.arm(0, 6, 492, 1'b1);
     m.advance(1000);
@@ -581,7 +581,7 @@ module mst_model_selftest;
     m.reset(100);
     throttle_setup(m, 3, 1, 1, 200);
     m.arm(3, 1, 300, 1'b1);
-    m.end_order(1, 1'b1, 500);
+    m.end_order(1, 1'b1, 1'b1, 498);
     m.arm(3, 2, 600, 1'b1);
     m.advance(700);
     check(m.tokens(3, 495) == 0 && m.early.lost[3] == 1, "open order holds its token across a refill");
@@ -596,12 +596,12 @@ module mst_model_selftest;
     m.reset(100);
     throttle_setup(m, 1, 4, 3, 200);
     m.arm(1, 1, 300, 1'b1);
-    m.end_order(1, 1'b1, 350);
+    m.end_order(1, 1'b1, 1'b1, 348);
     m.advance(100 + 391 * 3 + 2);
     check(m.tokens(1, 100 + 391 * 2 + 2) == 3 && m.tokens(1, 100 + 391 * 3 + 2) == 4, "refill on the third visit");
     m.reg_write(1, THR_REG_PERIOD, 2, 100 + 391 * 3 + 100);
     m.arm(1, 2, 100 + 391 * 4, 1'b1);
-    m.end_order(2, 1'b1, 100 + 391 * 4 + 50);
+    m.end_order(2, 1'b1, 1'b1, 100 + 391 * 4 + 48);
     m.advance(100 + 391 * 6);
     check(m.tokens(1, 100 + 391 * 5 + 1) == 3 && m.tokens(1, 100 + 391 * 5 + 2) == 4,
           "period write reloads the countdown: refill on the second visit after it");
@@ -616,10 +616,21 @@ module mst_model_selftest;
     m.advance(420);
     check(m.tokens(2, 399) == 6 && m.tokens(2, 400) == 1, "burst 8 to 3 with two holds leaves 1");
     m.reg_write(2, THR_REG_BURST, 1, 431);
-    m.end_order(1, 1'b0, 440);
-    m.end_order(2, 1'b0, 441);
+    m.end_order(1, 1'b0, 1'b0, 439);
+    m.end_order(2, 1'b0, 1'b0, 440);
     m.advance(450);
-    check(m.tokens(2, 430) == 0 && m.tokens(2, 440) == 1 && m.tokens(2, 441) == 2, "holds above the burst return their tokens");
+    check(m.tokens(2, 430) == 0 && m.tokens(2, 440) == 0 && m.tokens(2, 441) == 1 && m.early.dropped[2] == 1,
+          "a return above a lowered burst is dropped, the last one under it is kept");
+
+    // four returns on one edge, two above a burst lowered from 4 to 2
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 6, 4, 1000, 200);
+    for (int i = 0; i < 4; i++) m.arm(6, i, 300 + i, 1'b1);
+    m.reg_write(6, THR_REG_BURST, 2, 401);
+    for (int i = 0; i < 4; i++) m.end_order(i, 1'b0, 1'b0, 419);
+    m.advance(450);
+    check(m.tokens(6, 419) == 0 && m.tokens(6, 420) == 2 && m.early.dropped[6] == 2, "four returns on one edge under burst 2 keep 2");
 
     // enabling with unmarked orders open loads the full burst, whose orders return nothing
     m = new();
@@ -628,7 +639,7 @@ module mst_model_selftest;
     m.arm(4, 1, 200, 1'b1);
     m.arm(4, 2, 201, 1'b1);
     m.reg_write(4, THR_REG_EN, 1, 251);
-    m.end_order(1, 1'b0, 300);
+    m.end_order(1, 1'b0, 1'b0, 299);
     m.arm(4, 3, 310, 1'b1);
     m.arm(4, 4, 311, 1'b1);
     m.arm(4, 5, 312, 1'b1);
@@ -651,9 +662,48 @@ module mst_model_selftest;
     m.tick_write(130, 64);
     throttle_setup(m, 0, 4, 1, 150);
     m.arm(0, 1, 160, 1'b1);
-    m.end_order(1, 1'b1, 161);
+    m.end_order(1, 1'b1, 1'b1, 161);
     m.advance(400);
     check(m.tokens(0, 164) == 3 && m.tokens(0, 165) == 4, "tick 64 from edge 131: the count reaches 64 on 164, visit on 165");
+
+    // a write below the count fires the tick on the next edge, and the count restarts there
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 1, 1, 150);
+    m.arm(0, 1, 250, 1'b1);
+    m.end_order(1, 1'b1, 1'b1, 270);
+    m.tick_write(300, 64);
+    m.arm(0, 2, 301, 1'b1);
+    m.arm(0, 3, 302, 1'b1);
+    m.advance(400);
+    check(m.tokens(0, 301) == 0 && m.tokens(0, 302) == 1 && m.result(2) == THR_THROTTLED && m.result(3) == THR_PASS,
+          "tick 64 written at count 200 on edge 300: tick on 301, visit on 302");
+    check(m.early.refill_edges[0].size() == 2 && m.early.refill_edges[0][1] == 366, "next visit 64 edges later");
+
+    // A sent order spends two edges after its decision and an unstarted end returns one edge
+    // after it. Session 0 is visited on edge 492.
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 1, 1, 150);
+    m.arm(0, 1, 200, 1'b1);
+    m.end_order(1, 1'b1, 1'b1, 490);
+    m.advance(600);
+    check(m.early.lost[0] == 1 && m.early.added[0] == 0 && m.tokens(0, 492) == 0, "sent order decided on 490 spends on the visit edge");
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 1, 1, 150);
+    m.arm(0, 1, 200, 1'b1);
+    m.end_order(1, 1'b1, 1'b1, 489);
+    m.arm(0, 2, 492, 1'b1);
+    m.advance(600);
+    check(m.early.added[0] == 1 && m.result(2) == THR_PASS, "sent order decided on 489 spends on 491, and the visit adds");
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 1, 1, 150);
+    m.arm(0, 1, 200, 1'b1);
+    m.end_order(1, 1'b0, 1'b0, 490);
+    m.advance(600);
+    check(m.tokens(0, 490) == 0 && m.tokens(0, 491) == 1 && m.early.lost[0] == 1, "unstarted order ended on 490 returns on 491");
 
     // host credit: while a host segment waits every second refill goes to the credit
     m = new();
@@ -661,7 +711,7 @@ module mst_model_selftest;
     throttle_setup(m, 0, 4, 1, 150);
     m.reg_write(0, THR_REG_HOST, 1, 160);
     for (int i = 0; i < 4; i++) m.arm(0, i, 170 + i, 1'b1);
-    for (int i = 0; i < 4; i++) m.end_order(i, 1'b1, 180 + i);
+    for (int i = 0; i < 4; i++) m.end_order(i, 1'b1, 1'b1, 178 + i);
     m.host_wait(0, 1'b1, 190);
     m.advance(100 + 391 * 4 + 2);
     check(m.early.added[0] == 3 && m.early.to_credit[0] == 1 && m.early.credit[0] == 1 && m.tokens(0, 100 + 391 * 3 + 2) == 2 &&
@@ -677,7 +727,7 @@ module mst_model_selftest;
     m.reset(100);
     throttle_setup(m, 0, 1, 1000, 150);
     m.arm(0, 1, 200, 1'b1);
-    m.end_order(1, 1'b0, 250, 260);
+    m.end_order(1, 1'b0, 1'b0, 249, 259);
     m.arm(0, 2, 254, 1'b1);
     m.arm(0, 3, 270, 1'b1);
     m.advance(300);
@@ -689,8 +739,41 @@ module mst_model_selftest;
     m.observe(4, 1'b0);
     m.advance(320);
     check(m.mismatches == 1, "a pass where the model throttles is a mismatch");
-    m.end_order(9, 1'b0, 305);
+    m.end_order(9, 1'b0, 1'b0, 305);
     check(m.errors.size() == 4, "an event posted behind the horizon is an error");
+
+    // a refusal that the model does not make is a mismatch, and the state then follows the engine
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 2, 1000, 150);
+    m.arm(0, 1, 200, 1'b1);
+    m.observe(1, 1'b1);
+    m.arm(0, 2, 210, 1'b1);
+    m.arm(0, 3, 211, 1'b1);
+    m.arm(0, 4, 212, 1'b1);
+    m.observe(2, 1'b0);
+    m.observe(3, 1'b0);
+    m.observe(4, 1'b1);
+    m.advance(300);
+    check(m.mismatches == 1 && m.errors.size() == 1 && m.result(1) == THR_PASS, "a refusal where the model passes is a mismatch");
+    check(m.result(2) == THR_PASS && m.result(3) == THR_PASS && m.result(4) == THR_THROTTLED && m.tokens(0, 300) == 0,
+          "the state follows the engine after it, so the next ARMs are judged from the refused one's token");
+
+    // a pass on an empty bucket takes the token that the model still owes, so the state meets the
+    // engine's again once that token arrives
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 1, 1000, 150);
+    m.arm(0, 1, 200, 1'b1);
+    m.end_order(1, 1'b0, 1'b0, 249);
+    m.arm(0, 2, 248, 1'b1);
+    m.observe(2, 1'b0);
+    m.arm(0, 3, 260, 1'b1);
+    m.observe(3, 1'b1);
+    m.advance(300);
+    check(m.mismatches == 1 && m.result(2) == THR_THROTTLED && m.result(3) == THR_THROTTLED, "a pass on an empty bucket is a mismatch");
+    check(m.tokens(0, 249) == -1 && m.tokens(0, 250) == 0 && m.early.holds[0] == 1 && m.early.followed[0] == 1,
+          "the model takes the token it owes and meets the engine when the return arrives");
   endtask
 
   initial begin
