@@ -146,6 +146,8 @@ $(eval $(call dv_top_test_random,thr-from-reset-random,thr_from_reset,0,0,))
 $(eval $(call dv_top_test,thr-mid-traffic,thr_mid_traffic,0,0,))
 $(eval $(call dv_top_test,thr-host-persist,thr_host_persist,0,0,))
 $(eval $(call dv_top_test,thr-counters,thr_counters,0,0,))
+$(eval $(call dv_top_test,thr-tick-lowered,thr_tick_lowered,0,0,))
+$(eval $(call dv_top_test,thr-burst-drop,thr_burst_drop,0,0,))
 $(eval $(call dv_top_test,thr-registers,thr_registers,0,0,))
 
 # THROTTLE UNDER LOAD

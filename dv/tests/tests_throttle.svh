@@ -13,9 +13,8 @@ task automatic thr_env(int n, bit speculative, int tick = 64, bit with_host = 1'
   if (tick != THR_TICK_RESET) thr_tick_write(tick);
 endtask
 
-// A tick write that lowers THR_TICK_CYCLES below the tick counter is left alone, because the
-// specification does not say whether the counter then fires at once or runs on to wrap. The write
-// is made early in a tick of the reset value, so the counter is below 64 when it applies.
+// The write is made early in a tick of the reset value, so the counter is below 64 when it applies
+// and the tick keeps its phase from rst. test-top-thr-tick-lowered writes below the count instead.
 task automatic thr_tick_write(int tick);
   while ((edge_count - thr_rst_edge) % THR_TICK_RESET < 2 || (edge_count - thr_rst_edge) % THR_TICK_RESET > 40) @(negedge clk);
   axil.write_ok(REG_THR_TICK_CYCLES, tick);
@@ -263,23 +262,27 @@ task automatic test_thr_returns();
   check_counters(1, "end of test");
 endtask
 
-// SPEND ON THE DECISION EDGE
+// SPEND EDGE OF A SENT ORDER
 
 // Burst 1 and a refill visit every 64 edges. An order armed k edges before a visit v takes the
-// token and ends SENT near v, and a probe ARM on v is checked on the edge after it. The visit
-// adds a token, which the probe takes, exactly when the order's decision came before v. Over the
-// sweep of k the decision falls on every edge around v.
+// token and ends SENT near v. Its frame has started, so it ends on the edge after its decision d
+// and spends the token on d + 2, and the hold counts in the level until then. The visit adds a
+// token exactly when d + 2 < v, and a probe ARM on v, checked on the edge after it, takes that
+// token. Over the sweep of k the spend falls on every edge around v.
 task automatic test_thr_spend_edge();
   mst_strat_beat a, probe;
-  longint r, v, decided;
-  int on_edge_before, passed, throttled;
+  longint r, v, decided, spend;
+  int spend_on_visit, spend_before_visit, passed, throttled;
   thr_env(1, 1'b0);
   thr_setup(0, 1, 1);
-  on_edge_before = 0;
+  spend_on_visit = 0;
+  spend_before_visit = 0;
   passed = 0;
   throttled = 0;
   for (int k = 8; k <= 26; k++) begin
     mst_order o;
+    thr_result_t want, got;
+    bit refused;
     r = sb.thr.next_refill(0, edge_count + 2);
     wait_until(r + 2);
     v = sb.thr.next_refill(0, r);
@@ -290,16 +293,34 @@ task automatic test_thr_spend_edge();
     thr_aimed(probe, v, "probe on the visit");
     wait_tag_idle(2'(k % 2));
     wait_tag_idle(2'(2 + k % 2));
-    decided = -1;
-    if (o != null && o.start_edge >= 0) decided = o.start_edge + commit_deadline(sb.cfg[0], 20, o.lane4);
-    if (decided == v - 1) on_edge_before++;
     thr_settle();
-    if (sb.thr.result(probe.arm_serial) == THR_PASS) passed++;
+    thr_expect(a, THR_PASS, $sformatf("k %0d: order before the visit", k));
+    if (o == null || o.start_edge < 0) begin
+      tb_error($sformatf("k %0d: the order before the visit never started", k));
+      continue;
+    end
+
+    // the probe's outcome follows from the spend edge alone
+    decided = o.start_edge + commit_deadline(sb.cfg[0], 20, o.lane4);
+    spend = decided + 2;
+    if (spend == v) spend_on_visit++;
+    if (spend == v - 1) spend_before_visit++;
+    want = (spend < v) ? THR_PASS : THR_THROTTLED;
+    got = sb.thr.result(probe.arm_serial);
+    refused = sb.thr.observed.exists(probe.arm_serial) && sb.thr.observed[probe.arm_serial] != 0;
+    if (want == THR_PASS) passed++;
     else throttled++;
-    $display("k %0d: order decided on edge %0d, visit on %0d, probe %s in the model", k, decided, v,
-             sb.thr.result(probe.arm_serial).name());
+    $display("k %0d: order decided on edge %0d, token spent on %0d, visit on %0d, probe %s, model %s, engine %s", k, decided,
+             spend, v, want.name(), got.name(), refused ? "REJ_THROTTLED" : "not throttled");
+    if (got != want) tb_error($sformatf("k %0d: spend on edge %0d, visit on %0d: the model has the probe %s, %s expected", k,
+                                        spend, v, got.name(), want.name()));
+    if (!sb.thr.observed.exists(probe.arm_serial)) tb_error($sformatf("k %0d: no status seen for the probe", k));
+    else if (refused != (want == THR_THROTTLED))
+      tb_error($sformatf("k %0d: spend on edge %0d, visit on %0d: the engine has the probe %s, %s expected", k, spend, v,
+                         refused ? "REJ_THROTTLED" : "not throttled", want.name()));
   end
-  if (on_edge_before == 0) tb_error("no order was decided on the edge before a visit");
+  if (spend_on_visit == 0) tb_error("no token was spent on the edge of a visit");
+  if (spend_before_visit == 0) tb_error("no token was spent on the edge before a visit");
   if (passed == 0 || throttled == 0) tb_error($sformatf("probes: %0d taken and %0d refused, both needed", passed, throttled));
 endtask
 
@@ -792,6 +813,154 @@ task automatic test_thr_counters();
   check_counters(2, "after the clear and a second flood");
 endtask
 
+// T8: TICK LOWERED BELOW THE COUNT
+
+// Edges from a THR_TICK_CYCLES write's call to the edge that raises its bvalid. The write leaves
+// the register as it is.
+task automatic thr_tick_write_latency(output longint latency);
+  longint called;
+  @(negedge clk);
+  called = edge_count;
+  axil.write_ok(REG_THR_TICK_CYCLES, thr_tick_shadow);
+  latency = thr_b_rise - called;
+endtask
+
+// Three ARMs with their commits, accepted on v - 2, v - 1 and v for a visit of session 0 on edge v.
+// Only the last sees the visit's token.
+task automatic thr_tick_probes(longint v, bit [1:0] tags[3], string what, output mst_strat_beat probes[3]);
+  for (int i = 0; i < 3; i++) probes[i] = arm(tags[i], 0, TMPL_NO_FIELDS, v - 2 + i, 1'b1);
+endtask
+
+function automatic void thr_tick_judge(mst_strat_beat probes[3], longint v, string what);
+  for (int i = 0; i < 3; i++) begin
+    thr_result_t want;
+    bit refused;
+    want = (i == 2) ? THR_PASS : THR_THROTTLED;
+    if (probes[i].accepted_edge != v - 2 + i)
+      tb_error($sformatf("%s: ARM %0d accepted on edge %0d, aimed at %0d", what, i, probes[i].accepted_edge, v - 2 + i));
+    thr_expect(probes[i], want, $sformatf("%s: ARM %0d", what, i));
+    refused = sb.thr.observed.exists(probes[i].arm_serial) && sb.thr.observed[probes[i].arm_serial] != 0;
+    if (!sb.thr.observed.exists(probes[i].arm_serial)) tb_error($sformatf("%s: no status seen for ARM %0d", what, i));
+    else if (refused != (want == THR_THROTTLED))
+      tb_error($sformatf("%s: ARM %0d accepted on edge %0d is %s in the engine, %s expected", what, i, probes[i].accepted_edge,
+                         refused ? "REJ_THROTTLED" : "not throttled", want.name()));
+  end
+endfunction
+
+// Burst 1 and period 1 at the reset tick of 391. The token is spent early in a tick, and
+// THR_TICK_CYCLES is written to 64 when the count is past 150. The count's next value passes 64 on
+// the edge after the write's, so the tick fires there and session 0 is visited on the edge after
+// that. The count restarts at 0 with the tick, so the next visit follows 64 edges later.
+task automatic test_thr_tick_lowered();
+  mst_strat_beat b, first[3], second[3];
+  longint latency, called, write_edge, visit;
+  thr_env(1, 1'b0, THR_TICK_RESET);
+  thr_setup(0, 1, 1);
+
+  // the only token spent just after a visit of the reset tick
+  while ((edge_count - thr_rst_edge) % THR_TICK_RESET < 10 || (edge_count - thr_rst_edge) % THR_TICK_RESET > 30) @(negedge clk);
+  b = arm(2'd3, 0, TMPL_NO_FIELDS, 0, 1'b1);
+  wait_tag_idle(2'd3);
+  thr_tick_write_latency(latency);
+  while ((edge_count - thr_rst_edge) % THR_TICK_RESET < 150 || (edge_count - thr_rst_edge) % THR_TICK_RESET > 200) @(negedge clk);
+
+  // the write, then ARMs around the visit after its tick and around the visit of the next tick
+  @(negedge clk);
+  called = edge_count;
+  write_edge = called + latency;
+  visit = write_edge + 2;
+  thr_tick_probes(visit, '{2'd0, 2'd1, 2'd2}, "first tick", first);
+  thr_tick_probes(visit + 64, '{2'd3, 2'd0, 2'd1}, "second tick", second);
+  axil.write_ok(REG_THR_TICK_CYCLES, 64);
+  if (thr_b_rise != write_edge) tb_error($sformatf("tick write answered on edge %0d, aimed at %0d", thr_b_rise, write_edge));
+  $display("THR_TICK_CYCLES lowered to 64 on edge %0d at count %0d, visits expected on edges %0d and %0d", write_edge,
+           (write_edge - thr_rst_edge) % THR_TICK_RESET, visit, visit + 64);
+  for (int i = 0; i < 3; i++) begin
+    wait_numbered(first[i]);
+    wait_numbered(second[i]);
+  end
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  thr_settle();
+  thr_tick_judge(first, visit, "first tick after the lowering write");
+  thr_tick_judge(second, visit + 64, "second tick after the lowering write");
+  check_counters(1, "end of test");
+endtask
+
+// T9: RETURNS ABOVE A LOWERED BURST
+
+// Expected free count, read when nothing moves
+task automatic thr_tokens_expect(int s, int want, string what);
+  int tokens;
+  thr_read_tokens(s, tokens, what);
+  if (tokens != want) tb_error($sformatf("%s: session %0d THR_TOKENS reads %0d, %0d expected", what, s, tokens, want));
+endtask
+
+// Probe ARM with its commit, and its expected outcome in the engine
+task automatic thr_probe(int s, bit [1:0] tag, bit want_throttled, string what);
+  mst_strat_beat b;
+  b = arm(tag, s, TMPL_NO_FIELDS, 0, 1'b1);
+  wait_tag_idle(tag);
+  drain(50);
+  if (!sb.thr.observed.exists(b.arm_serial)) tb_error($sformatf("%s: no status seen for the probe", what));
+  else if ((sb.thr.observed[b.arm_serial] != 0) != want_throttled)
+    tb_error($sformatf("%s: the probe is %s in the engine, %s expected", what,
+                       sb.thr.observed[b.arm_serial] ? "REJ_THROTTLED" : "not throttled",
+                       want_throttled ? "REJ_THROTTLED" : "not throttled"));
+endtask
+
+// Burst 8 with no refill in the test. Three orders hold tokens when the burst is lowered to 1, so F
+// is 0 and the level 3. The first two returns would lift the level above 1 and are dropped, and
+// the third is kept. Then four orders are held at burst 4, the burst is lowered to 2, and one
+// session reset ends all four on one edge: two returns fit under the burst and two are dropped.
+task automatic test_thr_burst_drop();
+  mst_strat_beat held[4], b;
+  longint start_edge, answer_edge;
+  thr_env(1, 1'b0);
+  thr_setup(0, 8, 65535);
+  for (int t = 0; t < 3; t++) begin
+    held[t] = arm(2'(t), 0, TMPL_BIN);
+    wait_numbered(held[t]);
+  end
+  wait_edges(8);
+  thr_tokens_expect(0, 5, "three orders held at burst 8");
+  thr_write_ok(0, THR_REG_BURST, 1);
+  wait_edges(8);
+  thr_tokens_expect(0, 0, "burst lowered to 1 under three holds");
+  thr_probe(0, 2'd3, 1'b1, "three holds above burst 1");
+  for (int t = 0; t < 3; t++) begin
+    b = ctrl(2'(t), 0, 1'b0, 1'b1);
+    wait_tag_idle(2'(t));
+    drain(50);
+    thr_tokens_expect(0, (t == 2) ? 1 : 0, $sformatf("return %0d under burst 1", t + 1));
+    thr_probe(0, 2'd3, t != 2, $sformatf("after return %0d under burst 1", t + 1));
+  end
+  thr_settle();
+  for (int t = 0; t < 3; t++) thr_expect(held[t], THR_PASS, "held order");
+
+  // four returns on one edge
+  thr_write_ok(0, THR_REG_BURST, 4);
+  thr_write_ok(0, THR_REG_EN, 0);
+  thr_write_ok(0, THR_REG_EN, 1);
+  for (int t = 0; t < 4; t++) begin
+    held[t] = arm(2'(t), 0, TMPL_BIN);
+    wait_numbered(held[t]);
+  end
+  wait_edges(8);
+  thr_tokens_expect(0, 0, "four orders held at burst 4");
+  thr_write_ok(0, THR_REG_BURST, 2);
+  wait_edges(8);
+  thr_tokens_expect(0, 0, "burst lowered to 2 under four holds");
+  reset_by_abort(0, start_edge, answer_edge);
+  for (int t = 0; t < 4; t++) wait_tag_idle(2'(t));
+  thr_settle();
+  thr_tokens_expect(0, 2, "four returns on one edge under burst 2");
+  if (sb.outcome_count[MST_ST_SESS_RESET] != 4)
+    tb_error($sformatf("%0d session-reset statuses, 4 expected", sb.outcome_count[MST_ST_SESS_RESET]));
+  $display("burst drop: %0d returns dropped in the model, %0d kept", sb.thr.early.dropped[0], sb.thr.early.returned[0] - sb.thr.early.dropped[0]);
+  if (sb.thr.early.dropped[0] != 4) tb_error($sformatf("the model dropped %0d returns, the case makes 4", sb.thr.early.dropped[0]));
+  check_counters(1, "end of test");
+endtask
+
 // REGISTERS
 
 task automatic thr_write_expect(int s, int which, bit [31:0] value, bit [1:0] want, string what, bit [3:0] strb = 4'hf);
@@ -931,6 +1100,8 @@ task automatic run_throttle(input string name, output bit found);
     "thr_mid_traffic": fork test_thr_mid_traffic(); join
     "thr_host_persist": fork test_thr_host_persist(); join
     "thr_counters":    fork test_thr_counters(); join
+    "thr_tick_lowered": fork test_thr_tick_lowered(); join
+    "thr_burst_drop":  fork test_thr_burst_drop(); join
     "thr_registers":   fork test_thr_registers(); join
     default:           found = 1'b0;
   endcase
