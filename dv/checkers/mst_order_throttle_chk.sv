@@ -49,6 +49,21 @@ module mst_order_throttle_chk #(
   localparam logic [1:0] SEL_EN = 2'd0;
   localparam logic [1:0] SEL_BURST = 2'd1;
 
+  // ENDS DUE
+  // An order's token is spent or returned on the edge after its end.
+  logic [3:0] end_due;
+  logic [3:0] end_due_sent;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      end_due <= 4'd0;
+      end_due_sent <= 4'd0;
+    end else begin
+      end_due <= slot_end;
+      end_due_sent <= slot_end & slot_end_sent;
+    end
+  end
+
   // TOKENS AS THE CHECK SEES THEM
   // A take waits one edge in take_reg with its token still in free_reg and its hold bit not
   // yet set, so both are put back in place here.
@@ -70,7 +85,7 @@ module mst_order_throttle_chk #(
       returns[s] = int'(host_hold_reg && host_return && host_session_reg == s);
       for (int i = 0; i < 4; i++) begin
         holds[s] += int'(slot_held[i] && slot_session[i*SW+:SW] == s);
-        returns[s] += int'(slot_end[i] && !slot_end_sent[i] && slot_held[i] &&
+        returns[s] += int'(end_due[i] && !end_due_sent[i] && slot_held[i] &&
                            slot_session[i*SW+:SW] == s);
       end
       level[s] = free_view[s] + int'(credit_reg[s]) + holds[s];
@@ -85,8 +100,9 @@ module mst_order_throttle_chk #(
   end
 
   // NEIGHBOURS
-  // Order control takes only an ARM that was not throttled, on a free tag, and keeps a slot's
-  // session while it holds a token. The scheduler prepares one host frame at a time.
+  // Order control takes only an ARM that was not throttled, on a free tag, ends an order once,
+  // and keeps a slot's session while it holds a token, through the edge after its end. The
+  // scheduler prepares one host frame at a time.
   a_take_not_throttled :
   assert property (@(posedge clk) disable iff (rst) chk_take |-> chk_valid && !chk_throttled);
   a_take_free_tag :
@@ -104,7 +120,9 @@ module mst_order_throttle_chk #(
     for (genvar i = 0; i < 4; i++) begin : g_slot
       a_slot_session_kept :
       assert property (@(posedge clk) disable iff (rst)
-          slot_held[i] && !slot_end[i] |=> slot_session[i*SW+:SW] == $past(slot_session[i*SW+:SW]));
+          slot_held[i] && !end_due[i] |=> slot_session[i*SW+:SW] == $past(slot_session[i*SW+:SW]));
+      a_slot_end_once :
+      assert property (@(posedge clk) disable iff (rst) end_due[i] |-> !slot_end[i]);
     end
   endgenerate
 
@@ -175,7 +193,7 @@ module mst_order_throttle_chk #(
     int spends;
     int holds_next;
     int cap;
-    g_held_next = g_held & ~slot_end;
+    g_held_next = g_held & ~end_due;
     if (chk_valid && chk_take && en_reg[chk_session]) g_held_next[chk_tag] = 1'b1;
     g_host_grab = host_take && en_reg[host_take_session] && host_en_reg[host_take_session];
     g_host_next = g_host_grab || (g_host_held && !host_return && !host_spend);
@@ -184,7 +202,7 @@ module mst_order_throttle_chk #(
       spends = int'(host_spend && g_host_held && g_host_session == s);
       holds_next = int'(g_host_next && g_host_session_next == s);
       for (int i = 0; i < 4; i++) begin
-        spends += int'(slot_end[i] && slot_end_sent[i] && g_held[i] && slot_session[i*SW+:SW] == s);
+        spends += int'(end_due_sent[i] && g_held[i] && slot_session[i*SW+:SW] == s);
         holds_next += int'(g_held_next[i] && slot_session[i*SW+:SW] == s);
       end
       g_tokens_next[s] = g_tokens[s] + int'(refill_added && scan_session_reg == s) - spends;
@@ -226,10 +244,15 @@ module mst_order_throttle_chk #(
   // COVER
   int level_visit;
   int returns_most;
+  bit spend_on_visit;
   always_comb begin
     level_visit = level[scan_session_reg];
     returns_most = 0;
     for (int s = 0; s < SESSIONS; s++) if (returns[s] > returns_most) returns_most = returns[s];
+    spend_on_visit = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      spend_on_visit |= end_due_sent[i] && g_held[i] && slot_session[i*SW+:SW] == scan_session_reg;
+    end
   end
 
   c_level_reaches_burst :
@@ -243,6 +266,8 @@ module mst_order_throttle_chk #(
       credit_reg[host_take_session]);
   c_refill_to_credit : cover property (@(posedge clk) disable iff (rst) refill_to_credit);
   c_over_burst : cover property (@(posedge clk) disable iff (rst) |over_reg);
+  c_refill_lost_on_spend :
+  cover property (@(posedge clk) disable iff (rst) refill && !refill_added && spend_on_visit);
 
 endmodule
 

@@ -70,7 +70,12 @@ module mst_order_throttle #(
   reg [SESSIONS-1:0] over_reg;  // holds above THR_BURST after a lowering write
 
   // HOLDS
+  // An order end reaches the buckets from end_reg on the edge after order control reports it, so
+  // the start decision stays off the bucket adders. The hold stays set until then, and the slot's
+  // session is read on that edge, before an ARM accepted on that edge can change it.
   reg [SLOTS-1:0] hold_reg;
+  reg [SLOTS-1:0] end_reg;
+  reg [SLOTS-1:0] end_sent_reg;
   reg host_hold_reg;
   reg [SW-1:0] host_session_reg;
   reg take_reg;
@@ -102,8 +107,8 @@ module mst_order_throttle #(
   // HOLD CHANGES
   wire [SLOTS-1:0] take_slot = take_reg ? (4'b0001 << take_tag_reg) : 4'b0000;
   wire [SLOTS-1:0] slot_held = hold_reg | take_slot;
-  wire [SLOTS-1:0] slot_return = slot_end & slot_held & ~slot_end_sent;
-  wire [SLOTS-1:0] slot_kept = slot_held & ~slot_end;
+  wire [SLOTS-1:0] slot_return = end_reg & slot_held & ~end_sent_reg;
+  wire [SLOTS-1:0] slot_kept = slot_held & ~end_reg;
 
   wire host_back = host_hold_reg && host_return;
   wire host_kept = host_hold_reg && !host_return && !host_spend;
@@ -328,6 +333,8 @@ module mst_order_throttle #(
   always @(posedge clk) begin
     if (rst) begin
       hold_reg <= {SLOTS{1'b0}};
+      end_reg <= {SLOTS{1'b0}};
+      end_sent_reg <= {SLOTS{1'b0}};
       host_hold_reg <= 1'b0;
       host_session_reg <= {SW{1'b0}};
       take_reg <= 1'b0;
@@ -335,6 +342,8 @@ module mst_order_throttle #(
       take_tag_reg <= 2'd0;
     end else begin
       hold_reg <= slot_kept;
+      end_reg <= slot_end;
+      end_sent_reg <= slot_end_sent;
       host_hold_reg <= host_after;
       host_session_reg <= host_after_session;
       take_reg <= take_now;

@@ -93,7 +93,8 @@ module tb_mst_order_throttle;
 
   // REFERENCE MODEL
   // Written from the specification's token rules. F is the free count that the ARM check sees,
-  // so a take lowers it on its own edge.
+  // so a take lowers it on its own edge. An order's token is spent or returned on the edge after
+  // its end, and its hold counts until then.
   bit en[SESSIONS];
   bit host_en[SESSIONS];
   int burst[SESSIONS];
@@ -104,6 +105,8 @@ module tb_mst_order_throttle;
   bit phase[SESSIONS];
   bit slot_held[SLOTS];
   int slot_owner[SLOTS];
+  bit end_due[SLOTS];  // ended on the last edge
+  bit end_due_sent[SLOTS];
   bit host_held;
   int host_owner;
   int tick_count;
@@ -148,7 +151,11 @@ module tb_mst_order_throttle;
       credit[s] = 1'b0;
       phase[s] = 1'b0;
     end
-    for (int i = 0; i < SLOTS; i++) slot_held[i] = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_held[i] = 1'b0;
+      end_due[i] = 1'b0;
+      end_due_sent[i] = 1'b0;
+    end
     host_held = 1'b0;
     tick_count = 0;
     edge_index = 0;
@@ -206,10 +213,10 @@ module tb_mst_order_throttle;
       n_takes++;
     end
 
-    // order ends, each held token spent or returned
+    // orders that ended on the last edge, each held token spent or returned
     for (int i = 0; i < SLOTS; i++) begin
-      if (slot_end[i] && slot_held[i]) begin
-        if (slot_end_sent[i]) begin
+      if (end_due[i] && slot_held[i]) begin
+        if (end_due_sent[i]) begin
           n_spends++;
         end else begin
           free_count[slot_owner[i]]++;
@@ -218,6 +225,8 @@ module tb_mst_order_throttle;
         end
         slot_held[i] = 1'b0;
       end
+      end_due[i] = slot_end[i];
+      end_due_sent[i] = slot_end_sent[i];
     end
 
     // host frame ends, then a new one is prepared
@@ -313,18 +322,31 @@ module tb_mst_order_throttle;
   endtask
 
   // ORDER CONTROL AND SCHEDULER STAND-INS
+  // A tag is open from its take to its end. Like order control, the stand-in keeps the tag and
+  // its session one edge longer, so the next ARM on it is checked two edges after the end.
+  bit tag_open[SLOTS];
   bit tag_busy[SLOTS];
+  bit tag_ending[SLOTS];
   int tag_session[SLOTS];
   bit host_prepared;
 
   task automatic stand_in_reset();
-    for (int i = 0; i < SLOTS; i++) tag_busy[i] = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      tag_open[i] = 1'b0;
+      tag_busy[i] = 1'b0;
+      tag_ending[i] = 1'b0;
+    end
     host_prepared = 1'b0;
   endtask
 
   task automatic stand_in_edge();
-    for (int i = 0; i < SLOTS; i++) if (slot_end[i]) tag_busy[i] = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (tag_ending[i]) tag_busy[i] = 1'b0;
+      tag_ending[i] = slot_end[i];
+      if (slot_end[i]) tag_open[i] = 1'b0;
+    end
     if (chk_valid && chk_take) begin
+      tag_open[chk_tag] = 1'b1;
       tag_busy[chk_tag] = 1'b1;
       tag_session[chk_tag] = chk_session;
     end
@@ -400,9 +422,10 @@ module tb_mst_order_throttle;
   int pending_permille = 30;
   bit meet_mode = 1'b0;
 
+  int hot_list[4] = '{SESSIONS - 1, 0, 1, 2};
+
   function automatic int pick_session();
-    int hot[4] = '{SESSIONS - 1, 0, 1, 2};
-    if ($urandom_range(0, 99) < hot_percent) return hot[$urandom_range(0, hot_count - 1)];
+    if ($urandom_range(0, 99) < hot_percent) return hot_list[$urandom_range(0, hot_count - 1)];
     return $urandom_range(0, SESSIONS - 1);
   endfunction
 
@@ -463,43 +486,48 @@ module tb_mst_order_throttle;
     if ($urandom_range(0, 999) < group_end_permille) begin
       int victim = pick_session();
       for (int i = 0; i < SLOTS; i++) begin
-        if (tag_busy[i] && tag_session[i] == victim) begin
+        if (tag_open[i] && tag_session[i] == victim) begin
           slot_end[i] = 1'b1;
           slot_end_sent[i] = 1'b0;
         end
       end
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
-        if (tag_busy[i] && $urandom_range(0, 99) < end_percent) begin
+        if (tag_open[i] && $urandom_range(0, 99) < end_percent) begin
           slot_end[i] = 1'b1;
           slot_end_sent[i] = $urandom_range(0, 99) < sent_percent;
         end
       end
     end
 
-    // on the scan's visit of a hot session, its ARM, its order ends and a write meet the refill
+    // On the scan's visit of a hot session its ARM and a write meet the refill, and the tokens
+    // of orders that ended on the edge before come back on the same edge.
     if (meet_mode) begin
-      int hot = pick_session();
-      if (edges_to_visit(hot) == 0) begin
-        if (free_tags.size() > 0) begin
-          chk_valid = 1'b1;
-          chk_tag = 2'(free_tags[$urandom_range(0, free_tags.size() - 1)]);
-          chk_session = SW'(hot);
-          slot_session[chk_tag*SW+:SW] = chk_session;
-          chk_take = !model_throttled(hot);
-        end
-        for (int i = 0; i < SLOTS; i++) begin
-          if (tag_busy[i] && tag_session[i] == hot && $urandom_range(0, 1)) begin
-            slot_end[i] = 1'b1;
-            slot_end_sent[i] = $urandom_range(0, 2) == 0;
+      for (int k = 0; k < hot_count; k++) begin
+        int hot = hot_list[k];
+        if (edges_to_visit(hot) == 1) begin
+          for (int i = 0; i < SLOTS; i++) begin
+            if (tag_open[i] && tag_session[i] == hot && $urandom_range(0, 1)) begin
+              slot_end[i] = 1'b1;
+              slot_end_sent[i] = $urandom_range(0, 2) == 0;
+            end
           end
         end
-        if ($urandom_range(0, 3) == 0) begin
-          cfg_wr_valid = 1'b1;
-          cfg_wr_session = SW'(hot);
-          cfg_wr_sel = ($urandom_range(0, 1)) ? SEL_BURST : SEL_PERIOD;
-          cfg_wr_data = (cfg_wr_sel == SEL_BURST) ? 16'($urandom_range(1, 8)) :
-              16'($urandom_range(1, 2));
+        if (edges_to_visit(hot) == 0) begin
+          if (free_tags.size() > 0) begin
+            chk_valid = 1'b1;
+            chk_tag = 2'(free_tags[$urandom_range(0, free_tags.size() - 1)]);
+            chk_session = SW'(hot);
+            slot_session[chk_tag*SW+:SW] = chk_session;
+            chk_take = !model_throttled(hot);
+          end
+          if ($urandom_range(0, 3) == 0) begin
+            cfg_wr_valid = 1'b1;
+            cfg_wr_session = SW'(hot);
+            cfg_wr_sel = ($urandom_range(0, 1)) ? SEL_BURST : SEL_PERIOD;
+            cfg_wr_data = (cfg_wr_sel == SEL_BURST) ? 16'($urandom_range(1, 8)) :
+                16'($urandom_range(1, 2));
+          end
         end
       end
     end
@@ -584,7 +612,7 @@ module tb_mst_order_throttle;
     // open orders and the prepared host frame end first
     step();
     for (int i = 0; i < SLOTS; i++) begin
-      slot_end[i] = tag_busy[i];
+      slot_end[i] = tag_open[i];
       slot_end_sent[i] = 1'b1;
     end
     host_spend = host_prepared;
@@ -726,14 +754,37 @@ module tb_mst_order_throttle;
     settle();
     read_tokens(s, 1, "host frame cancelled");
 
-    // the first refilled token is seen by the check on the edge after its visit
-    write(s, SEL_HOST, 0);
-    write(s, SEL_PERIOD, 1);
+    // a returned token is seen by the check two edges after the end, and the tag can take again
     step();
     arm(s, 0, 1'b1);
     step();
     slot_end = 4'b0001;
+    step();
+    arm(s, 1, 1'b0);
+    #0.1;
+    check(chk_throttled, "ARM checked on the edge of the return not refused");
+    step();
+    arm(s, 0, 1'b1);
+    #0.1;
+    check(!chk_throttled, "ARM on the tag of the returned order refused two edges after the end");
+    settle();
+    read_tokens(s, 0, "returned token taken again");
+
+    // the hold of a sent order fills the burst on the refill visit of the edge after the end
+    write(s, SEL_HOST, 0);
+    write(s, SEL_PERIOD, 1);
+    while (edges_to_visit(s) != 1) step();
+    slot_end = 4'b0001;
     slot_end_sent = 4'b0001;
+    step();
+    step();
+    arm(s, 1, 1'b0);
+    #0.1;
+    check(chk_throttled, "refill of the spend edge added a token over the hold");
+    settle();
+    read_tokens(s, 0, "refill lost on the spend edge");
+
+    // the first refilled token is seen by the check on the edge after its visit
     step();
     waits = edges_to_visit(s);
     repeat (waits) step();
