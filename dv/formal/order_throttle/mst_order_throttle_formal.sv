@@ -78,12 +78,15 @@ module mst_order_throttle_formal #(
   );
 
   // ENVIRONMENT
-  // Order control opens a slot at a take and keeps its session until the slot ends. The
-  // scheduler holds one prepared host frame at a time.
+  // Order control opens a slot at a take and keeps it, with its session, through the edge after
+  // the slot ends. The scheduler holds one prepared host frame at a time.
   reg past_valid = 1'b0;
   always @(posedge clk) past_valid <= 1'b1;
 
   reg [3:0] busy_reg;
+  reg [3:0] ending_reg;  // ended on the last edge
+  reg [3:0] ending_sent_reg;
+  reg [3:0] freed_reg;  // free again since the last edge
   reg [3:0] owner_reg;
   reg prepared_reg;
 
@@ -91,10 +94,16 @@ module mst_order_throttle_formal #(
     integer i;
     if (rst) begin
       busy_reg <= 4'd0;
+      ending_reg <= 4'd0;
+      ending_sent_reg <= 4'd0;
+      freed_reg <= 4'd0;
       prepared_reg <= 1'b0;
     end else begin
+      ending_reg <= slot_end;
+      ending_sent_reg <= slot_end & slot_end_sent;
+      freed_reg <= ending_reg;
       for (i = 0; i < 4; i = i + 1) begin
-        if (slot_end[i]) busy_reg[i] <= 1'b0;
+        if (ending_reg[i]) busy_reg[i] <= 1'b0;
         if (chk_valid && chk_take && chk_tag == i) begin
           busy_reg[i] <= 1'b1;
           owner_reg[i] <= chk_session;
@@ -112,7 +121,7 @@ module mst_order_throttle_formal #(
     if (chk_take) assume (chk_valid && !chk_throttled);
     for (i = 0; i < 4; i = i + 1) begin
       if (busy_reg[i]) assume (slot_session[i] == owner_reg[i]);
-      if (slot_end[i]) assume (busy_reg[i]);
+      if (slot_end[i]) assume (busy_reg[i] && !ending_reg[i]);
     end
     if (host_return || host_spend) assume (prepared_reg);
     assume (!(host_return && host_spend));
@@ -133,6 +142,7 @@ module mst_order_throttle_formal #(
   // The harness keeps its own copy of the configuration and the holds, and a count of each
   // session's tokens: refills add one, spends take one, a load sets THR_BURST or the holds, and
   // a lowering write or a return over the burst brings the count down to the larger of the two.
+  // An order's spend or return, and the end of its hold, come on the edge after its end.
   reg [1:0] g_en_reg;
   reg [1:0] g_host_en_reg;
   reg [9:0] g_burst_reg[0:1];
@@ -142,7 +152,7 @@ module mst_order_throttle_formal #(
   reg [10:0] g_tokens_reg[0:1];
 
   wire [3:0] g_take = (chk_valid && chk_take && g_en_reg[chk_session]) ? (4'b0001 << chk_tag) : 4'b0000;
-  wire [3:0] g_held_next = g_take | (g_held_reg & ~slot_end);
+  wire [3:0] g_held_next = g_take | (g_held_reg & ~ending_reg);
   wire [3:0] g_owner_next;
   wire g_host_grab = host_take && g_en_reg[host_take_session] && g_host_en_reg[host_take_session];
   wire g_host_next = g_host_grab || (g_host_held_reg && !host_return && !host_spend);
@@ -173,7 +183,7 @@ module mst_order_throttle_formal #(
       g_holds[s] = {2'b00, g_host_held_reg && g_host_session_reg == s};
       for (i = 0; i < 4; i = i + 1) begin
         g_spends[s] = g_spends[s] +
-            {2'b00, slot_end[i] && slot_end_sent[i] && g_held_reg[i] && owner_reg[i] == s};
+            {2'b00, ending_sent_reg[i] && g_held_reg[i] && owner_reg[i] == s};
         g_holds_next[s] = g_holds_next[s] + {2'b00, g_held_next[i] && g_owner_next[i] == s};
         g_holds[s] = g_holds[s] + {2'b00, g_held_reg[i] && owner_reg[i] == s};
       end
@@ -265,9 +275,13 @@ module mst_order_throttle_formal #(
         assert (held[i] == g_held_reg[i]);
         assert (!(dut.hold_reg[i] && pend[i]));
         if (g_held_reg[i]) assert (busy_reg[i]);
+        assert (dut.end_reg[i] == ending_reg[i]);
+        if (ending_reg[i]) assert (busy_reg[i] && dut.end_sent_reg[i] == ending_sent_reg[i]);
       end
+      assert ((ending_sent_reg & ~ending_reg) == 4'd0);
       if (dut.take_reg) begin
         assert (busy_reg[dut.take_tag_reg] && owner_reg[dut.take_tag_reg] == dut.take_session_reg);
+        assert (!ending_reg[dut.take_tag_reg]);
       end
       assert (dut.host_hold_reg == g_host_held_reg);
       if (g_host_held_reg) assert (prepared_reg && dut.host_session_reg == g_host_session_reg);
@@ -281,6 +295,7 @@ module mst_order_throttle_formal #(
 
   // COVER
   reg [2:0] g_returns[0:1];
+  reg visit_spend;
   always @(*) begin : b_returns
     integer s;
     integer i;
@@ -288,7 +303,13 @@ module mst_order_throttle_formal #(
       g_returns[s] = {2'b00, host_return && g_host_held_reg && g_host_session_reg == s};
       for (i = 0; i < 4; i = i + 1) begin
         g_returns[s] = g_returns[s] +
-            {2'b00, slot_end[i] && !slot_end_sent[i] && g_held_reg[i] && owner_reg[i] == s};
+            {2'b00, ending_reg[i] && !ending_sent_reg[i] && g_held_reg[i] && owner_reg[i] == s};
+      end
+    end
+    visit_spend = 1'b0;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (ending_sent_reg[i] && g_held_reg[i] && owner_reg[i] == dut.scan_session_reg) begin
+        visit_spend = 1'b1;
       end
     end
   end
@@ -302,6 +323,8 @@ module mst_order_throttle_formal #(
       cover (g_host_grab && dut.credit_reg[host_take_session]);
       cover (dut.refill_to_credit);
       cover (dut.over_reg[0] && g_returns[0] != 3'd0);
+      cover (dut.refill && !dut.refill_added && visit_spend);
+      cover (chk_valid && chk_take && g_en_reg[chk_session] && freed_reg[chk_tag]);
       cover (g_burst_write && cfg_wr_session == chk_session && chk_take && g_en_reg[chk_session] &&
              g_tokens_reg[chk_session] > {1'b0, g_new_burst});
     end
