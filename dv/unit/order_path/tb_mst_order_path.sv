@@ -1427,6 +1427,7 @@ module tb_mst_order_path #(
     int credits_before;
     int tokens;
     longint leave;
+    longint range_edge;
 
     // a bucket of three with no refill within the test
     thr_write(S_THR, THR_SEL_BURST, 3);
@@ -1459,6 +1460,23 @@ module tb_mst_order_path #(
     field(2, 0, -1_000_001);
     expect_status(2, ST_RANGE, "range failure of a throttled order");
     check_tokens(S_THR, 3, "after a range failure");
+
+    // A returned token reaches F on the edge after its order ends. An ARM accepted on the edge
+    // of the end is checked before it and refused, and an ARM accepted on the next edge, on the
+    // tag of the ended order, takes it.
+    for (int tag = 0; tag < 3; tag++) arm(tag, S_THR, T_PLAIN);
+    field(2, 0, -1_000_001);
+    range_edge = last_accept + 1;
+    arm(3, S_THR, T_PLAIN);
+    check("ARM on the edge of the range failure", orders[3].arm_edge, range_edge);
+    arm(2, S_THR, T_PLAIN);
+    check("ARM on the tag of the failed order", orders[2].arm_edge, range_edge + 1);
+    expect_status(2, ST_RANGE, "range failure beside an ARM", range_edge);
+    expect_status(3, ST_REJ_THROTTLED, "ARM on the edge of a return", range_edge + 1);
+    check_tokens(S_THR, 0, "returned token taken by the next ARM");
+    for (int tag = 0; tag < 3; tag++) ctrl(tag, 0, 1);
+    for (int tag = 0; tag < 3; tag++) expect_status(tag, ST_ABORTED, "orders of the return edge");
+    check_tokens(S_THR, 3, "after the return edge case");
 
     // a larger bucket, loaded by enabling the throttle again
     thr_write(S_THR, THR_SEL_BURST, 4);
