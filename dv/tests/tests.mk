@@ -138,6 +138,7 @@ $(eval $(call dv_top_test,thr-last-token-nospec,thr_last_token,0,0,+define+MST_S
 $(eval $(call dv_top_test,thr-last-token-noinstr,thr_last_token,0,0,+define+MST_INSTR_EN=0))
 $(eval $(call dv_top_test,thr-returns,thr_returns,0,0,))
 $(eval $(call dv_top_test,thr-spend-edge,thr_spend_edge,0,0,))
+$(eval $(call dv_top_test,thr-return-edge,thr_return_edge,0,0,))
 $(eval $(call dv_top_test,thr-burst-held,thr_burst_held,0,0,))
 $(eval $(call dv_top_test,thr-host-race,thr_host_race,0,0,+TIMEOUT=1000000))
 $(eval $(call dv_top_test,thr-host-share,thr_host_share,0,0,))

@@ -813,6 +813,132 @@ task automatic test_thr_counters();
   check_counters(2, "after the clear and a second flood");
 endtask
 
+// RETURN EDGE OF EACH END
+
+// How the order that holds the token ends: its frame started (commit deadline missed, a field
+// deadline missed, a strategy abort on the wire) or not (an out-of-range field of a conservative
+// order)
+typedef enum int {
+  THR_END_COMMIT_MISS,
+  THR_END_FIELD_MISS,
+  THR_END_ABORT_STARTED,
+  THR_END_RANGE_UNSTARTED
+} thr_end_kind_t;
+
+// Decision edge of an order of the kind armed on edge a, with its start word on a + 3 in the lane given
+function automatic longint thr_end_decision(thr_end_kind_t kind, longint a, bit lane4);
+  longint t, d;
+  t = a + 3;
+  case (kind)
+    THR_END_COMMIT_MISS: return t + commit_deadline(sb.cfg[0], 20, lane4) + 1;
+    THR_END_FIELD_MISS: begin
+      d = -1;
+      foreach (sb.tmpl[0][TMPL_BIN].field[i])
+        if (sb.tmpl[0][TMPL_BIN].field[i].valid && (d < 0 || t + field_deadline(sb.cfg[0], sb.tmpl[0][TMPL_BIN], i, lane4) + 1 < d))
+          d = t + field_deadline(sb.cfg[0], sb.tmpl[0][TMPL_BIN], i, lane4) + 1;
+      return d;
+    end
+    THR_END_ABORT_STARTED: return a + 6;
+    default: return a + 3;
+  endcase
+endfunction
+
+// One case: the order takes the bucket's only token and ends, and a probe ARM with its commit is
+// accepted on edge 'probe_edge'. The probe sees the token exactly when the return came on or
+// before its accept edge, so no later than the edge before its check.
+task automatic thr_end_once(thr_end_kind_t kind, int probe_offset, ref int at_boundary[2]);
+  mst_strat_beat order, probe, b;
+  mst_order o;
+  longint a, decided, moved;
+  bit [3:0] code, want_code;
+  bit started, refused, want_throttled;
+  int s, tmpl;
+  s = (kind == THR_END_RANGE_UNSTARTED) ? 1 : 0;
+  tmpl = (kind == THR_END_FIELD_MISS || kind == THR_END_RANGE_UNSTARTED) ? TMPL_BIN : TMPL_NO_FIELDS;
+  drain(50);
+  thr_write_ok(s, THR_REG_EN, 0);
+  thr_write_ok(s, THR_REG_EN, 1);
+  @(negedge clk);
+  a = edge_count + 4;
+  order = arm(2'd0, s, tmpl, a);
+  case (kind)
+    THR_END_ABORT_STARTED: b = ctrl(2'd0, s, 1'b0, 1'b1, a + 6);
+    THR_END_RANGE_UNSTARTED: b = field(2'd0, s, 0, sb.tmpl[s][TMPL_BIN].field[0].limit + 1, a + 2);
+    default: b = null;
+  endcase
+  probe = arm(2'd1, s, TMPL_NO_FIELDS, a + probe_offset, 1'b1);
+  thr_aimed(order, a, "order holding the token");
+  o = sb.open_order[0];
+  if (b != null) begin
+    wait_beat(b);
+    if (b.accepted_edge != ((kind == THR_END_ABORT_STARTED) ? a + 6 : a + 2))
+      tb_error($sformatf("%s: the beat that ends the order was accepted on edge %0d", kind.name(), b.accepted_edge));
+  end
+  thr_aimed(probe, a + probe_offset, "probe");
+  wait_tag_idle(2'd0);
+  wait_tag_idle(2'd1);
+  thr_settle();
+  if (o == null) begin
+    tb_error($sformatf("%s: the order holding the token never opened", kind.name()));
+    return;
+  end
+
+  // the return edge from the order's outcome, then the probe's outcome from it
+  code = order_outcome(sb.cfg[s], sb.tmpl[s][tmpl], o, decided);
+  started = o.start_edge >= 0;
+  moved = decided + (started ? 2 : 1);
+  want_code = (kind == THR_END_ABORT_STARTED) ? MST_ST_ABORTED : (kind == THR_END_RANGE_UNSTARTED) ? MST_ST_RANGE : MST_ST_LATE_MISS;
+  if (code != want_code || started != (kind != THR_END_RANGE_UNSTARTED))
+    tb_error($sformatf("%s: the order ended with code %0d and %s, not the case intended", kind.name(), code,
+                       started ? "its frame started" : "no frame"));
+  want_throttled = moved > probe.accepted_edge;
+  if (probe.accepted_edge == moved - 1) at_boundary[0]++;
+  if (probe.accepted_edge == moved) at_boundary[1]++;
+  refused = sb.thr.observed.exists(probe.arm_serial) && sb.thr.observed[probe.arm_serial] != 0;
+  $display("%s: decided on edge %0d, start word on %0d, token back on %0d, probe on %0d %s, model %s, engine %s", kind.name(), decided,
+           o.start_edge, moved, probe.accepted_edge, want_throttled ? "refused" : "taken", sb.thr.result(probe.arm_serial).name(),
+           refused ? "REJ_THROTTLED" : "not throttled");
+  thr_expect(order, THR_PASS, {kind.name(), ": order holding the token"});
+  thr_expect(probe, want_throttled ? THR_THROTTLED : THR_PASS, {kind.name(), ": probe"});
+  if (!sb.thr.observed.exists(probe.arm_serial)) tb_error($sformatf("%s: no status seen for the probe", kind.name()));
+  else if (refused != want_throttled)
+    tb_error($sformatf("%s: token back on edge %0d, probe accepted on %0d: the engine has it %s", kind.name(), moved,
+                       probe.accepted_edge, refused ? "REJ_THROTTLED" : "not throttled"));
+endtask
+
+// Burst 1 and no refill. Session 0 is speculative and session 1 conservative. For each kind of end
+// the probe is swept over the edges around the return, from both start lanes' decision edges.
+task automatic test_thr_return_edge();
+  thr_end_kind_t kinds[4] = '{THR_END_COMMIT_MISS, THR_END_FIELD_MISS, THR_END_ABORT_STARTED, THR_END_RANGE_UNSTARTED};
+  throttle_on();
+  sb.keep_frames = 1'b1;
+  setup_sessions(2, 1'b1, 32'h6000_0000, 1'b0, 64'b10);
+  for (int s = 0; s < 2; s++) template_must_load(s, TMPL_NO_FIELDS, order_template(20));
+  thr_tick_write(64);
+  for (int s = 0; s < 2; s++) thr_setup(s, 1, 65535);
+  foreach (kinds[k]) begin
+    int at_boundary[2];
+    longint first, last;
+    bit started;
+    started = kinds[k] != THR_END_RANGE_UNSTARTED;
+    first = thr_end_decision(kinds[k], 0, 1'b0);
+    last = thr_end_decision(kinds[k], 0, 1'b1);
+    if (last < first) begin
+      longint swap;
+      swap = first;
+      first = last;
+      last = swap;
+    end
+    at_boundary = '{0, 0};
+    for (longint offset = first + (started ? 1 : 0); offset <= last + (started ? 2 : 1); offset++)
+      thr_end_once(kinds[k], int'(offset), at_boundary);
+    if (at_boundary[0] == 0 || at_boundary[1] == 0)
+      tb_error($sformatf("%s: probes on the edge before the return %0d times and on its edge %0d times, both needed", kinds[k].name(),
+                         at_boundary[0], at_boundary[1]));
+  end
+  check_counters(2, "end of test");
+endtask
+
 // T8: TICK LOWERED BELOW THE COUNT
 
 // Edges from a THR_TICK_CYCLES write's call to the edge that raises its bvalid. The write leaves
@@ -1100,6 +1226,7 @@ task automatic run_throttle(input string name, output bit found);
     "thr_mid_traffic": fork test_thr_mid_traffic(); join
     "thr_host_persist": fork test_thr_host_persist(); join
     "thr_counters":    fork test_thr_counters(); join
+    "thr_return_edge": fork test_thr_return_edge(); join
     "thr_tick_lowered": fork test_thr_tick_lowered(); join
     "thr_burst_drop":  fork test_thr_burst_drop(); join
     "thr_registers":   fork test_thr_registers(); join
