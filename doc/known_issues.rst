@@ -11,24 +11,25 @@ Failing tests
 Tests listed here stay in the suite. The test runner expects them to fail,
 and reports it if one starts to pass.
 
-* ``test-top-thr-spend-edge``: the engine ends the hold of an order that
-  ends ``SENT`` one edge after the order's decision edge, where the
-  specification (Orders, Message-rate throttle) ends it on the edge of the
-  end. With burst 1, the refill visit on the edge after the decision then
-  finds the bucket full and is lost. With seed 1 the order armed on edge
-  3758 is decided on edge 3770, the visit of session 0 on edge 3771 adds no
-  token, and the probe ARM accepted on edge 3771 (order id 11) is refused
-  ``REJ_THROTTLED`` where the model takes the refilled token. Either the RTL
-  or the specification must change.
-* ``test-top-throttle-stream``: the same spend edge, met by a long stream.
-  With seed 1, session 0 (burst 1, period 1) sends an order armed on edge
-  15828 whose start word leaves on edge 15841 in lane 4, so its decision is
-  on edge 15850. The visit on edge 15851 adds no token, and the ARM accepted
-  on edge 15854 is refused ``REJ_THROTTLED`` where the model has a token.
-  Session 0 has 7 such ARMs in the run (696 refused, 689 in the model).
-  Sessions with a larger burst match on every ARM, and with the spend moved
-  one edge later in the model the whole run matches. ``make campaign`` with
-  seed 1 meets the same on sessions 29 and 37 (burst 1).
+* ``test-top-thr-return-edge``: the engine returns the token of an order
+  whose frame has started and that misses a deadline one edge early. The
+  specification (Orders, Message-rate throttle) ends such an order on the edge
+  after its decision and returns the token on the edge after that. With every
+  seed, a speculative order of session 0 (burst 1, no refill) armed on edge
+  4472 without its commit has its start word on edge 4475, misses its commit
+  deadline and is decided ``LATE_MISS`` on edge 4485, so its token returns on
+  edge 4487. The probe ARM accepted on edge 4486 is checked on edge 4487 and
+  must be refused, and the engine takes it. A missed field deadline (start
+  word on edge 4928, decision on edge 4932, probe on edge 4933) does the same.
+  A strategy abort of a frame on the wire and an out-of-range field of an
+  order that never started return on the edges that the specification gives.
+* ``test-top-throttle-stream``: the same early return, met by a long stream.
+  With seed 1, order id 1773 of session 2 (burst 12, period 1, speculative)
+  is armed on edge 29070 without its commit, has its start word on edge 29084
+  and is decided ``LATE_MISS`` on edge 29095. The ARM accepted on edge 29096
+  (order id 1774) is taken, where the model returns the token on edge 29097
+  and refuses it. The run has this one mismatch with seeds 1 and 2 and none
+  with seed 3, and every other ARM and count matches the model.
 
 Failing under Verilator only
 ----------------------------
@@ -100,30 +101,16 @@ Simulator faults
 Missing features
 ----------------
 
-* Message-rate throttle. The throttle unit (``mst_order_throttle``) and its
-  unit test, checker and proof are in, but order control, the session and
-  global registers, the scheduler and the instrumentation do not use it yet.
-  The block therefore has no ``THR_*`` registers, never answers
-  ``REJ_THROTTLED`` and has no ``throttled`` counter.
+No feature is missing at present.
 
 Known limits and weaknesses
 ---------------------------
 
-* The specification's throttle section leaves some cases open, and the
-  throttle unit, its unit test's model, the checker and the proof decide
-  them as follows. A return that meets a session whose holds exceed
-  ``THR_BURST`` is dropped, so F and C stay 0 until the holds fall to
-  ``THR_BURST``, as the level bound requires. A load takes the holds after
-  the edge, the ARM take of that edge included, and the ``THR_BURST`` before
-  a write of the same edge, which then clamps. The ARM check, the take and
-  the refill use ``THR_EN`` as it stands before an ``EN`` write of their
-  edge. A host segment is refused on the edge of an ARM check of its session
-  even when C is 1, as the specification says. A refill goes to C only while
-  a host segment waits, and a refill lost at the burst still toggles the
-  phase bit. The tick fires when the next count reaches or passes
-  ``THR_TICK_CYCLES``, so lowering the register below the count gives a tick
-  on the next edge. The top-level reference model must take the same
-  readings.
+* The specification's throttle section leaves two cases open, and the
+  throttle unit, its unit test's model, the checker, the proof and the
+  top-level model decide them alike. A load takes the holds after the edge,
+  the ARM take of that edge included. The ARM check, the take and the refill
+  use ``THR_EN`` as it stands before an ``EN`` write of their edge.
 
 * A single-session order stream gives the slot after each order to a waiting
   host segment, because the next order of the session is held until its
@@ -336,15 +323,25 @@ Known limits and weaknesses
   session one by one against the model. They check their own rules (one
   winner per race, the host queue's share of the refills) and that no good
   frame ever lacks a token, counting every refill visit as one token.
-* The specification does not say what the throttle's tick counter does when
-  ``THR_TICK_CYCLES`` is written below its present count, whether it fires at
-  once or runs on to its wrap. The model fires at once and notes the case,
-  and the tests write the register early in a tick so that they never make
-  it.
-* The host credit's phase bit is taken as read before the refill toggles it,
-  and a refill lost at a full bucket as toggling it too. The specification
-  can be read either way. ``test-top-thr-host-share`` checks only a share
-  that holds under both readings.
+* The host credit's phase bit cannot be followed at the ports, because a
+  host preparation is not seen there. ``test-top-thr-host-share`` checks
+  only that the host queue gets at least half the refills while it waits.
+* ``test-top-thr-burst-drop`` ends four orders with one session reset while
+  their holds exceed a lowered ``THR_BURST``, and two tokens are kept. Four
+  returns on one edge and four on four edges both keep two, so the test does
+  not show that several returns of one edge combine as the specification
+  says.
+* The testbench takes an order's frame as started when its start word is
+  seen on the wire. An order that ends between its start decision and its
+  start word would be taken as not started, and its token would be expected
+  one edge early. No test has aimed an abort there.
+* After a mismatch the throttle model takes the engine's outcome of the ARM
+  into its state, so that one fault is reported once. An ARM that the engine
+  took from an empty bucket takes its token in the model too, which leaves
+  the model's free count below 0 until the token that the model still owes
+  arrives. Every such ARM is reported as a mismatch (or undetermined), and
+  the model fails the test if its state took the engine's outcome more often
+  than that.
 * In the campaign, a host segment of a ``THR_HOST`` session takes its token
   on an edge that the ports do not show, and such segments often wait for
   tokens several at a time while the refills alternate between the free
@@ -352,7 +349,14 @@ Known limits and weaknesses
   judged one by one (459 to 510 ARMs in ``test-top-campaign-short`` with
   seeds 1 to 3). Their frames are only bounded by the burst and the refill
   visits, and their free count by the burst. Every ARM of the other
-  throttled sessions is judged.
+  throttled sessions is judged, except that one whose outcome the model
+  leaves undetermined is counted and does not fail the campaign (none was in
+  those runs).
+* ``test-top-campaign-short`` passes with seeds 1 to 3 on the RTL before the
+  throttle's end edge was moved and after it, so its throttled sessions never
+  put an ARM on the edge that tells the spend and return edges apart.
+  ``test-top-thr-spend-edge``, ``test-top-thr-return-edge`` and
+  ``test-top-throttle-stream`` do.
 
 Unmet targets
 -------------

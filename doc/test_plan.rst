@@ -864,7 +864,10 @@ ARM                         the edge that accepted it on the strategy port. The 
                             checks it one edge later
 order end                   the decision edge from the scoreboard's outcome model. A session
                             reset, and a miss before a start that the wire did not show,
-                            fall between that edge and the one before the status beat
+                            fall between that edge and the one before the status beat. The
+                            order ends on its decision edge, or on the edge after it if its
+                            start word was seen on the wire, and the token moves on the edge
+                            after the end
 host segment                queued from the doorbell's response and prepared before its
                             start word, which is seen on the wire
 ==========================  ==============================================================
@@ -882,7 +885,14 @@ passes the checks before the throttle's is posted to it. The order stays
 open in the scoreboard until its status shows the outcome: ``REJ_THROTTLED``
 removes it, and beats of its tag sent in the meantime then expect
 ``PROTOCOL``. The model compares each outcome with the status and counts
-throttled ARMs into counter 5 of the instrumentation model. The model is
+throttled ARMs into counter 5 of the instrumentation model. After a mismatch
+the model's state takes the engine's outcome of that ARM, so that one fault
+is reported once: a refused ARM takes no token, and an ARM that the engine
+took from an empty bucket takes one all the same, which leaves the free count
+below 0 until the token that the model still owes arrives. The outcome that
+is judged is always the model's own, and the model fails the test if its
+state took the engine's outcome on more ARMs of judged sessions than it
+reported as mismatches or undetermined. The model is
 stepped 1,000 edges behind the wire, so that every order that ended before
 that edge has been judged and posted. ``make test-model-selftest`` checks the
 model on cases worked by hand from the specification.
@@ -906,9 +916,18 @@ test-top-thr-returns              burst 1 and no refill. An order ends by    the
                                   field. Four open orders are cut by one     4 after the four-order reset and 1 after
                                   host abort, then one order after a reopen  the single one
 test-top-thr-spend-edge           burst 1, a refill every 64 cycles. An      the probe is taken exactly when the
-                                  order with its commit is armed 8 to 26     order's decision came before the visit,
-                                  edges before a refill visit, and a probe   against the model, and the sweep puts a
-                                  ARM goes on the visit's edge               decision on the edge before a visit
+                                  order with its commit is armed 8 to 26     token was spent (two edges after the
+                                  edges before a refill visit, and a probe   decision) before the visit, in the
+                                  ARM goes on the visit's edge               engine and in the model, and the sweep
+                                                                             spends a token on a visit's edge and on
+                                                                             the edge before one
+test-top-thr-return-edge          burst 1 and no refill. The token is held   the probe is taken exactly when the
+                                  by an order that misses its commit         token came back on or before its accept
+                                  deadline, misses a field deadline or is    edge (two edges after a decision of a
+                                  aborted on the wire (speculative), or      started frame, one edge after any
+                                  gets an out-of-range field before its      other), in the engine and in the model,
+                                  commit (conservative). A probe ARM is      and each kind has a probe on that edge
+                                  swept over the edges around the return     and on the edge before it
 test-top-thr-burst-held           burst 1, a refill every 64 cycles. One     no frame while the token is held, one
                                   conservative order holds the token for 12  after the commit, then three frames for
                                   refills while three tags flood ARMs. Then  the burst of 3, and no more good frames
@@ -944,6 +963,17 @@ test-top-thr-counters             two throttled sessions flooded with ARMs   cou
                                   for 3,000 edges, then a counter clear and  50 edges during the flood, all six
                                   a second flood                             counters of both sessions after each
                                                                              phase (T7)
+test-top-thr-tick-lowered         burst 1, period 1, ``THR_TICK_CYCLES`` at  ARMs on the two edges before each visit
+                                  its reset value. It is written to 64 when  refused and the one on the visit taken,
+                                  the tick count is past 150, and ARMs go    in the engine and in the model, so the
+                                  around the visits that the tick on the     tick fires on the edge after the write
+                                  next edge and the one 64 edges later give  and the count restarts there
+test-top-thr-burst-drop           burst 8 and no refill. Three orders hold   ``THR_TOKENS`` of 0, 0 and 1 after the
+                                  tokens when the burst is lowered to 1,     three returns, a probe ARM refused after
+                                  and they are aborted one by one. Then      the first two and taken after the
+                                  four orders hold burst 4, the burst is     third, and 2 after the session reset,
+                                  lowered to 2 and a session reset ends all  against the model, which drops 4
+                                  four
 test-top-thr-registers            reset values of sessions 0, 21, 42 and     values refused with ``SLVERR`` leave the
                                   63, out-of-range and byte-strobe writes,   register, extreme values are taken, every
                                   ``THR_TICK_CYCLES`` of 0, 21, 42, 63, 64   register reads back in ESTABLISHED,
@@ -964,17 +994,19 @@ A test that holds a token with an open order also holds every later order of
 that session, which starts only once the older ones have started, so those
 tests commit or abort the held orders before they wait for the later ones.
 
-We ran every ``test-top-thr-*`` target but the spend test with seeds 1, 2
-and 3 on the RTL of ``e4ca52f``, and all 39 runs pass, in 29 to 77 s each
-with eight runs at a time. On the RTL of ``e9bafaf`` the same 13 targets pass
-with seed 1, and ``test-top-thr-spend-edge`` fails on one ARM: the engine
-spends a sent order's token one edge after its decision, so a refill visit on
-the next edge is lost at burst 1 (known issues, Failing tests). The model
-follows the engine's outcome after a mismatch, so the fault is reported once. Over the runs the
-model judged 321 ARMs that passed and 9,507 that were throttled, with no
-mismatch and none undetermined, and 3,468 ARMs of the two host tests were
-left to their own checks. The figures of the host tests, the same with every
-seed:
+We ran every ``test-top-thr-*`` target with seeds 1, 2 and 3, first on the
+RTL of ``a973fe5`` and then with the throttle's end edge of the ``thr-fix``
+branch merged (``6430688``). On ``a973fe5`` ``test-top-thr-spend-edge``
+fails with every seed, because the engine spends a sent order's token one edge
+early, and the other 45 runs pass. ``test-top-thr-return-edge`` was run there
+with seed 1 only, and the engine returns the token one edge early after each
+of its four kinds of end. On the merged RTL 48 of the 51 runs pass, and
+``test-top-thr-return-edge`` fails with every seed on the two deadline misses
+of a started frame (known issues, Failing tests). Over the 51 runs on the
+merged RTL the model judged 483 ARMs that passed and 9,561 that were
+throttled, with 6 mismatches (those two per run) and none undetermined, and
+3,468 ARMs of the two host tests were left to their own checks. The figures
+of the host tests, the same with every seed:
 
 ==============================  =========================================================================
 target                          result
@@ -988,15 +1020,16 @@ test-top-thr-host-persist       no window probe in the 95,956 edges that the seg
                                 word 10 edges after the refill that followed the order's commit
 ==============================  =========================================================================
 
-The other 83 top-level targets of ``make test`` were run with seed 1 on the
-same RTL and scoreboard, and 82 pass, ``test-top-campaign-short`` included.
-``test-bfm-selftest`` failed there at first because its file list lacked the
-model's package, and passes with it. On ``e9bafaf`` all 83 pass with seed 1.
-We made three faults in a
-copy of the model (a token seen on its refill edge, returns dropped, no burst
-clamp) and ``test-top-thr-last-token``, ``test-top-thr-returns`` and
-``test-top-thr-mid-traffic`` each failed on its fault. The unit tests, the
-full campaign and coverage were not run on these changes by us.
+``test-model-selftest`` (955 checks, the throttle's cases among them) and
+``test-bfm-selftest`` with seeds 1 to 3 pass on the merged RTL. There is no
+lint target for the testbench. slang reads the top-level testbench without
+error or warning with ``--allow-use-before-declare``, and without it stops on
+six uses before declaration in the campaign and instrumentation tests. The
+other top-level targets, the unit tests, the full campaign and coverage were
+not run on these changes. We made three faults in a copy of the model (a
+token seen on its refill edge, returns dropped, no burst clamp) on an earlier
+scoreboard, and ``test-top-thr-last-token``, ``test-top-thr-returns`` and
+``test-top-thr-mid-traffic`` each failed on its fault.
 
 Throttle under load
 ~~~~~~~~~~~~~~~~~~~
@@ -1031,20 +1064,27 @@ test-top-sustained-rate-throttled      ``sustained-rate`` with ``+THROTTLE=1``  
 =====================================  ========================================  ==========================================
 
 The stream writes ``THR_TICK_CYCLES`` early in a tick of the reset value, and
-it fails if the model meets a case that the specification leaves open (a
-tick counter already past a lowered ``THR_TICK_CYCLES``).
+it fails if the model notes a host preparation that it cannot place.
 
-We ran the three targets with seed 1 on ``fb03bbb``. Both rate targets pass
-with the figures of the unthrottled runs: 3 edges from ARM to start word and
-2 from commit to start word over 16 orders each, and 10.50 edges per order
-over 200 orders, with every ARM checked and taking a token and none refused.
-``test-top-throttle-stream`` fails (Known issues). Its 4,000 ARMs came at
-1.92 to 1.99 times the refill rate of each session, 43 were refused on a
-refill visit and 47 took the token of the visit on the edge before. Sessions
-1 to 3 match the model on every ARM and in every count. Session 0, the only
-one with a burst of 1, differs on 7 ARMs, the first on edge 15854, where
-the engine refuses an ARM for a token that the specification gives back on
-the decision edge of the order before it.
+We ran the three targets with seeds 1, 2 and 3 on ``a973fe5`` and on the
+merged RTL. Both rate targets pass everywhere with the figures of the
+unthrottled runs: 3 edges from ARM to start word and 2 from commit to start
+word over 16 orders each (``test-top-latency-targets-throttled``), and 10.50
+edges per order over 200 orders (``test-top-sustained-rate-throttled``), with
+every ARM checked and taking a token and none refused.
+``test-top-throttle-stream`` fails with every seed on ``a973fe5``, with 37 to
+49 mismatches on sessions 0 and 2 from the early spend and return. On the
+merged RTL it fails with seeds 1 and 2 on one ARM each, both taken on the
+edge of the status beat of an order that missed its commit deadline on the
+wire (known issues, Failing tests), and passes with seed 3. Its 4,000 ARMs
+came at 1.92 to 2.05 times the refill rate of each session, and 38 to 55 were
+refused on a refill visit and 33 to 48 took the token of the visit on the
+edge before. Every other ARM and every count matches the model.
+
+``test-top-campaign-short`` passes with seeds 1 to 3 on both RTLs. The model
+judged 3,311, 3,162 and 3,353 ARMs of its throttled sessions without a
+mismatch or an undetermined outcome, and left 510, 452 and 459 ARMs of the
+``THR_HOST`` sessions to the frame bound.
 
 DMA unit tests
 --------------
