@@ -844,8 +844,8 @@ function automatic longint thr_end_decision(thr_end_kind_t kind, longint a, bit 
 endfunction
 
 // One case: the order takes the bucket's only token and ends, and a probe ARM with its commit is
-// accepted on edge 'probe_edge'. The probe sees the token exactly when the return came on or
-// before its accept edge, so no later than the edge before its check.
+// accepted 'probe_offset' edges after the order's ARM. The probe sees the token exactly when the
+// return came on or before its accept edge, so no later than the edge before its check.
 task automatic thr_end_once(thr_end_kind_t kind, int probe_offset, ref int at_boundary[2]);
   mst_strat_beat order, probe, b;
   mst_order o;
