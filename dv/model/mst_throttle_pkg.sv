@@ -36,6 +36,17 @@ package mst_throttle_pkg;
     THR_EV_HOST_RETURN  // prepared host frame cancelled or dropped
   } thr_event_kind_t;
 
+  // How an order ended. With whether its frame had started this gives the end edge.
+  typedef enum int {
+    THR_CAUSE_SENT,
+    THR_CAUSE_ABORT,         // strategy abort
+    THR_CAUSE_RANGE,
+    THR_CAUSE_RESET,         // session reset
+    THR_CAUSE_COMMIT_SHORT,  // the order's own commit beat found a late field missing
+    THR_CAUSE_DEADLINE,      // a field or commit deadline passed
+    THR_CAUSE_EITHER         // a short commit on the edge on which a deadline miss takes effect
+  } thr_end_cause_t;
+
   typedef struct {
     thr_event_kind_t kind;
     int              session;
@@ -408,13 +419,15 @@ package mst_throttle_pkg;
   //                OKAY.
   //   ARM          the edge that accepted it on the strategy port. The model checks it one edge
   //                later and reports whether it is REJ_THROTTLED.
-  //   order end    the order's decision edge: a strategy abort on the edge of its beat, a range
-  //                failure on the edge after the FIELD beat, a late miss on the edge after its
-  //                deadline (from the start word's edge on the wire), SENT on the edge that
-  //                places the last data word in the MAC's first register. A session reset is
-  //                not seen exactly and is posted as a window from the command's write to its
-  //                answer. The order ends on its decision edge if no start word left, and on
-  //                the edge after if one did, and its token moves on the edge after the end.
+  //   order end    the order's decision edge and its cause: a strategy abort on the edge of its
+  //                beat, a range failure on the edge after the FIELD beat, a short commit on the
+  //                edge of the commit beat, a deadline miss on the edge after the deadline (from
+  //                the start word's edge on the wire), SENT on the edge that places the last data
+  //                word in the MAC's first register. A session reset is not seen exactly and is
+  //                posted as a window from the command's write to the status beat. An order whose
+  //                start word left ends on the edge after its decision, unless a deadline miss
+  //                ended it, and every other order ends on its decision edge. Its token moves on
+  //                the edge after the end.
   //   host moves   queued, prepared and cancelled are not seen at the top and are posted as
   //                windows. The spend is the start word's edge on the wire.
   // Outcomes that depend on where an event falls in its window are reported as undetermined
@@ -505,12 +518,21 @@ package mst_throttle_pkg;
       post(THR_EV_ARM, session, key, 0, opens, accepted_edge + 1, accepted_edge + 1);
     endfunction
 
-    // Decision edge, or a window of them, and whether the frame had started
-    function void end_order(int order_id, bit sent, bit started, longint lo, longint hi = -1);
-      int moves;
-      moves = started ? 2 : 1;
+    // Decision edge, or a window of them, the cause and whether the frame had started. The
+    // specification does not say which end edge a short commit takes when a deadline miss takes
+    // effect on the same edge, so that end is posted as a window over both.
+    function void end_order(int order_id, thr_end_cause_t cause, bit started, longint lo, longint hi = -1);
+      longint first, last;
       if (hi < 0) hi = lo;
-      post(THR_EV_END, 0, order_id, 0, sent, lo + moves, hi + moves);
+      first = lo + 1;
+      last = hi + 1;
+      if (started && cause != THR_CAUSE_DEADLINE) begin
+        last++;
+        if (cause != THR_CAUSE_EITHER) first++;
+      end
+      if (started && cause == THR_CAUSE_EITHER)
+        early.note($sformatf("order %0d: short commit on the edge of a deadline miss, decided on %0d", order_id, lo));
+      post(THR_EV_END, 0, order_id, 0, cause == THR_CAUSE_SENT, first, last);
     endfunction
 
     function void host_wait(int session, bit waiting, longint lo, longint hi = -1);

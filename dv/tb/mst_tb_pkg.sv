@@ -697,14 +697,16 @@ package mst_tb_pkg;
         end
         instr.finish(o, tmpl[o.session][o.tmpl], code, decided);
 
-        // A session reset, or a miss before a start that the wire did not show, is decided no later
-        // than the edge before the status beat. An order whose start word left had started.
+        // A session reset, or a miss before a start that the wire did not show, ends no later than
+        // the edge before the status beat, and one edge after its decision if the start word left.
         if (thr != null) begin
-          if (code == MST_ST_SESS_RESET || (o.start_edge < 0 && code == MST_ST_LATE_MISS))
-            thr.end_order(o.arm_serial, 1'b0, o.start_edge >= 0,
-                          (decided < finals[i].status.at_edge) ? decided : finals[i].status.at_edge - 1,
-                          finals[i].status.at_edge - 1);
-          else thr.end_order(o.arm_serial, code == MST_ST_SENT, o.start_edge >= 0, decided);
+          bit started;
+          longint last;
+          started = o.start_edge >= 0;
+          last = finals[i].status.at_edge - (started ? 2 : 1);
+          if (code == MST_ST_SESS_RESET || (!started && code == MST_ST_LATE_MISS))
+            thr.end_order(o.arm_serial, thr_cause(o, code, decided), started, (decided < last) ? decided : last, last);
+          else thr.end_order(o.arm_serial, thr_cause(o, code, decided), started, decided);
         end
 
         // an order that never became a descriptor gives its blocks back
@@ -736,6 +738,44 @@ package mst_tb_pkg;
           expected.delete(i);
           break;
         end
+    endfunction
+
+    // A LATE_MISS is a short commit when the order's own commit beat ended it, and a deadline miss
+    // when the patch point found a field or the commit missing after its deadline
+    function thr_end_cause_t thr_cause(mst_order o, bit [3:0] code, longint decided);
+      bit short_commit, missed;
+      case (code)
+        MST_ST_SENT: return THR_CAUSE_SENT;
+        MST_ST_ABORTED: return THR_CAUSE_ABORT;
+        MST_ST_RANGE: return THR_CAUSE_RANGE;
+        MST_ST_SESS_RESET: return THR_CAUSE_RESET;
+        default: ;
+      endcase
+      short_commit = o.commit_edge >= 0 && o.commit_edge == decided && commit_short(o);
+      missed = deadline_missed(o, decided);
+      if (short_commit && missed) return THR_CAUSE_EITHER;
+      if (short_commit) return THR_CAUSE_COMMIT_SHORT;
+      if (!missed) error($sformatf("tag %0d session %0d: LATE_MISS decided on edge %0d by neither the commit nor a deadline", o.tag,
+                                   o.session, decided));
+      return THR_CAUSE_DEADLINE;
+    endfunction
+
+    // A field or commit deadline of the order's start, or its planned start, takes effect on the edge
+    function bit deadline_missed(mst_order o, longint at_edge);
+      mst_template t;
+      longint start, deadline;
+      bit lane4;
+      t = tmpl[o.session][o.tmpl];
+      start = (o.start_edge >= 0) ? o.start_edge : o.planned_start;
+      lane4 = (o.start_edge >= 0) ? o.lane4 : o.planned_lane4;
+      if (start < 0) return 1'b0;
+      foreach (t.field[i]) begin
+        if (!t.field[i].valid) continue;
+        deadline = start + field_deadline(cfg[o.session], t, i, lane4);
+        if ((!o.present[i] || o.field_edge[i] > deadline) && deadline + 1 == at_edge) return 1'b1;
+      end
+      deadline = start + commit_deadline(cfg[o.session], t.length(), lane4);
+      return (o.commit_edge < 0 || o.commit_edge > deadline) && deadline + 1 == at_edge;
     endfunction
 
     // Phase of the frame in which a strategy abort was accepted: 0 before the start, 1 on the start
