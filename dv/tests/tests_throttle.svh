@@ -815,46 +815,93 @@ endtask
 
 // RETURN EDGE OF EACH END
 
-// How the order that holds the token ends: its frame started (commit deadline missed, a field
-// deadline missed, a strategy abort on the wire) or not (an out-of-range field of a conservative
-// order)
+// How the order that holds the token ends. Session 0 is speculative and its start word leaves on
+// t = a + 3 for an ARM on edge a. Session 1 is conservative and its orders never start.
 typedef enum int {
-  THR_END_COMMIT_MISS,
-  THR_END_FIELD_MISS,
-  THR_END_ABORT_STARTED,
-  THR_END_RANGE_UNSTARTED
-} thr_end_kind_t;
+  THR_CASE_COMMIT_MISS,       // no commit, the commit deadline passes on the wire
+  THR_CASE_FIELD_MISS,        // no field, a field deadline passes on the wire
+  THR_CASE_COMMIT_SHORT,      // a commit without the fields on t + 2
+  THR_CASE_RANGE_STARTED,     // an out-of-range field on t + 1
+  THR_CASE_ABORT_STARTED,     // a strategy abort on t + 3
+  THR_CASE_ABORT_BEFORE_WORD, // a strategy abort on t - 1
+  THR_CASE_ABORT_ON_WORD,     // a strategy abort on t
+  THR_CASE_RANGE_UNSTARTED,   // an out-of-range field on a + 2
+  THR_CASE_ABORT_UNSTARTED,   // a strategy abort on a + 2
+  THR_CASE_SHORT_UNSTARTED    // a commit without the fields on a + 2
+} thr_end_case_t;
 
-// Decision edge of an order of the kind armed on edge a, with its start word on a + 3 in the lane given
-function automatic longint thr_end_decision(thr_end_kind_t kind, longint a, bit lane4);
-  longint t, d;
-  t = a + 3;
+localparam int THR_START_OFFSET = 3;
+
+function automatic bit thr_case_speculative(thr_end_case_t kind);
+  return kind < THR_CASE_RANGE_UNSTARTED;
+endfunction
+
+function automatic int thr_case_template(thr_end_case_t kind);
+  return (kind == THR_CASE_COMMIT_MISS || kind == THR_CASE_ABORT_STARTED || kind == THR_CASE_ABORT_BEFORE_WORD ||
+          kind == THR_CASE_ABORT_ON_WORD) ? TMPL_NO_FIELDS : TMPL_BIN;
+endfunction
+
+// Edge of the beat that ends the order, relative to its ARM, or -1 for a deadline miss
+function automatic int thr_case_beat(thr_end_case_t kind);
   case (kind)
-    THR_END_COMMIT_MISS: return t + commit_deadline(sb.cfg[0], 20, lane4) + 1;
-    THR_END_FIELD_MISS: begin
+    THR_CASE_COMMIT_SHORT: return THR_START_OFFSET + 2;
+    THR_CASE_RANGE_STARTED: return THR_START_OFFSET + 1;
+    THR_CASE_ABORT_STARTED: return THR_START_OFFSET + 3;
+    THR_CASE_ABORT_BEFORE_WORD: return THR_START_OFFSET - 1;
+    THR_CASE_ABORT_ON_WORD: return THR_START_OFFSET;
+    THR_CASE_RANGE_UNSTARTED, THR_CASE_ABORT_UNSTARTED, THR_CASE_SHORT_UNSTARTED: return 2;
+    default: return -1;
+  endcase
+endfunction
+
+// Decision edge of an order armed on edge a whose start word left on t in the lane given
+function automatic longint thr_case_decision(thr_end_case_t kind, longint a, longint t, bit lane4);
+  mst_template m;
+  longint d;
+  m = sb.tmpl[0][TMPL_BIN];
+  case (kind)
+    THR_CASE_COMMIT_MISS: return t + commit_deadline(sb.cfg[0], 20, lane4) + 1;
+    THR_CASE_FIELD_MISS: begin
       d = -1;
-      foreach (sb.tmpl[0][TMPL_BIN].field[i])
-        if (sb.tmpl[0][TMPL_BIN].field[i].valid && (d < 0 || t + field_deadline(sb.cfg[0], sb.tmpl[0][TMPL_BIN], i, lane4) + 1 < d))
-          d = t + field_deadline(sb.cfg[0], sb.tmpl[0][TMPL_BIN], i, lane4) + 1;
+      foreach (m.field[i])
+        if (m.field[i].valid && (d < 0 || t + field_deadline(sb.cfg[0], m, i, lane4) + 1 < d))
+          d = t + field_deadline(sb.cfg[0], m, i, lane4) + 1;
       return d;
     end
-    THR_END_ABORT_STARTED: return a + 6;
-    default: return a + 3;
+    THR_CASE_RANGE_STARTED, THR_CASE_RANGE_UNSTARTED: return a + thr_case_beat(kind) + 1;
+    default: return a + thr_case_beat(kind);
+  endcase
+endfunction
+
+// Edges from the decision to the end: a frame on the wire ends one edge after its decision unless
+// a deadline miss ended it
+function automatic int thr_case_delay(thr_end_case_t kind, bit started);
+  return (started && kind != THR_CASE_COMMIT_MISS && kind != THR_CASE_FIELD_MISS) ? 1 : 0;
+endfunction
+
+function automatic bit [3:0] thr_case_code(thr_end_case_t kind);
+  case (kind)
+    THR_CASE_COMMIT_MISS, THR_CASE_FIELD_MISS, THR_CASE_COMMIT_SHORT, THR_CASE_SHORT_UNSTARTED: return MST_ST_LATE_MISS;
+    THR_CASE_RANGE_STARTED, THR_CASE_RANGE_UNSTARTED: return MST_ST_RANGE;
+    default: return MST_ST_ABORTED;
   endcase
 endfunction
 
 // One case: the order takes the bucket's only token and ends, and a probe ARM with its commit is
-// accepted 'probe_offset' edges after the order's ARM. The probe sees the token exactly when the
-// return came on or before its accept edge, so no later than the edge before its check.
-task automatic thr_end_once(thr_end_kind_t kind, int probe_offset, ref int at_boundary[2]);
+// accepted 'probe_offset' edges after the order's ARM. The token comes back on the edge after the
+// end, and the probe sees it exactly when it was accepted on that edge or later. at_boundary counts
+// the probes on the edge before the return and on its edge, and cannot_probe the cases whose edge
+// before the return carried the order's own beat.
+task automatic thr_end_once(thr_end_case_t kind, int probe_offset, ref int at_boundary[2], ref int cannot_probe);
   mst_strat_beat order, probe, b;
   mst_order o;
-  longint a, decided, moved;
-  bit [3:0] code, want_code;
+  longint a, decided, moved, status_edge;
+  bit [3:0] code;
   bit started, refused, want_throttled;
-  int s, tmpl;
-  s = (kind == THR_END_RANGE_UNSTARTED) ? 1 : 0;
-  tmpl = (kind == THR_END_FIELD_MISS || kind == THR_END_RANGE_UNSTARTED) ? TMPL_BIN : TMPL_NO_FIELDS;
+  int s, tmpl, beat_offset;
+  s = thr_case_speculative(kind) ? 0 : 1;
+  tmpl = thr_case_template(kind);
+  beat_offset = thr_case_beat(kind);
   drain(50);
   thr_write_ok(s, THR_REG_EN, 0);
   thr_write_ok(s, THR_REG_EN, 1);
@@ -862,19 +909,23 @@ task automatic thr_end_once(thr_end_kind_t kind, int probe_offset, ref int at_bo
   a = edge_count + 4;
   order = arm(2'd0, s, tmpl, a);
   case (kind)
-    THR_END_ABORT_STARTED: b = ctrl(2'd0, s, 1'b0, 1'b1, a + 6);
-    THR_END_RANGE_UNSTARTED: b = field(2'd0, s, 0, sb.tmpl[s][TMPL_BIN].field[0].limit + 1, a + 2);
+    THR_CASE_COMMIT_SHORT, THR_CASE_SHORT_UNSTARTED: b = ctrl(2'd0, s, 1'b1, 1'b0, a + beat_offset);
+    THR_CASE_RANGE_STARTED, THR_CASE_RANGE_UNSTARTED:
+      b = field(2'd0, s, 0, sb.tmpl[s][TMPL_BIN].field[0].limit + 1, a + beat_offset);
+    THR_CASE_ABORT_STARTED, THR_CASE_ABORT_BEFORE_WORD, THR_CASE_ABORT_ON_WORD, THR_CASE_ABORT_UNSTARTED:
+      b = ctrl(2'd0, s, 1'b0, 1'b1, a + beat_offset);
     default: b = null;
   endcase
   probe = arm(2'd1, s, TMPL_NO_FIELDS, a + probe_offset, 1'b1);
-  thr_aimed(order, a, "order holding the token");
+  thr_aimed(order, a, {kind.name(), ": order holding the token"});
   o = sb.open_order[0];
   if (b != null) begin
     wait_beat(b);
-    if (b.accepted_edge != ((kind == THR_END_ABORT_STARTED) ? a + 6 : a + 2))
-      tb_error($sformatf("%s: the beat that ends the order was accepted on edge %0d", kind.name(), b.accepted_edge));
+    if (b.accepted_edge != a + beat_offset)
+      tb_error($sformatf("%s: the beat that ends the order was accepted on edge %0d, aimed at %0d", kind.name(), b.accepted_edge,
+                         a + beat_offset));
   end
-  thr_aimed(probe, a + probe_offset, "probe");
+  thr_aimed(probe, a + probe_offset, {kind.name(), ": probe"});
   wait_tag_idle(2'd0);
   wait_tag_idle(2'd1);
   thr_settle();
@@ -883,21 +934,32 @@ task automatic thr_end_once(thr_end_kind_t kind, int probe_offset, ref int at_bo
     return;
   end
 
-  // the return edge from the order's outcome, then the probe's outcome from it
+  // The case must be the one intended. An abort near the start word may or may not let the word
+  // leave, and the rule is applied to what the wire showed.
   code = order_outcome(sb.cfg[s], sb.tmpl[s][tmpl], o, decided);
   started = o.start_edge >= 0;
-  moved = decided + (started ? 2 : 1);
-  want_code = (kind == THR_END_ABORT_STARTED) ? MST_ST_ABORTED : (kind == THR_END_RANGE_UNSTARTED) ? MST_ST_RANGE : MST_ST_LATE_MISS;
-  if (code != want_code || started != (kind != THR_END_RANGE_UNSTARTED))
-    tb_error($sformatf("%s: the order ended with code %0d and %s, not the case intended", kind.name(), code,
-                       started ? "its frame started" : "no frame"));
+  if (code != thr_case_code(kind))
+    tb_error($sformatf("%s: the order ended with code %0d, not the case intended", kind.name(), code));
+  if (kind != THR_CASE_ABORT_BEFORE_WORD && kind != THR_CASE_ABORT_ON_WORD && started != thr_case_speculative(kind))
+    tb_error($sformatf("%s: %s, not the case intended", kind.name(), started ? "its frame started" : "no frame"));
+  if (started && o.start_edge != a + THR_START_OFFSET)
+    tb_error($sformatf("%s: start word on edge %0d, ARM on %0d, so the beats were not placed as intended", kind.name(),
+                       o.start_edge, a));
+  if (decided != thr_case_decision(kind, a, a + THR_START_OFFSET, o.lane4))
+    tb_error($sformatf("%s: decided on edge %0d, the case places it on %0d", kind.name(), decided,
+                       thr_case_decision(kind, a, a + THR_START_OFFSET, o.lane4)));
+
+  moved = decided + thr_case_delay(kind, started) + 1;
   want_throttled = moved > probe.accepted_edge;
   if (probe.accepted_edge == moved - 1) at_boundary[0]++;
   if (probe.accepted_edge == moved) at_boundary[1]++;
+  if (b != null && b.accepted_edge == moved - 1) cannot_probe++;
   refused = sb.thr.observed.exists(probe.arm_serial) && sb.thr.observed[probe.arm_serial] != 0;
-  $display("%s: decided on edge %0d, start word on %0d, token back on %0d, probe on %0d %s, model %s, engine %s", kind.name(), decided,
-           o.start_edge, moved, probe.accepted_edge, want_throttled ? "refused" : "taken", sb.thr.result(probe.arm_serial).name(),
-           refused ? "REJ_THROTTLED" : "not throttled");
+  status_edge = -1;
+  foreach (sb.judged[i]) if (sb.judged[i].order == o) status_edge = sb.judged[i].status.at_edge;
+  $display("%s: decided on edge %0d, start word on %0d, status beat on %0d, token back on %0d, probe on %0d %s, model %s, engine %s",
+           kind.name(), decided, o.start_edge, status_edge, moved, probe.accepted_edge, want_throttled ? "refused" : "taken",
+           sb.thr.result(probe.arm_serial).name(), refused ? "REJ_THROTTLED" : "not throttled");
   thr_expect(order, THR_PASS, {kind.name(), ": order holding the token"});
   thr_expect(probe, want_throttled ? THR_THROTTLED : THR_PASS, {kind.name(), ": probe"});
   if (!sb.thr.observed.exists(probe.arm_serial)) tb_error($sformatf("%s: no status seen for the probe", kind.name()));
@@ -906,35 +968,49 @@ task automatic thr_end_once(thr_end_kind_t kind, int probe_offset, ref int at_bo
                        probe.accepted_edge, refused ? "REJ_THROTTLED" : "not throttled"));
 endtask
 
-// Burst 1 and no refill. Session 0 is speculative and session 1 conservative. For each kind of end
-// the probe is swept over the edges around the return, from both start lanes' decision edges.
+// Burst 1 and no refill. For each kind of end the probe is swept over the edges from the one
+// before the earliest return to the latest return, over both start lanes and, for an abort near the
+// start word, over both outcomes of the start. The strategy port takes one beat an edge, so no
+// probe goes on the edge of the order's own beat.
 task automatic test_thr_return_edge();
-  thr_end_kind_t kinds[4] = '{THR_END_COMMIT_MISS, THR_END_FIELD_MISS, THR_END_ABORT_STARTED, THR_END_RANGE_UNSTARTED};
+  thr_end_case_t kinds[$];
   throttle_on();
   sb.keep_frames = 1'b1;
+  sb.keep_judged = 1'b1;
   setup_sessions(2, 1'b1, 32'h6000_0000, 1'b0, 64'b10);
   for (int s = 0; s < 2; s++) template_must_load(s, TMPL_NO_FIELDS, order_template(20));
   thr_tick_write(64);
   for (int s = 0; s < 2; s++) thr_setup(s, 1, 65535);
+  for (int k = THR_CASE_COMMIT_MISS; k <= THR_CASE_SHORT_UNSTARTED; k++) kinds.push_back(thr_end_case_t'(k));
   foreach (kinds[k]) begin
     int at_boundary[2];
+    int cannot_probe, cases;
     longint first, last;
-    bit started;
-    started = kinds[k] != THR_END_RANGE_UNSTARTED;
-    first = thr_end_decision(kinds[k], 0, 1'b0);
-    last = thr_end_decision(kinds[k], 0, 1'b1);
-    if (last < first) begin
-      longint swap;
-      swap = first;
-      first = last;
-      last = swap;
+    bit may_start, may_stay;
+    may_start = thr_case_speculative(kinds[k]);
+    may_stay = !may_start || kinds[k] == THR_CASE_ABORT_BEFORE_WORD || kinds[k] == THR_CASE_ABORT_ON_WORD;
+    first = -1;
+    last = -1;
+    for (int lane = 0; lane < 2; lane++) begin
+      longint d;
+      d = thr_case_decision(kinds[k], 0, THR_START_OFFSET, lane[0]);
+      if (first < 0 || d + 1 + thr_case_delay(kinds[k], may_start && !may_stay) < first)
+        first = d + 1 + thr_case_delay(kinds[k], may_start && !may_stay);
+      if (d + 1 + thr_case_delay(kinds[k], may_start) > last) last = d + 1 + thr_case_delay(kinds[k], may_start);
     end
     at_boundary = '{0, 0};
-    for (longint offset = first + (started ? 1 : 0); offset <= last + (started ? 2 : 1); offset++)
-      thr_end_once(kinds[k], int'(offset), at_boundary);
-    if (at_boundary[0] == 0 || at_boundary[1] == 0)
-      tb_error($sformatf("%s: probes on the edge before the return %0d times and on its edge %0d times, both needed", kinds[k].name(),
-                         at_boundary[0], at_boundary[1]));
+    cannot_probe = 0;
+    cases = 0;
+    for (longint offset = first - 1; offset <= last; offset++)
+      if (offset != thr_case_beat(kinds[k])) begin
+        thr_end_once(kinds[k], int'(offset), at_boundary, cannot_probe);
+        cases++;
+      end
+    $display("%s: %0d probes, %0d on the edge before the return, %0d on its edge, %0d cases with the order's beat on the edge before",
+             kinds[k].name(), cases, at_boundary[0], at_boundary[1], cannot_probe);
+    if (at_boundary[1] == 0) tb_error($sformatf("%s: no probe on the edge of the return", kinds[k].name()));
+    if (at_boundary[0] == 0 && cannot_probe == 0)
+      tb_error($sformatf("%s: no probe on the edge before the return", kinds[k].name()));
   end
   check_counters(2, "end of test");
 endtask
