@@ -11,25 +11,19 @@ Failing tests
 Tests listed here stay in the suite. The test runner expects them to fail,
 and reports it if one starts to pass.
 
-* ``test-top-thr-return-edge``: the engine returns the token of an order
-  whose frame has started and that misses a deadline one edge early. The
-  specification (Orders, Message-rate throttle) ends such an order on the edge
-  after its decision and returns the token on the edge after that. With every
-  seed, a speculative order of session 0 (burst 1, no refill) armed on edge
-  4472 without its commit has its start word on edge 4475, misses its commit
-  deadline and is decided ``LATE_MISS`` on edge 4485, so its token returns on
-  edge 4487. The probe ARM accepted on edge 4486 is checked on edge 4487 and
-  must be refused, and the engine takes it. A missed field deadline (start
-  word on edge 4928, decision on edge 4932, probe on edge 4933) does the same.
-  A strategy abort of a frame on the wire and an out-of-range field of an
-  order that never started return on the edges that the specification gives.
-* ``test-top-throttle-stream``: the same early return, met by a long stream.
-  With seed 1, order id 1773 of session 2 (burst 12, period 1, speculative)
-  is armed on edge 29070 without its commit, has its start word on edge 29084
-  and is decided ``LATE_MISS`` on edge 29095. The ARM accepted on edge 29096
-  (order id 1774) is taken, where the model returns the token on edge 29097
-  and refuses it. The run has this one mismatch with seeds 1 and 2 and none
-  with seed 3, and every other ARM and count matches the model.
+* ``test-top-thr-return-edge``: the engine ends an order whose frame is on
+  the wire and that fails its range check on the decision edge, where the
+  specification (Orders, Message-rate throttle) ends it one edge later, so
+  the token comes back one edge early. With every seed, a speculative order
+  of session 0 (burst 1, no refill, template 0) is armed on edge 5694
+  without its commit and has its start word on edge 5697. Field 0 is
+  accepted on edge 5698 with a value one above its limit, so the order is
+  decided ``RANGE`` on edge 5699. It must end on edge 5700 and return its
+  token on edge 5701, so the probe ARM accepted on edge 5700 must be
+  refused. The engine takes it, and the status beat is loaded on edge 5700,
+  one edge after the decision, where a strategy abort or a short commit on
+  the wire gets its beat two edges after. A range failure before the start
+  returns on the edge that the specification gives.
 
 Failing under Verilator only
 ----------------------------
@@ -331,10 +325,27 @@ Known limits and weaknesses
   returns on one edge and four on four edges both keep two, so the test does
   not show that several returns of one edge combine as the specification
   says.
-* The testbench takes an order's frame as started when its start word is
-  seen on the wire. An order that ends between its start decision and its
-  start word would be taken as not started, and its token would be expected
-  one edge early. No test has aimed an abort there.
+* The testbench takes an order's frame as on the wire when its start word is
+  seen there, and the ports do not show the start decision. The nearest that
+  ``test-top-thr-return-edge`` can aim an abort is the edge before the start
+  word of an identical order. With every seed the word then did not leave
+  and the token came back on the edge after the abort, as for an order that
+  never started. With the abort on the start word's own edge the word left
+  and the token came back two edges after the abort.
+* The strategy port takes one beat an edge, so no probe ARM can be accepted
+  on the edge of a strategy abort or a short commit. For such an end before
+  the start, whose token comes back on the next edge, ``test-top-thr-return-edge``
+  checks the probe on the return edge only, not on the edge before it.
+* The end of an order cut by a session reset, and of one that misses a
+  deadline before its start word could leave, is not placed exactly at the
+  ports, so ``test-top-thr-return-edge`` has no case for it. The model takes
+  such an end as a window up to the status beat. The spend of a sent order
+  is checked by ``test-top-thr-spend-edge``.
+* The specification does not say on which edge an order on the wire ends
+  when its short commit is accepted on the edge on which a deadline miss
+  takes effect. The model posts that end as a window over both edges and
+  notes the case, and ``test-top-throttle-stream`` fails on such a note. No
+  run has met it.
 * After a mismatch the throttle model takes the engine's outcome of the ARM
   into its state, so that one fault is reported once. An ARM that the engine
   took from an empty bucket takes its token in the model too, which leaves
@@ -353,8 +364,9 @@ Known limits and weaknesses
   leaves undetermined is counted and does not fail the campaign (none was in
   those runs).
 * ``test-top-campaign-short`` passes with seeds 1 to 3 on the RTL before the
-  throttle's end edge was moved and after it, so its throttled sessions never
-  put an ARM on the edge that tells the spend and return edges apart.
+  throttle's end edge was moved and after it, and with the model before and
+  after the end edges of deadline misses changed. Its throttled sessions
+  therefore never put an ARM on the edge that tells these apart.
   ``test-top-thr-spend-edge``, ``test-top-thr-return-edge`` and
   ``test-top-throttle-stream`` do.
 

@@ -862,12 +862,16 @@ open command                the edge after the one that raises ``s_axil_bvalid``
                             answered ``OKAY``
 ARM                         the edge that accepted it on the strategy port. The model
                             checks it one edge later
-order end                   the decision edge from the scoreboard's outcome model. A session
-                            reset, and a miss before a start that the wire did not show,
-                            fall between that edge and the one before the status beat. The
-                            order ends on its decision edge, or on the edge after it if its
-                            start word was seen on the wire, and the token moves on the edge
-                            after the end
+order end                   the decision edge from the scoreboard's outcome model, and the
+                            cause. A session reset, and a miss before a start that the wire
+                            did not show, end between that edge and the one before the
+                            status beat. An order whose start word was seen on the wire ends
+                            on the edge after its decision, unless a field or commit
+                            deadline miss ended it, and every other order ends on its
+                            decision edge. A ``LATE_MISS`` is a short commit when the
+                            decision falls on the order's own commit beat with a field
+                            missing, and a deadline miss otherwise. The token moves on the
+                            edge after the end
 host segment                queued from the doorbell's response and prepared before its
                             start word, which is seen on the wire
 ==========================  ==============================================================
@@ -922,12 +926,17 @@ test-top-thr-spend-edge           burst 1, a refill every 64 cycles. An      the
                                                                              spends a token on a visit's edge and on
                                                                              the edge before one
 test-top-thr-return-edge          burst 1 and no refill. The token is held   the probe is taken exactly when the
-                                  by an order that misses its commit         token came back on or before its accept
-                                  deadline, misses a field deadline or is    edge (two edges after a decision of a
-                                  aborted on the wire (speculative), or      started frame, one edge after any
-                                  gets an out-of-range field before its      other), in the engine and in the model,
-                                  commit (conservative). A probe ARM is      and each kind has a probe on that edge
-                                  swept over the edges around the return     and on the edge before it
+                                  by a speculative order that misses its     token came back on or before its accept
+                                  commit deadline or a field deadline on     edge (one edge after a deadline miss on
+                                  the wire, gets a commit without its        the wire or an end before the start,
+                                  fields, an out-of-range field or a         two edges after any other end on the
+                                  strategy abort on the wire, or an abort    wire), in the engine and in the model.
+                                  on the edge before its start word or on    Each kind has a probe on the return
+                                  that word's edge, or by a conservative     edge, and one on the edge before it
+                                  order that gets an out-of-range field, an  unless that edge carries the order's own
+                                  abort or a commit without its fields. A    beat. The order's code, start word and
+                                  probe ARM is swept over the edges around   decision edge must be the ones that the
+                                  the return                                 case places
 test-top-thr-burst-held           burst 1, a refill every 64 cycles. One     no frame while the token is held, one
                                   conservative order holds the token for 12  after the commit, then three frames for
                                   refills while three tags flood ARMs. Then  the burst of 3, and no more good frames
@@ -1020,6 +1029,19 @@ test-top-thr-host-persist       no window probe in the 95,956 edges that the seg
                                 word 10 edges after the refill that followed the order's commit
 ==============================  =========================================================================
 
+The specification then moved the end of an order on the wire that misses a
+field or commit deadline to its decision edge, and named the other ends on
+the wire that come one edge after the decision. On ``54bd2c4``, with the RTL
+of ``daed61c``, every ``test-top-thr-*`` target passes with seeds 1, 2 and 3
+except ``test-top-thr-return-edge``, which fails with every seed on one
+case. The engine returns the token of an order whose frame is on the wire
+and that fails its range check one edge early (known issues, Failing tests).
+Its deadline misses on the wire, short commit on the wire, aborts on the wire
+and near the start word, and ends before the start match the specification.
+An abort on the edge before the start word kept the word from leaving, and
+one on the word's edge did not. The ``thr-fix`` branch had no commit beyond
+``main`` to merge.
+
 ``test-model-selftest`` (955 checks, the throttle's cases among them) and
 ``test-bfm-selftest`` with seeds 1 to 3 pass on the merged RTL. There is no
 lint target for the testbench. slang reads the top-level testbench without
@@ -1030,6 +1052,17 @@ not run on these changes. We made three faults in a copy of the model (a
 token seen on its refill edge, returns dropped, no burst clamp) on an earlier
 scoreboard, and ``test-top-thr-last-token``, ``test-top-thr-returns`` and
 ``test-top-thr-mid-traffic`` each failed on its fault.
+
+On ``54bd2c4`` ``test-model-selftest`` has 963 checks and passes with seeds
+1, 2 and 3. The new cases are worked by hand for a deadline miss, a short
+commit and a range failure on the wire, a short commit before the start and
+a short commit on the edge of a deadline miss, and two of them fail with the
+model's previous rule, which ended every order on the wire one edge after
+its decision. On that commit we ran only the ``test-top-thr-*`` targets, the
+three targets of the throttle under load and ``test-top-campaign-short``,
+each with seeds 1, 2 and 3, and the model self-test. ``test-bfm-selftest``,
+the other top-level targets, the unit tests, the full campaign, coverage,
+formal and mutants were not run on it.
 
 Throttle under load
 ~~~~~~~~~~~~~~~~~~~
@@ -1074,14 +1107,17 @@ edges per order over 200 orders (``test-top-sustained-rate-throttled``), with
 every ARM checked and taking a token and none refused.
 ``test-top-throttle-stream`` fails with every seed on ``a973fe5``, with 37 to
 49 mismatches on sessions 0 and 2 from the early spend and return. On the
-merged RTL it fails with seeds 1 and 2 on one ARM each, both taken on the
+merged RTL it failed with seeds 1 and 2 on one ARM each, both taken on the
 edge of the status beat of an order that missed its commit deadline on the
-wire (known issues, Failing tests), and passes with seed 3. Its 4,000 ARMs
-came at 1.92 to 2.05 times the refill rate of each session, and 38 to 55 were
-refused on a refill visit and 33 to 48 took the token of the visit on the
-edge before. Every other ARM and every count matches the model.
+wire, which the model then returned one edge late. With the model of
+``54bd2c4`` it passes with seeds 1, 2 and 3, with no mismatch and no ARM
+undetermined. Its 4,000 ARMs came at 1.92 to 2.05 times the refill rate of
+each session, and 38 to 55 were refused on a refill visit and 33 to 48 took
+the token of the visit on the edge before. The two rate targets give the
+figures above on ``54bd2c4`` with seeds 1, 2 and 3.
 
-``test-top-campaign-short`` passes with seeds 1 to 3 on both RTLs. The model
+``test-top-campaign-short`` passes with seeds 1 to 3 on both RTLs, and on
+``54bd2c4`` with the same counts. The model
 judged 3,311, 3,162 and 3,353 ARMs of its throttled sessions without a
 mismatch or an undetermined outcome, and left 510, 452 and 459 ARMs of the
 ``THR_HOST`` sessions to the frame bound.
@@ -1315,7 +1351,7 @@ We ran ``make campaign`` with seed 1 on ``ca06297``. It checked 100,004
 order frames with no checksum, length, decimal or stream error and 13,096
 ``REJ_THROTTLED`` statuses. The model judged 112,657 ARMs of the sessions
 without ``THR_HOST`` and found two that differ, one each on sessions 29 and
-37, both with a burst of 1: the spend edge of Known issues, so the run fails.
+37, both with a burst of 1: the early spend of that RTL, so the run fails.
 The other six throttled sessions without ``THR_HOST`` match in every ARM and
 count. 6,615 frames of ``THR_HOST`` sessions were within their bound, and
 16,481 ARMs of those sessions were not judged.
