@@ -9,21 +9,7 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass.
-
-* ``test-top-thr-return-edge``: the engine ends an order whose frame is on
-  the wire and that fails its range check on the decision edge, where the
-  specification (Orders, Message-rate throttle) ends it one edge later, so
-  the token comes back one edge early. With every seed, a speculative order
-  of session 0 (burst 1, no refill, template 0) is armed on edge 5694
-  without its commit and has its start word on edge 5697. Field 0 is
-  accepted on edge 5698 with a value one above its limit, so the order is
-  decided ``RANGE`` on edge 5699. It must end on edge 5700 and return its
-  token on edge 5701, so the probe ARM accepted on edge 5700 must be
-  refused. The engine takes it, and the status beat is loaded on edge 5700,
-  one edge after the decision, where a strategy abort or a short commit on
-  the wire gets its beat two edges after. A range failure before the start
-  returns on the edge that the specification gives.
+and reports it if one starts to pass. No test is listed at present.
 
 Failing under Verilator only
 ----------------------------
@@ -341,11 +327,6 @@ Known limits and weaknesses
   ports, so ``test-top-thr-return-edge`` has no case for it. The model takes
   such an end as a window up to the status beat. The spend of a sent order
   is checked by ``test-top-thr-spend-edge``.
-* The specification does not say on which edge an order on the wire ends
-  when its short commit is accepted on the edge on which a deadline miss
-  takes effect. The model posts that end as a window over both edges and
-  notes the case, and ``test-top-throttle-stream`` fails on such a note. No
-  run has met it.
 * After a mismatch the throttle model takes the engine's outcome of the ARM
   into its state, so that one fault is reported once. An ARM that the engine
   took from an empty bucket takes its token in the model too, which leaves

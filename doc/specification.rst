@@ -349,11 +349,12 @@ and the changes of one edge combine exactly:
   Both happen on the edge after the one on which the order ends, and the
   hold counts in the level until then. An order ends on the edge that
   queues its final status beat. That is the edge of its decision, except
-  for a frame on the wire that is sent, or cut by a strategy abort, a range
-  failure, a session reset or a commit with a field missing. The patch
-  point reports the end of those one edge after the decision. A frame on
-  the wire that misses a field or commit deadline ends on its decision
-  edge, because the patch point finds the miss itself. Several orders of
+  for a frame on the wire that is sent, or cut by a strategy abort, a
+  session reset or a commit with a field missing. The patch point reports
+  the end of those one edge after the decision. A frame on the wire that
+  misses a field or commit deadline or fails a range check ends on its
+  decision edge, because the patch point finds these itself, also when a
+  commit with a field missing comes on that edge. Several orders of
   one session can end on one edge, and each returns its own token.
 * With ``THR_EN`` and ``THR_HOST`` set, a host segment of the session is
   prepared only when C = 1 or F is at least 1, and never on an edge on which

@@ -1064,6 +1064,12 @@ each with seeds 1, 2 and 3, and the model self-test. ``test-bfm-selftest``,
 the other top-level targets, the unit tests, the full campaign, coverage,
 formal and mutants were not run on it.
 
+The specification then placed a range failure of a frame on the wire with
+the deadline misses, which the patch point finds itself, so such an order
+ends on its decision edge, also when a commit with a field missing comes on
+that edge. The model, its self-test cases and ``test-top-thr-return-edge``
+follow that rule, and the test passes with every case.
+
 Throttle under load
 ~~~~~~~~~~~~~~~~~~~
 

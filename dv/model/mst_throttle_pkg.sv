@@ -425,9 +425,9 @@ package mst_throttle_pkg;
   //                the start word's edge on the wire), SENT on the edge that places the last data
   //                word in the MAC's first register. A session reset is not seen exactly and is
   //                posted as a window from the command's write to the status beat. An order whose
-  //                start word left ends on the edge after its decision, unless a deadline miss
-  //                ended it, and every other order ends on its decision edge. Its token moves on
-  //                the edge after the end.
+  //                start word left ends on the edge after its decision, unless a deadline
+  //                miss or a range failure ended it, and every other order ends on its
+  //                decision edge. Its token moves on the edge after the end.
   //   host moves   queued, prepared and cancelled are not seen at the top and are posted as
   //                windows. The spend is the start word's edge on the wire.
   // Outcomes that depend on where an event falls in its window are reported as undetermined
@@ -518,20 +518,19 @@ package mst_throttle_pkg;
       post(THR_EV_ARM, session, key, 0, opens, accepted_edge + 1, accepted_edge + 1);
     endfunction
 
-    // Decision edge, or a window of them, the cause and whether the frame had started. The
-    // specification does not say which end edge a short commit takes when a deadline miss takes
-    // effect on the same edge, so that end is posted as a window over both.
+    // Decision edge, or a window of them, the cause and whether the frame had started. A frame on
+    // the wire ends one edge after its decision unless the patch point found a deadline miss or a
+    // range failure, which end it on the decision edge, also with a short commit on that edge.
     function void end_order(int order_id, thr_end_cause_t cause, bit started, longint lo, longint hi = -1);
       longint first, last;
       if (hi < 0) hi = lo;
       first = lo + 1;
       last = hi + 1;
-      if (started && cause != THR_CAUSE_DEADLINE) begin
+      if (started && cause != THR_CAUSE_DEADLINE && cause != THR_CAUSE_RANGE &&
+          cause != THR_CAUSE_EITHER) begin
+        first++;
         last++;
-        if (cause != THR_CAUSE_EITHER) first++;
       end
-      if (started && cause == THR_CAUSE_EITHER)
-        early.note($sformatf("order %0d: short commit on the edge of a deadline miss, decided on %0d", order_id, lo));
       post(THR_EV_END, 0, order_id, 0, cause == THR_CAUSE_SENT, first, last);
     endfunction
 

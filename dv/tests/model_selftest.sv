@@ -736,7 +736,7 @@ module mst_model_selftest;
     m.arm(0, 1, 200, 1'b1);
     m.end_order(1, THR_CAUSE_RANGE, 1'b1, 489);
     m.advance(600);
-    check(m.tokens(0, 490) == 0 && m.tokens(0, 491) == 1, "range failure on the wire decided on 489 returns on 491");
+    check(m.tokens(0, 489) == 0 && m.tokens(0, 490) == 1, "range failure on the wire decided on 489 returns on 490");
     m = new();
     m.reset(100);
     throttle_setup(m, 0, 1, 1, 150);
@@ -745,8 +745,7 @@ module mst_model_selftest;
     m.advance(600);
     check(m.tokens(0, 489) == 0 && m.tokens(0, 490) == 1, "short commit before the start decided on 489 returns on 490");
 
-    // A short commit on the edge of a deadline miss may end on either edge, so the ARM on 490 is
-    // undetermined and the case is noted
+    // A short commit on the edge of a deadline miss ends on the decision edge, as the miss alone
     m = new();
     m.reset(100);
     throttle_setup(m, 0, 1, 1000, 150);
@@ -756,9 +755,9 @@ module mst_model_selftest;
     m.arm(0, 3, 490, 1'b1);
     m.arm(0, 4, 491, 1'b1);
     m.advance(600);
-    check(m.result(2) == THR_THROTTLED && m.result(3) == THR_UNDETERMINED && m.result(4) == THR_UNDETERMINED,
-          "short commit on a deadline miss: return on 490 or 491");
-    check(m.early.notes.size() == 1, "short commit on a deadline miss is noted");
+    check(m.result(2) == THR_THROTTLED && m.result(3) == THR_PASS && m.result(4) == THR_THROTTLED,
+          "short commit on a deadline miss: return on 490");
+    check(m.early.notes.size() == 0, "short commit on a deadline miss is not noted");
 
     // host credit: while a host segment waits every second refill goes to the credit
     m = new();

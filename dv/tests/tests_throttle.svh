@@ -874,9 +874,10 @@ function automatic longint thr_case_decision(thr_end_case_t kind, longint a, lon
 endfunction
 
 // Edges from the decision to the end: a frame on the wire ends one edge after its decision unless
-// a deadline miss ended it
+// a deadline miss or a range failure ended it
 function automatic int thr_case_delay(thr_end_case_t kind, bit started);
-  return (started && kind != THR_CASE_COMMIT_MISS && kind != THR_CASE_FIELD_MISS) ? 1 : 0;
+  return (started && kind != THR_CASE_COMMIT_MISS && kind != THR_CASE_FIELD_MISS &&
+          kind != THR_CASE_RANGE_STARTED) ? 1 : 0;
 endfunction
 
 function automatic bit [3:0] thr_case_code(thr_end_case_t kind);
