@@ -202,11 +202,42 @@ module mst_order_throttle #(
   wire [SESSIONS*PW-1:0] period_next;
 
   // CLAMP OF A BURST WRITE
-  // The take of this edge is still in free_pre, so the floor of the written session is 1 when
-  // it takes and 0 otherwise. Both results are ready before chk_take selects one.
+  // The written session's free_pre and credit_pre are built again here from its own registers,
+  // so the clamp does not wait for a 64-way read behind the per-session adders. An enable load
+  // never meets the clamp, because both are writes. The take of this edge is still in
+  // clamp_free, so the floor of the written session is 1 when it takes and 0 otherwise. Both
+  // results are ready before chk_take selects one.
   wire [SW-1:0] clamp_session = cfg_wr_session;
-  wire [CW-1:0] clamp_free = free_pre[clamp_session*CW+:CW];
-  wire clamp_credit = credit_pre[clamp_session];
+  wire clamp_visit = scan_reg && scan_session_reg == clamp_session;
+  wire clamp_take_pending = take_reg && take_session_reg == clamp_session;
+  wire clamp_host_take = host_grab && host_take_session == clamp_session;
+  wire clamp_credit_old = credit_reg[clamp_session];
+
+  reg [2:0] clamp_returns;
+  always @(*) begin : b_clamp_returns
+    integer n;
+    clamp_returns = {2'b00, host_back && host_session_reg == clamp_session};
+    for (n = 0; n < SLOTS; n = n + 1) begin
+      clamp_returns = clamp_returns + {2'b00, slot_return[n] && slot_sess[n] == clamp_session};
+    end
+  end
+
+  wire [2:0] clamp_up = clamp_returns + {2'b00, clamp_visit && refill_to_free};
+  wire [1:0] clamp_down = {1'b0, clamp_take_pending} + {1'b0, clamp_host_take && !clamp_credit_old};
+  wire [CW-1:0] clamp_moved = free_reg[clamp_session] + {{(CW - 3) {1'b0}}, clamp_up} -
+      {{(CW - 2) {1'b0}}, clamp_down};
+  wire clamp_burst_small = wr_burst_old[CW-1:3] == {(CW - 3) {1'b0}};
+  wire [2:0] clamp_room = (clamp_burst_small && wr_burst_old[2:0] > wr_kept) ?
+      wr_burst_old[2:0] - wr_kept : 3'd0;
+  wire clamp_room_short = clamp_burst_small && clamp_moved < {{(CW - 3) {1'b0}}, clamp_room};
+  wire [CW-1:0] clamp_over_free = (!clamp_burst_small || clamp_room_short) ? clamp_moved :
+      {{(CW - 3) {1'b0}}, clamp_room};
+  wire clamp_open = open_valid && open_session == clamp_session;
+  wire [CW-1:0] clamp_free = clamp_open ? open_load :
+      over_reg[clamp_session] ? clamp_over_free : clamp_moved;
+  wire clamp_credit = !clamp_open && ((clamp_credit_old && !clamp_host_take) ||
+      (clamp_visit && refill_to_credit));
+
   wire [CW+1:0] clamp_level = {2'b00, clamp_free} + {{(CW + 1) {1'b0}}, clamp_credit} +
       {{(CW - 1) {1'b0}}, wr_kept};
   wire clamp_over_burst = clamp_level > {2'b00, new_burst};
