@@ -45,6 +45,7 @@ next_id=$((10#${next_id:-0} + 1))
 for class in control data; do
   count=$control_count
   [ $class = data ] && count=$data_count
+  [ "$count" -gt 0 ] || continue
   awk -F'\t' -v c=$class '$2 == c' "$seed_file.free" |
     shuf -n "$count" --random-source="$seed_file" >"$seed_file.drawn"
   while IFS=$'\t' read -r place cls; do
