@@ -25,13 +25,33 @@ OPERATORS = [
 SELECT = re.compile(r"\[[^\[\]]*\]")
 
 
-def assignment_end(code):
-    """Index just past the operator of a leading assignment target, or 0."""
-    match = re.match(r"\s*(assign\s+)?[\w\.]+", code)
+def condition_end(code):
+    """Index just past a leading if condition or else, or 0."""
+    match = re.match(r"\s*(end\s+)?else\b\s*", code)
+    index = match.end() if match else 0
+    match = re.match(r"if\s*\(", code[index:])
+    if not match:
+        return index
+    depth = 0
+    index += match.end() - 1
+    while index < len(code):
+        if code[index] == "(":
+            depth += 1
+        elif code[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index + 1
+        index += 1
+    return 0
+
+
+def assignment_end(code, begin=0):
+    """Index just past the operator of an assignment target that starts at begin, or 0."""
+    match = re.match(r"\s*(assign\s+)?[\w\.]+", code[begin:])
     if not match:
         return 0
     depth = 0
-    index = match.end()
+    index = begin + match.end()
     while index < len(code):
         char = code[index]
         if char in "[{(":
@@ -59,6 +79,10 @@ def sites(line):
     """Every (pattern, replacement, match) that may be applied to the line."""
     start, code = mutable_region(line)
     blocked = [(m.start(), m.end()) for m in SELECT.finditer(code)]
+    # the target and operator of an assignment behind a one-line if or else
+    condition = condition_end(code)
+    if condition:
+        blocked.append((condition, assignment_end(code, condition)))
     found = []
     for pattern, replacement in OPERATORS:
         for match in re.finditer(pattern, code):
