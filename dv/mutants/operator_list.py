@@ -27,11 +27,12 @@ SELECT = re.compile(r"\[[^\[\]]*\]")
 
 def condition_end(code):
     """Index just past a leading if condition or else, or 0."""
-    match = re.match(r"\s*(end\s+)?else\b\s*", code)
-    index = match.end() if match else 0
+    match = re.match(r"\s*((end\s+)?else\b\s*)?", code)
+    index = match.end()
+    has_else = match.group(1) is not None
     match = re.match(r"if\s*\(", code[index:])
     if not match:
-        return index
+        return index if has_else else 0
     depth = 0
     index += match.end() - 1
     while index < len(code):
