@@ -14,7 +14,49 @@ How rows are drawn
 and data logic. It then draws the lines with ``shuf`` from a fixed random
 source, half of them in control logic, and appends one row per line. Existing
 rows are never changed, and a row leaves the table only if its fault does not
-build or its line is gone.
+build or its line is gone. Ids continue after the highest id in the table.
+
+The operators never touch the target or the operator of an assignment, also
+where the assignment follows a one-line ``if`` or ``else``, because a
+nonblocking assignment turned into a comparison does not build.
+
+Rows for new lines
+------------------
+
+When a feature adds RTL, its lines get rows of their own, and the rows
+already in the table stay as they are. ``--since REVISION`` limits the
+candidates to the lines that ``git diff -U0 REVISION`` shows as added or
+changed in each file, and ``--test TARGET`` names the unit test of every row
+of the draw, where the RTL folder does not name it. The random source and the
+rest of the draw are as above.
+
+The throttle's lines were drawn from the last commit before the throttle
+work, one draw per unit test, so that the rows follow the new lines of each
+unit roughly and the throttle itself gets half of them:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh --since 5c6f08e --test test-order_path 1 0 \
+       rtl/order/mst_order_ctrl.v rtl/order/mst_order_arm.v \
+       rtl/order/mst_order_report.v rtl/order/mst_order_mpq.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-tx_sched 0 1 rtl/rtx/mst_tx_sched.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-instr 1 0 \
+       rtl/instr/mst_instr.v rtl/instr/mst_instr_counters.v rtl/instr/mst_instr_count_ram.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-axil_regs 1 1 rtl/host/mst_axil_regs.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-session_table 0 1 \
+       rtl/session/mst_session_table.v rtl/host/mst_host_count.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-order_throttle 3 3 \
+       rtl/order/mst_order_throttle.v
+
+These drew M32 to M43. Like every other row, each one is a deliberate test
+bug, applied only to a copy of the tree. The faults of M38 and M40 changed
+the ``<=`` of the ``THR_EN`` and ``THR_HOST`` writes (``if (wr_en)
+en_reg[cfg_wr_session] <= cfg_wr_data[0];``) into ``<``, which does not
+build, so both rows left the table and the operators were changed to leave
+such assignments alone. A second throttle draw
+(``draw.sh --since 5c6f08e --test test-order_throttle 2 0
+rtl/order/mst_order_throttle.v``) drew M44 and M45 in their place. The
+wiring in ``rtl/mst_toe.v`` has no unit test of its own and was not drawn.
 
 Running
 -------
