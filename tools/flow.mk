@@ -23,6 +23,10 @@ elab_check = $(SYNTH) lint --top $(1) --rules chip --no-latches -F $(2) $(addpre
 # compile only, used to tell a mutant that does not build from one that is caught
 SIM_BUILD_ONLY := --lint-only
 
+# A mutant's test ends at its hundredth error. A fault that fails an assertion on every cycle
+# otherwise writes several gigabytes of log before the test ends.
+SIM_ERROR_LIMIT := --stop-after-errors 100
+
 # SYNTHESIS
 SYNTH_THREADS ?= $(shell nproc)
 
