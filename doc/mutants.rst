@@ -67,6 +67,10 @@ fails, including by an assertion or by the testbench's cycle watchdog. A build
 error or a wall-clock time-out is not a kill. The target fails while a
 survivor has no entry in the waiver column.
 
+A mutant's test stops at its hundredth error. A fault that fails an assertion
+on every cycle otherwise writes several gigabytes of log per copy (17 GB for
+M39), and the verdict is the same, because one error already fails the test.
+
 A survivor gets a new check, or it is shown to be equivalent. At most two rows
 are waived, each with a one-sentence reason in the table.
 

@@ -50,7 +50,7 @@ PY
     echo "$id NO-BUILD $test"
     return
   fi
-  if make -C "$copy" --no-print-directory "$test" >"$copy/test.log" 2>&1; then
+  if make -C "$copy" --no-print-directory "$test" SIM_EXTRA='$(SIM_ERROR_LIMIT)' >"$copy/test.log" 2>&1; then
     # A row claimed equivalent is proved so here, on this copy.
     if [[ "$waiver" == "equivalent (eqy)"* ]]; then
       local module
