@@ -58,6 +58,14 @@ such assignments alone. A second throttle draw
 rtl/order/mst_order_throttle.v``) drew M44 and M45 in their place. The
 wiring in ``rtl/mst_toe.v`` has no unit test of its own and was not drawn.
 
+Every one of the twelve rows is killed by its unit test, so none of them
+needed a new check or a waiver. The throttle rows were drawn before the
+``THR_BURST`` clamp was rebuilt from the written session's own registers.
+Their lines moved with that change and the row numbers were updated to the
+same statements, with old and new text as drawn. The rows were run again on
+the final text, and each is still killed. The clamp's new lines came after
+the draw and have no rows.
+
 Running
 -------
 
@@ -97,8 +105,9 @@ Equivalent rows
 * M23 widens a zero-extended operand whose sum is truncated to ``COUNT_W``
   bits, so no output can change. eqy proved ``mst_rtx_free`` equal to its
   mutant in every partition (``sby`` strategy, ``smtbmc`` with bitwuzla,
-  depth 2, the RAM model read as a black box). The proof is not part of
-  ``make mutants``, so the row still shows as a survivor there.
+  depth 2, the RAM model read as a black box). ``dv/mutants/run.sh`` repeats
+  the proof on the mutant's copy whenever the row survives its test, and
+  reports the row as equivalent when it holds.
 * M18 changes the reset value of ``keepalive_on_reg``. The register is loaded
   from ``cfg_keepalive_idle`` on the first edge after reset, and its only
   reader is the record update, whose result is written only when
@@ -113,42 +122,55 @@ by a tool proof.
 Results
 -------
 
-These results are from one run of ``make mutants`` on every row.
+These results are from one run of ``make mutants`` on every row, with
+``MUTANT_JOBS=3`` on eight cores. The run took 187 s.
 
-====  ==================================  ==================  ========================
-id    file                                test                result
-====  ==================================  ==================  ========================
-M01   ``rtl/order/mst_order_ctrl.v``      test-order_path     killed
-M02   ``rtl/rtx/mst_frame_builder.v``     test-frame_builder  killed
-M03   ``rtl/rtx/mst_rtx_lists.v``         test-rtx_buf        killed
-M04   ``rtl/template/mst_tmpl_rules.v``   test-tmpl_store     killed
-M06   ``rtl/rtx/mst_rtx_copy.v``          test-rtx_buf        killed
-M07   ``rtl/rx/mst_rx_tcp_opts.v``        test-rx_parser      killed
-M08   ``rtl/rtx/mst_tx_sched.v``          test-tx_sched       killed
-M09   ``rtl/order/mst_order_ctrl.v``      test-order_path     killed
-M10   ``rtl/common/mst_fifo.v``           test-common         killed
-M11   ``rtl/host/mst_dma_c2h.v``          test-dma            killed
-M12   ``rtl/rx/mst_rx_fifo.v``            test-rx_fifo        killed
-M13   ``rtl/host/mst_axi_iso.v``          test-dma            killed
-M14   ``rtl/tcp/mst_tcp_update.v``        test-tcp_engine     killed
-M15   ``rtl/host/mst_axi_iso.v``          test-dma            killed
-M16   ``rtl/tcp/mst_timers.v``            test-timers         killed
-M17   ``rtl/rtx/mst_rtx_copy.v``          test-rtx_buf        killed
-M18   ``rtl/tcp/mst_tcp_engine.v``        test-tcp_engine     survived, waived
-M19   ``rtl/mac/mst_mac_rx.v``            test-mac_rx         killed
-M20   ``rtl/checksum/mst_csum_add16.v``   test-checksum       killed
-M21   ``rtl/rtx/mst_tx_sched.v``          test-tx_sched       killed
-M22   ``rtl/rtx/mst_rtx_events.v``        test-rtx_buf        killed
-M23   ``rtl/rtx/mst_rtx_free.v``          test-rtx_buf        survived, equivalent
-M24   ``rtl/rtx/mst_frame_builder.v``     test-frame_builder  survived, waived
-M25   ``rtl/rtx/mst_rtx_lists.v``         test-rtx_buf        killed
-M26   ``rtl/common/mst_ram_1r1w.v``       test-common         killed
-M27   ``rtl/host/mst_axil_regs.v``        test-axil_regs      killed
-M28   ``rtl/mac/mst_mac_tx.v``            test-mac_tx         killed
-M29   ``rtl/common/mst_fifo.v``           test-common         killed
-M30   ``rtl/patcher/mst_dec_fmt.v``       test-dec_fmt        killed
-M31   ``rtl/common/mst_ram_sp.v``         test-common         killed
-====  ==================================  ==================  ========================
+===  ===================================  ===================  ===========================
+id   file                                 test                 result
+===  ===================================  ===================  ===========================
+M01  ``rtl/order/mst_order_ctrl.v``       test-order_path      killed
+M02  ``rtl/rtx/mst_frame_builder.v``      test-frame_builder   killed
+M03  ``rtl/rtx/mst_rtx_lists.v``          test-rtx_buf         killed
+M04  ``rtl/template/mst_tmpl_rules.v``    test-tmpl_store      killed
+M06  ``rtl/rtx/mst_rtx_copy.v``           test-rtx_buf         killed
+M07  ``rtl/rx/mst_rx_tcp_opts.v``         test-rx_parser       killed
+M08  ``rtl/rtx/mst_tx_sched.v``           test-tx_sched        killed
+M09  ``rtl/order/mst_order_ctrl.v``       test-order_path      killed
+M10  ``rtl/common/mst_fifo.v``            test-common          killed
+M11  ``rtl/host/mst_dma_c2h.v``           test-dma             killed
+M12  ``rtl/rx/mst_rx_fifo.v``             test-rx_fifo         killed
+M13  ``rtl/host/mst_axi_iso.v``           test-dma             killed
+M14  ``rtl/tcp/mst_tcp_update.v``         test-tcp_engine      killed
+M15  ``rtl/host/mst_axi_iso.v``           test-dma             killed
+M16  ``rtl/tcp/mst_timers.v``             test-timers          killed
+M17  ``rtl/rtx/mst_rtx_copy.v``           test-rtx_buf         killed
+M18  ``rtl/tcp/mst_tcp_engine.v``         test-tcp_engine      survived, waived
+M19  ``rtl/mac/mst_mac_rx.v``             test-mac_rx          killed
+M20  ``rtl/checksum/mst_csum_add16.v``    test-checksum        killed
+M21  ``rtl/rtx/mst_tx_sched.v``           test-tx_sched        killed
+M22  ``rtl/rtx/mst_rtx_events.v``         test-rtx_buf         killed
+M23  ``rtl/rtx/mst_rtx_free.v``           test-rtx_buf         survived, proved equivalent
+M24  ``rtl/rtx/mst_frame_builder.v``      test-frame_builder   survived, waived
+M25  ``rtl/rtx/mst_rtx_lists.v``          test-rtx_buf         killed
+M26  ``rtl/common/mst_ram_1r1w.v``        test-common          killed
+M27  ``rtl/host/mst_axil_regs.v``         test-axil_regs       killed
+M28  ``rtl/mac/mst_mac_tx.v``             test-mac_tx          killed
+M29  ``rtl/common/mst_fifo.v``            test-common          killed
+M30  ``rtl/patcher/mst_dec_fmt.v``        test-dec_fmt         killed
+M31  ``rtl/common/mst_ram_sp.v``          test-common          killed
+M32  ``rtl/order/mst_order_arm.v``        test-order_path      killed
+M33  ``rtl/rtx/mst_tx_sched.v``           test-tx_sched        killed
+M34  ``rtl/instr/mst_instr_counters.v``   test-instr           killed
+M35  ``rtl/host/mst_axil_regs.v``         test-axil_regs       killed
+M36  ``rtl/host/mst_axil_regs.v``         test-axil_regs       killed
+M37  ``rtl/session/mst_session_table.v``  test-session_table   killed
+M39  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M41  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M42  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M43  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M44  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M45  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+===  ===================================  ===================  ===========================
 
 The two waived rows report as survivors, and the target passes because each
 has a reason in the waiver column.
