@@ -14,7 +14,57 @@ How rows are drawn
 and data logic. It then draws the lines with ``shuf`` from a fixed random
 source, half of them in control logic, and appends one row per line. Existing
 rows are never changed, and a row leaves the table only if its fault does not
-build or its line is gone.
+build or its line is gone. Ids continue after the highest id in the table.
+
+The operators never touch the target or the operator of an assignment, also
+where the assignment follows a one-line ``if`` or ``else``, because a
+nonblocking assignment turned into a comparison does not build.
+
+Rows for new lines
+------------------
+
+When a feature adds RTL, its lines get rows of their own, and the rows
+already in the table stay as they are. ``--since REVISION`` limits the
+candidates to the lines that ``git diff -U0 REVISION`` shows as added or
+changed in each file, and ``--test TARGET`` names the unit test of every row
+of the draw, where the RTL folder does not name it. The random source and the
+rest of the draw are as above.
+
+The throttle's lines were drawn from the last commit before the throttle
+work, one draw per unit test, so that the rows follow the new lines of each
+unit roughly and the throttle itself gets half of them:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh --since 5c6f08e --test test-order_path 1 0 \
+       rtl/order/mst_order_ctrl.v rtl/order/mst_order_arm.v \
+       rtl/order/mst_order_report.v rtl/order/mst_order_mpq.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-tx_sched 0 1 rtl/rtx/mst_tx_sched.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-instr 1 0 \
+       rtl/instr/mst_instr.v rtl/instr/mst_instr_counters.v rtl/instr/mst_instr_count_ram.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-axil_regs 1 1 rtl/host/mst_axil_regs.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-session_table 0 1 \
+       rtl/session/mst_session_table.v rtl/host/mst_host_count.v
+   dv/mutants/draw.sh --since 5c6f08e --test test-order_throttle 3 3 \
+       rtl/order/mst_order_throttle.v
+
+These drew M32 to M43. Like every other row, each one is a deliberate test
+bug, applied only to a copy of the tree. The faults of M38 and M40 changed
+the ``<=`` of the ``THR_EN`` and ``THR_HOST`` writes (``if (wr_en)
+en_reg[cfg_wr_session] <= cfg_wr_data[0];``) into ``<``, which does not
+build, so both rows left the table and the operators were changed to leave
+such assignments alone. A second throttle draw
+(``draw.sh --since 5c6f08e --test test-order_throttle 2 0
+rtl/order/mst_order_throttle.v``) drew M44 and M45 in their place. The
+wiring in ``rtl/mst_toe.v`` has no unit test of its own and was not drawn.
+
+Every one of the twelve rows is killed by its unit test, so none of them
+needed a new check or a waiver. The throttle rows were drawn before the
+``THR_BURST`` clamp was rebuilt from the written session's own registers.
+Their lines moved with that change and the row numbers were updated to the
+same statements, with old and new text as drawn. The rows were run again on
+the final text, and each is still killed. The clamp's new lines came after
+the draw and have no rows.
 
 Running
 -------
@@ -24,6 +74,10 @@ Running
 fails, including by an assertion or by the testbench's cycle watchdog. A build
 error or a wall-clock time-out is not a kill. The target fails while a
 survivor has no entry in the waiver column.
+
+A mutant's test stops at its hundredth error. A fault that fails an assertion
+on every cycle otherwise writes several gigabytes of log per copy (17 GB for
+M39), and the verdict is the same, because one error already fails the test.
 
 A survivor gets a new check, or it is shown to be equivalent. At most two rows
 are waived, each with a one-sentence reason in the table.
@@ -51,8 +105,9 @@ Equivalent rows
 * M23 widens a zero-extended operand whose sum is truncated to ``COUNT_W``
   bits, so no output can change. eqy proved ``mst_rtx_free`` equal to its
   mutant in every partition (``sby`` strategy, ``smtbmc`` with bitwuzla,
-  depth 2, the RAM model read as a black box). The proof is not part of
-  ``make mutants``, so the row still shows as a survivor there.
+  depth 2, the RAM model read as a black box). ``dv/mutants/run.sh`` repeats
+  the proof on the mutant's copy whenever the row survives its test, and
+  reports the row as equivalent when it holds.
 * M18 changes the reset value of ``keepalive_on_reg``. The register is loaded
   from ``cfg_keepalive_idle`` on the first edge after reset, and its only
   reader is the record update, whose result is written only when
@@ -67,42 +122,55 @@ by a tool proof.
 Results
 -------
 
-These results are from one run of ``make mutants`` on every row.
+These results are from one run of ``make mutants`` on every row, with
+``MUTANT_JOBS=3`` on eight cores. The run took 187 s.
 
-====  ==================================  ==================  ========================
-id    file                                test                result
-====  ==================================  ==================  ========================
-M01   ``rtl/order/mst_order_ctrl.v``      test-order_path     killed
-M02   ``rtl/rtx/mst_frame_builder.v``     test-frame_builder  killed
-M03   ``rtl/rtx/mst_rtx_lists.v``         test-rtx_buf        killed
-M04   ``rtl/template/mst_tmpl_rules.v``   test-tmpl_store     killed
-M06   ``rtl/rtx/mst_rtx_copy.v``          test-rtx_buf        killed
-M07   ``rtl/rx/mst_rx_tcp_opts.v``        test-rx_parser      killed
-M08   ``rtl/rtx/mst_tx_sched.v``          test-tx_sched       killed
-M09   ``rtl/order/mst_order_ctrl.v``      test-order_path     killed
-M10   ``rtl/common/mst_fifo.v``           test-common         killed
-M11   ``rtl/host/mst_dma_c2h.v``          test-dma            killed
-M12   ``rtl/rx/mst_rx_fifo.v``            test-rx_fifo        killed
-M13   ``rtl/host/mst_axi_iso.v``          test-dma            killed
-M14   ``rtl/tcp/mst_tcp_update.v``        test-tcp_engine     killed
-M15   ``rtl/host/mst_axi_iso.v``          test-dma            killed
-M16   ``rtl/tcp/mst_timers.v``            test-timers         killed
-M17   ``rtl/rtx/mst_rtx_copy.v``          test-rtx_buf        killed
-M18   ``rtl/tcp/mst_tcp_engine.v``        test-tcp_engine     survived, waived
-M19   ``rtl/mac/mst_mac_rx.v``            test-mac_rx         killed
-M20   ``rtl/checksum/mst_csum_add16.v``   test-checksum       killed
-M21   ``rtl/rtx/mst_tx_sched.v``          test-tx_sched       killed
-M22   ``rtl/rtx/mst_rtx_events.v``        test-rtx_buf        killed
-M23   ``rtl/rtx/mst_rtx_free.v``          test-rtx_buf        survived, equivalent
-M24   ``rtl/rtx/mst_frame_builder.v``     test-frame_builder  survived, waived
-M25   ``rtl/rtx/mst_rtx_lists.v``         test-rtx_buf        killed
-M26   ``rtl/common/mst_ram_1r1w.v``       test-common         killed
-M27   ``rtl/host/mst_axil_regs.v``        test-axil_regs      killed
-M28   ``rtl/mac/mst_mac_tx.v``            test-mac_tx         killed
-M29   ``rtl/common/mst_fifo.v``           test-common         killed
-M30   ``rtl/patcher/mst_dec_fmt.v``       test-dec_fmt        killed
-M31   ``rtl/common/mst_ram_sp.v``         test-common         killed
-====  ==================================  ==================  ========================
+===  ===================================  ===================  ===========================
+id   file                                 test                 result
+===  ===================================  ===================  ===========================
+M01  ``rtl/order/mst_order_ctrl.v``       test-order_path      killed
+M02  ``rtl/rtx/mst_frame_builder.v``      test-frame_builder   killed
+M03  ``rtl/rtx/mst_rtx_lists.v``          test-rtx_buf         killed
+M04  ``rtl/template/mst_tmpl_rules.v``    test-tmpl_store      killed
+M06  ``rtl/rtx/mst_rtx_copy.v``           test-rtx_buf         killed
+M07  ``rtl/rx/mst_rx_tcp_opts.v``         test-rx_parser       killed
+M08  ``rtl/rtx/mst_tx_sched.v``           test-tx_sched        killed
+M09  ``rtl/order/mst_order_ctrl.v``       test-order_path      killed
+M10  ``rtl/common/mst_fifo.v``            test-common          killed
+M11  ``rtl/host/mst_dma_c2h.v``           test-dma             killed
+M12  ``rtl/rx/mst_rx_fifo.v``             test-rx_fifo         killed
+M13  ``rtl/host/mst_axi_iso.v``           test-dma             killed
+M14  ``rtl/tcp/mst_tcp_update.v``         test-tcp_engine      killed
+M15  ``rtl/host/mst_axi_iso.v``           test-dma             killed
+M16  ``rtl/tcp/mst_timers.v``             test-timers          killed
+M17  ``rtl/rtx/mst_rtx_copy.v``           test-rtx_buf         killed
+M18  ``rtl/tcp/mst_tcp_engine.v``         test-tcp_engine      survived, waived
+M19  ``rtl/mac/mst_mac_rx.v``             test-mac_rx          killed
+M20  ``rtl/checksum/mst_csum_add16.v``    test-checksum        killed
+M21  ``rtl/rtx/mst_tx_sched.v``           test-tx_sched        killed
+M22  ``rtl/rtx/mst_rtx_events.v``         test-rtx_buf         killed
+M23  ``rtl/rtx/mst_rtx_free.v``           test-rtx_buf         survived, proved equivalent
+M24  ``rtl/rtx/mst_frame_builder.v``      test-frame_builder   survived, waived
+M25  ``rtl/rtx/mst_rtx_lists.v``          test-rtx_buf         killed
+M26  ``rtl/common/mst_ram_1r1w.v``        test-common          killed
+M27  ``rtl/host/mst_axil_regs.v``         test-axil_regs       killed
+M28  ``rtl/mac/mst_mac_tx.v``             test-mac_tx          killed
+M29  ``rtl/common/mst_fifo.v``            test-common          killed
+M30  ``rtl/patcher/mst_dec_fmt.v``        test-dec_fmt         killed
+M31  ``rtl/common/mst_ram_sp.v``          test-common          killed
+M32  ``rtl/order/mst_order_arm.v``        test-order_path      killed
+M33  ``rtl/rtx/mst_tx_sched.v``           test-tx_sched        killed
+M34  ``rtl/instr/mst_instr_counters.v``   test-instr           killed
+M35  ``rtl/host/mst_axil_regs.v``         test-axil_regs       killed
+M36  ``rtl/host/mst_axil_regs.v``         test-axil_regs       killed
+M37  ``rtl/session/mst_session_table.v``  test-session_table   killed
+M39  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M41  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M42  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M43  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M44  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+M45  ``rtl/order/mst_order_throttle.v``   test-order_throttle  killed
+===  ===================================  ===================  ===========================
 
 The two waived rows report as survivors, and the target passes because each
 has a reason in the waiver column.
