@@ -129,27 +129,30 @@ block                    reference register                       tree BC   refe
 =======================  =======================================  ========  =========  ========  =========
 mst_mac_tx               ``tx_data_reg[0]``                       36        37         75        73
 mst_mac_rx               ``out_data_reg[0]``                      38        39         81        78
-mst_axil_regs            ``rdata_reg[0]``                         45        47         95        93
+mst_axil_regs            ``rdata_reg[0]``                         44        45         91        90
 mst_dma                  ``u_h2c.len_reg[0]``                     73        76         148       145
-mst_tx_sched             ``prep_session_reg[0]``                  50        53         101       98
+mst_tx_sched             ``prep_session_reg[0]``                  50        52         102       99
 mst_frame_builder        ``out_tcp_sum_reg[0]``                   70        72         137       133
 mst_tcp_engine           ``u_results.eng_rsp_seq[0]``             138       145        281       271
-mst_session_table        ``stb_peer_ip[0]``                       118       122        243       231
+mst_session_table        ``stb_peer_ip[0]``                       124       134        247       242
 mst_timers               ``tmr_now[0]``                           32        34         72        71
-mst_order_ctrl           ``u_report.u_status.out_data_reg[0]``    58        60         116       111
+mst_order_ctrl           ``u_report.u_status.out_data_reg[0]``    85        90         172       165
 mst_rx_fifo              ``out_data_reg[0]``                      131       132        251       242
 mst_patcher              ``payload_sum_reg[0]``                   80        83         159       154
 mst_seq_acct             ``snd_nxt_reg[0][0]``                    109       117        225       220
 mst_rx_parser            ``u_verdict.v_ack_reg[0]``               108       113        210       206
 mst_tmpl_store           ``bld_row_reg[0]``                       331       356        643       640
-mst_instr                ``rec_out_reg[0]``                       174       178        348       337
+mst_instr                ``rec_out_reg[0]``                       196       200        378       370
 mst_rtx_buf              ``u_lookup.rtb_seg_seq[0]``              302       320        610       565
-mst_order_ctrl (nospec)  ``u_report.u_status.out_data_reg[0]``    63        68         125       123
+mst_order_ctrl (nospec)  ``u_report.u_status.out_data_reg[0]``    88        90         177       169
 mst_patcher (nospec)     ``payload_sum_reg[0]``                   81        85         161       156
 =======================  =======================================  ========  =========  ========  =========
 
 The arrivals are in picoseconds, from the extracted final layouts of
-``pnr-<block>`` (``pnr-nospec-<block>``) on ``064ac1f``. Every reference
+``pnr-<block>`` (``pnr-nospec-<block>``) on ``064ac1f``, and for the units
+that the message-rate throttle changed (order control in both builds, the
+scheduler, the session table, the instrumentation and the register front
+end) on the throttle's RTL, as the layout results say. Every reference
 lies within 25 ps of the earliest arrival at BC (the template store) and
 within 45 ps of the latest at WC (the retransmit buffer). ``signoff.txt``
 does not give the latest arrival at BC or the earliest at WC, so the table
@@ -261,26 +264,28 @@ block              cells   registers  area       slack (ps)  target
 =================  ======  =========  =========  ==========  =========================
 mst_mac_tx         1,929   239        258.4      3           ``pnr-mst_mac_tx``
 mst_mac_rx         2,196   378        311.4      21          ``pnr-mst_mac_rx``
-mst_axil_regs      3,316   774        455.5      1,166       ``pnr-mst_axil_regs``
+mst_axil_regs      3,412   790        468.4      608         ``pnr-mst_axil_regs``
 mst_dma            14,134  3,613      2,027.2    38          ``pnr-mst_dma``
-mst_tx_sched       7,804   878        926.2      4           ``pnr-mst_tx_sched``
+mst_tx_sched       8,190   879        954.5      11          ``pnr-mst_tx_sched``
 mst_frame_builder  12,304  2,286      1,701.5    2           ``pnr-mst_frame_builder``
 mst_tcp_engine     74,055  15,994     14,966.4   76          ``pnr-mst_tcp_engine``
-mst_session_table  71,118  14,231     10,144.0   4           ``pnr-mst_session_table``
+mst_session_table  71,013  14,250     10,145.6   2           ``pnr-mst_session_table``
 mst_timers         842     153        105.8      16          ``pnr-mst_timers``
-mst_order_ctrl     10,437  1,933      1,478.4    19          ``pnr-mst_order_ctrl``
+mst_order_ctrl     35,641  5,798      4,931.2    8           ``pnr-mst_order_ctrl``
 mst_rx_fifo        15,746  4,007      7,775.3    10          ``pnr-mst_rx_fifo``
 mst_patcher        29,590  5,384      4,071.9    53          ``pnr-mst_patcher``
 mst_seq_acct       45,118  6,144      6,295.0    5           ``pnr-mst_seq_acct``
 mst_rx_parser      49,325  12,073     7,056.4    16          ``pnr-mst_rx_parser``
 mst_tmpl_store     16,827  1,602      68,217.4   23          ``pnr-mst_tmpl_store``
-mst_instr          32,203  8,168      28,113.2   65          ``pnr-mst_instr``
+mst_instr          32,567  8,218      27,699.5   58          ``pnr-mst_instr``
 mst_rtx_buf        59,898  12,128     123,323.4  59          ``pnr-mst_rtx_buf``
 =================  ======  =========  =========  ==========  =========================
 
 The timers unit sits inside the TCP engine and is also counted there. The
 rows were measured by the first step of the layout target, which runs the
-same synthesis, on ``064ac1f``. Every synthesized netlist above was proved
+same synthesis, on ``064ac1f``, and for the units that the throttle changed
+on its RTL. Order control grew from 10,437 to 35,641 cells with the
+throttle's per-session buckets and configuration. Every synthesized netlist above was proved
 equal to its RTL by the proof steps of its layout target. The template
 store synthesized to 16,827 cells, where it had 18,008 under the latency
 table, whose entry took 470 ps from its output paths in synthesis.
@@ -292,29 +297,15 @@ block              macros                                     macro area
 mst_tcp_engine     20 ``fakeregfile_64x64``                   4,586.5
 mst_rx_fifo        2 ``fakeram7_256x256``                     5,503.8
 mst_tmpl_store     24 ``fakeram7_256x256``                    66,045.2
-mst_instr          8 ``fakeram7_256x256``, 6                  23,391.0
+mst_instr          8 ``fakeram7_256x256``, 4                  22,932.4
                    ``fakeregfile_64x64``
 mst_rtx_buf        32 ``fakeram7_256x256``, 8                 114,891.1
                    ``fakeram7_2048x39``
 =================  =========================================  ==========
 
-The message-rate throttle changed three units after these runs. The
-instrumentation's order counters now take one RAM of 240-bit rows in four
-``fakeregfile_64x64``, and register reads no longer have a copy of it, so
-the unit holds 8 ``fakeram7_256x256`` and 4 ``fakeregfile_64x64`` (22,932.4
-um2 of macros). We synthesized the three units on ``7e0155c`` and did not lay
-them out again.
-
-=================  ======  =========  =========  ==========  ============================
-block              cells   registers  area       slack (ps)  target
-=================  ======  =========  =========  ==========  ============================
-mst_axil_regs      3,412   790        468.4      608         ``synth-mst_axil_regs``
-mst_session_table  71,013  14,250     10,145.6   2           ``synth-mst_session_table``
-mst_instr          32,567  8,218      27,699.5   58          ``synth-mst_instr``
-=================  ======  =========  =========  ==========  ============================
-
-The session table's worst path runs from ``eng_closed`` through the write
-decision to the header sums, which the throttle registers do not enter.
+The instrumentation's order counters take one RAM of 240-bit rows in four
+``fakeregfile_64x64`` since the throttle added its counter, and register
+reads share that RAM's port instead of a copy of it.
 
 No-speculation build
 ~~~~~~~~~~~~~~~~~~~~
@@ -328,8 +319,8 @@ synthesizes the two units with ``SPEC_EN=0`` into ``build/syn/nospec``, and
 ==============  =======  ======  =========  =======  ==========  =============================
 block           build    cells   registers  area     slack (ps)  target
 ==============  =======  ======  =========  =======  ==========  =============================
-mst_order_ctrl  default  10,437  1,933      1,478.4  19          ``pnr-mst_order_ctrl``
-mst_order_ctrl  nospec   10,182  1,897      1,443.1  16          ``pnr-nospec-mst_order_ctrl``
+mst_order_ctrl  default  35,641  5,798      4,931.2  8           ``pnr-mst_order_ctrl``
+mst_order_ctrl  nospec   35,869  5,762      4,919.9  29          ``pnr-nospec-mst_order_ctrl``
 mst_patcher     default  29,590  5,384      4,071.9  53          ``pnr-mst_patcher``
 mst_patcher     nospec   28,807  5,332      3,982.0  17          ``pnr-nospec-mst_patcher``
 ==============  =======  ======  =========  =======  ==========  =============================
@@ -353,10 +344,14 @@ Every unit in the table was laid out whole, at full size, by
 the constraints above, on ``064ac1f``, except the register front end,
 which was laid out on ``4482cc9`` after its register port change. All of
 them were laid out again by ``make pnr`` and ``make pnr-nospec`` on
-``1f829a5``, the commit of the CI runs and the whole-block synthesis of the
-README's results, with the same RTL,
-constraints and settings, and every figure in the table and in the hold
-buffer table below came out the same, with both proofs passing again. Slacks are in picoseconds, from the
+``1f829a5``, with the same RTL, constraints and settings, and every figure
+came out the same, with both proofs passing again. The message-rate
+throttle then changed order control, the scheduler, the session table, the
+instrumentation and the register front end. Their rows are from layouts of
+the throttle's RTL: order control in both builds on ``a6a9dbd``, and the
+other four on ``21ab56e``, whose RTL of those units is the same as on
+``a6a9dbd``. Every one routed with no DRC violation and no negative slack,
+and both of its proofs passed. Slacks are in picoseconds, from the
 extracted final layout. Cells after layout count standard cells without
 fill and taps, as ``syn/figures.py`` prints them. The equal column says
 whether both proofs of the target passed, the routed netlist against the
@@ -367,22 +362,22 @@ block                    synthesized  after    setup WC  setup BC  hold WC  hold
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  =====
 mst_mac_tx               1,929        2,119    220.7     1,332.6   24.4     10.0     0         0    yes
 mst_mac_rx               2,196        2,427    256.3     1,365.8   28.1     10.2     0         0    yes
-mst_axil_regs            3,316        4,532    800.9     889.9     30.3     11.1     0         0    yes
+mst_axil_regs            3,412        4,632    712.2     841.6     24.3     10.4     0         0    yes
 mst_dma                  14,134       15,881   244.2     703.1     20.9     10.2     0         0    yes
-mst_tx_sched             7,804        8,941    257.7     651.4     30.4     11.9     0         0    yes
+mst_tx_sched             8,190        9,418    170.6     638.1     30.6     11.6     0         0    yes
 mst_frame_builder        12,304       17,733   116.1     538.4     18.2     8.8      0         0    yes
 mst_tcp_engine           74,055       85,746   304.9     812.4     28.1     9.3      0         0    yes
-mst_session_table        71,118       80,666   201.3     989.4     44.1     11.1     0         0    yes
+mst_session_table        71,013       81,149   194.1     907.6     20.6     12.8     0         0    yes
 mst_timers               842          1,104    145.5     994.5     45.3     12.3     0         0    yes
-mst_order_ctrl           10,437       11,859   93.5      549.5     28.4     14.6     0         0    yes
+mst_order_ctrl           35,641       38,805   97.4      548.0     23.0     11.4     0         0    yes
 mst_rx_fifo              15,746       17,067   950.6     1,341.5   27.4     9.9      0         0    yes
 mst_patcher              29,590       31,836   140.3     564.2     26.0     10.8     0         0    yes
 mst_seq_acct             45,118       54,514   74.5      514.3     80.8     26.0     0         0    yes
 mst_rx_parser            49,325       53,616   338.7     1,221.2   27.5     9.5      0         0    yes
 mst_tmpl_store           16,827       24,544   514.0     1,169.3   44.6     21.3     0         0    yes
-mst_instr                32,203       36,289   240.7     1,025.5   4.6      7.7      0         0    yes
+mst_instr                32,567       37,399   199.3     974.8     18.6     10.6     0         0    yes
 mst_rtx_buf              59,898       72,877   233.5     624.6     36.8     13.2     0         0    yes
-mst_order_ctrl (nospec)  10,182       11,435   176.5     587.7     24.4     11.2     0         0    yes
+mst_order_ctrl (nospec)  35,869       38,894   127.8     572.7     25.0     12.9     0         0    yes
 mst_patcher (nospec)     28,807       31,313   231.5     605.5     25.5     10.3     0         0    yes
 =======================  ===========  =======  ========  ========  =======  =======  ========  ===  =====
 
@@ -413,10 +408,11 @@ latest path at WC runs from
 ``cfg_tick_cycles[1]`` to ``u_timers.tmr_now[31]`` with 304.9 ps.
 
 The smallest slacks are hold at BC, which repair aims at 10 ps and which
-the extracted layout left between 7.7 ps (the instrumentation) and 26.0 ps
-(the sequence accounting). The instrumentation also has the least hold
-slack at WC, 4.6 ps from ``ord_evt_arm_time[0]`` to
-``ord_arm_time_reg[0]``. The least setup slack at WC is 74.5 ps, in the
+the extracted layout left between 8.8 ps (the frame builder) and 26.0 ps
+(the sequence accounting). The frame builder also has the least hold slack
+at WC, 18.2 ps. Before the throttle the instrumentation had the least, 4.6
+ps at WC and 7.7 ps at BC, and its layout on the throttle's RTL has 18.6
+and 10.6 ps. The least setup slack at WC is 74.5 ps, in the
 sequence accounting (``sch_uw_session[0]`` to ``sqa_uw_idle_sch``), which
 reads its session tables from the inputs to the outputs through logic.
 
@@ -443,22 +439,22 @@ block                    ideal edge  latency table  cells     hold buffers  shar
 =======================  ==========  =============  ========  ============  ======
 mst_mac_tx               20.8 %      9.7 %          2,119     1             0.0 %
 mst_mac_rx               26.9 %      7.6 %          2,427     28            1.2 %
-mst_axil_regs            25.1 %      14.4 %         4,532     92            2.0 %
+mst_axil_regs            25.1 %      14.4 %         4,632     90            1.9 %
 mst_dma                  36.1 %      21.3 %         15,881    245           1.5 %
-mst_tx_sched             32.3 %      13.5 %         8,941     14            0.2 %
+mst_tx_sched             32.3 %      13.5 %         9,418     3             0.0 %
 mst_frame_builder        42.4 %      16.3 %         17,733    962           5.4 %
 mst_tcp_engine           30.1 %      24.4 %         85,746    2,178         2.5 %
-mst_session_table        15.2 %      22.9 %         80,666    422           0.5 %
+mst_session_table        15.2 %      22.9 %         81,149    184           0.2 %
 mst_timers               14.7 %      0.6 %          1,104     0             0.0 %
-mst_order_ctrl           21.2 %      13.9 %         11,859    150           1.3 %
+mst_order_ctrl           21.2 %      13.9 %         38,805    163           0.4 %
 mst_rx_fifo              45.2 %      22.8 %         17,067    21            0.1 %
 mst_patcher              33.0 %      10.3 %         31,836    528           1.7 %
 mst_seq_acct             14.0 %      1.7 %          54,514    1             0.0 %
 mst_rx_parser            32.2 %      22.9 %         53,616    188           0.4 %
 mst_tmpl_store           37.9 %      45.0 %         24,544    2,979         12.1 %
-mst_instr                37.4 %      21.3 %         36,289    870           2.4 %
+mst_instr                37.4 %      21.3 %         37,399    1,113         3.0 %
 mst_rtx_buf              54.5 %      19.7 %         72,877    1,516         2.1 %
-mst_order_ctrl (nospec)  -           -              11,435    149           1.3 %
+mst_order_ctrl (nospec)  -           -              38,894    217           0.6 %
 mst_patcher (nospec)     -           -              31,313    475           1.5 %
 =======================  ==========  =============  ========  ============  ======
 
