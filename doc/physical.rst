@@ -680,22 +680,27 @@ across ``rst``, and under the constraint file with the reference registers,
 it meets the clock by synthesis's estimate of the layout. The column for
 ``e91e12b`` gives the previous run, before the register port change.
 ``make gate`` on ``1f829a5``, whose RTL and constraints equal those of
-``353ff9a``, gave the same figures in every row.
+``353ff9a``, gave the same figures in every row. ``make gate`` on
+``fa8a353`` took the RTL with the message-rate throttle.
 
-=======================================  =============  =============  =============  =================
-figure                                   ``1f829a5``    ``353ff9a``    ``e91e12b``    target
-=======================================  =============  =============  =============  =================
-cells                                    482,269        482,269        481,266        ``synth-mst_toe``
-registers                                97,657         97,657         97,657         ``synth-mst_toe``
-area, macros included                    282,612.8 um2  282,612.8 um2  282,523.7 um2  ``synth-mst_toe``
-macros                                   100            100            100            ``synth-mst_toe``
-slack by the layout estimate             57 ps          57 ps          28 ps          ``synth-mst_toe``
-worst path of the path report            -389.2 ps      -389.2 ps      -460.1 ps      ``synth-mst_toe``
-total negative slack of the path report  -329,303 ps    -329,303 ps    -113,883 ps    ``synth-mst_toe``
-gate-level checks                        passed         passed         passed         ``gate``
-=======================================  =============  =============  =============  =================
+=======================================  =============  =============  =============  =============  =================
+figure                                   ``fa8a353``    ``1f829a5``    ``353ff9a``    ``e91e12b``    target
+=======================================  =============  =============  =============  =============  =================
+cells                                    509,917        482,269        482,269        481,266        ``synth-mst_toe``
+registers                                101,697        97,657         97,657         97,657         ``synth-mst_toe``
+area, macros included                    285,940.9 um2  282,612.8 um2  282,612.8 um2  282,523.7 um2  ``synth-mst_toe``
+macros                                   98             100            100            100            ``synth-mst_toe``
+slack by the layout estimate             62 ps          57 ps          57 ps          28 ps          ``synth-mst_toe``
+worst path of the path report            -444.4 ps      -389.2 ps      -389.2 ps      -460.1 ps      ``synth-mst_toe``
+total negative slack of the path report  -239,249 ps    -329,303 ps    -329,303 ps    -113,883 ps    ``synth-mst_toe``
+gate-level checks                        passed         passed         passed         passed         ``gate``
+=======================================  =============  =============  =============  =============  =================
 
-On ``353ff9a`` the worst path of the path report lies in the receive
+On ``fa8a353`` the worst path of the path report lies in the TCP engine's
+retransmission deadline (``u_tcp_engine.p_rec_reg[29]`` to
+``u_compare.rto_dl_next[31]``), through unbuffered nets of 35 to 61 sinks,
+and the engine's own layout meets every path with 304.9 ps to spare at WC.
+On ``353ff9a`` it lies in the receive
 parser's option parser (``u_rx_parser.u_opts.cursor_reg`` to ``tsval_reg``),
 through two unbuffered nets of 77 and 56 sinks, and the parser's own layout
 meets every path with 338.7 ps to spare at WC. On ``e91e12b`` it was the ISS
@@ -706,20 +711,18 @@ layout meets.
 that run, whose netlist the gate-level checks then took. Every control
 output was known after reset, and ``order_conservative`` sent 64 good
 frames, 56 of them orders, with no checksum, length or decimal error and no
-retransmission flagged. The macros have not changed since the memory
-rework:
+retransmission flagged, on ``fa8a353`` as before. With the throttle's
+counter the instrumentation holds two ``fakeregfile_64x64`` fewer than the
+26 of the memory rework, because register reads no longer have a copy of
+the counter RAM:
 
 ======================  =====  ==========
 macro                   count  area (um2)
 ======================  =====  ==========
 ``fakeram7_256x256``    66     181,624.3
 ``fakeram7_2048x39``    8      26,830.9
-``fakeregfile_64x64``   26     5,962.4
+``fakeregfile_64x64``   24     5,503.8
 ======================  =====  ==========
-
-With the throttle's counter the instrumentation holds two
-``fakeregfile_64x64`` fewer, so the whole block needs 24 of them and 98
-macros in all. ``make synth-mst_toe`` has not been run on that RTL.
 
 Which report decides
 ~~~~~~~~~~~~~~~~~~~~
