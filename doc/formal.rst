@@ -362,15 +362,18 @@ every ``THR_PERIOD`` above 0. The neighbours keep these rules:
 * an ARM is checked only on a free slot, whose session input is the ARM's
   session from the check on, and it takes a token only when
   ``chk_throttled`` is low,
-* an order ends only while its slot is open, and a slot keeps its session
-  until it ends,
+* an order ends only while its slot is open, and the slot stays busy, with
+  its session, through the edge after its end, so the next ARM on the tag is
+  checked two edges after the end at the earliest,
 * the scheduler holds one prepared host frame, ends it with a return or a
   spend, and prepares one only where ``host_ok`` is high.
 
 The harness keeps its own copy of ``THR_EN``, ``THR_HOST``, ``THR_BURST`` and
 the holds, and a ghost count of tokens per session. A refill that the unit
 adds raises the count by one, and every spend of a held token lowers it by
-one. An open or an enable load sets it to ``THR_BURST`` or to the holds,
+one. The harness registers each order end itself, and the spend or return
+and the end of the hold come on the next edge, as the specification gives
+them. An open or an enable load sets it to ``THR_BURST`` or to the holds,
 whichever is larger. After every edge the count is brought down to the
 larger of ``THR_BURST`` and the holds, first with the old ``THR_BURST`` and
 then, on a ``THR_BURST`` write, with the new one. This covers the clamp of a
@@ -390,9 +393,9 @@ ARM check sees it. The properties are:
 
 ``order_throttle.prove`` passes by k-induction at depth 1. The helper
 invariants that make it inductive are proved with it: the unit's hold bits,
-host hold and configuration equal the harness's copies, a registered take
-belongs to an open slot of its session that has no hold bit yet, a held slot
-is open, and the flags ``zero_reg``, ``one_reg`` and ``over_reg`` agree with
+registered ends, host hold and configuration equal the harness's copies, a
+registered take belongs to an open slot of its session that has no hold bit
+yet and no end waiting, a held slot is busy, and the flags ``zero_reg``, ``one_reg`` and ``over_reg`` agree with
 the count and the holds.
 
 =============================================  ==================================
@@ -415,9 +418,11 @@ case                                                       step
 =========================================================  ====
 a take on the edge of a lowering ``THR_BURST`` write         3
 a refill lost at the burst                                 4
-a refill that brings the level to the burst                5
 two returns to one session on one edge                     5
 a return while the session is over its burst               5
+a refill lost on the spend edge of the visited session     5
+a take on a tag two edges after its order ended            5
+a refill that brings the level to the burst                6
 a refill to the host credit                                7
 a host frame prepared from the credit                      8
 =========================================================  ====
@@ -442,8 +447,9 @@ current RTL with the throttle cut out, at a load of 10 to 51, and the other rows
 whose RTL and harnesses have not changed since. Every run shared the 8 cores
 with other work (a load of 25 to 75), so the run times are far above those
 of an idle machine. ``rx_fifo.prove`` took 183 s of processor time for its
-210 s. The throttle rows are from one run of both jobs at a
-load of about 37.
+210 s. The throttle rows are from one run of both jobs on ``a6a9dbd``, whose
+throttle applies an order's end on the next edge, beside other work on the
+machine.
 
 ========================  ================================  ======================  ===============  ===========  ===========
 job                       properties                        size                    engine, depth    result       run time
@@ -494,11 +500,13 @@ axi_iso.cover8            ``rst`` with eight write bursts   eight write bursts o
                           open, and all of them drained     up to 2 beats
 seq_acct.prove            sequence accounting checker       2 sessions, 8-bit       smtbmc           proved       692 s
                                                             sequence space          k-induction, 2
-order_throttle.prove      bounds, token conservation,       2 sessions, 4 slots,    smtbmc           proved       203 s
+order_throttle.prove      bounds, token conservation,       2 sessions, 4 slots,    smtbmc           proved       112 s
                           refill below the burst            bursts up to 1,023      k-induction, 1
 order_throttle.cover      take at a lowering write, lost    2 sessions, bursts      smtbmc, 24       all reached  9 s
                           refill, returns over the burst,   up to 3
-                          refill and take of the credit
+                          refill and take of the credit,
+                          refill lost on a spend, early
+                          re-arm of a tag
 ========================  ================================  ======================  ===============  ===========  ===========
 
 The k-induction proofs carry helper
@@ -521,9 +529,9 @@ queue presents its entry while ``ins_evt_hold`` is high. We also inverted
 several of the new concurrent assertions in their unit tests, and each one
 fired.
 
-Four edited copies of the throttle each left ``order_throttle.prove``
-unproved, and a bounded run of the same harness (depth 24, the cover
-task's limits) found each fault from reset:
+Five edited copies of the throttle on ``a6a9dbd`` each left
+``order_throttle.prove`` unproved, and a bounded run of the same harness
+(depth 24, the cover task's limits) found each fault from reset:
 
 ==============================================================  ===========================  ====
 edit                                                            first failing assertion      step
@@ -531,8 +539,9 @@ edit                                                            first failing as
 a refill added with the level at ``THR_BURST``                  refill only below the burst  3
 a take on the edge of a lowering write clamps F to 0, not to    F never below 0              4
 the take's token
-a return counted for an order that ends ``SENT``                ghost count                  4
+a return counted for an order that ends ``SENT``                ghost count                  5
 returns over the burst reach F in full                          bounds and ghost count       5
+returns taken on the edge of the end, not the edge after it     bounds and ghost count       4
 ==============================================================  ===========================  ====
 
 Bounded proofs

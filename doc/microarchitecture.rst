@@ -376,9 +376,10 @@ signal                 dir         width  meaning
 ``chk_take``           ord to thr  1      the ARM opens an order that does not end on this edge, so
                                           the slot takes a token (the unit marks it only with
                                           ``THR_EN`` set)
-``slot_end``           ord to thr  4      final of a slot that was OPEN or ACTIVE on this edge
+``slot_end``           ord to thr  4      final of a slot that was OPEN or ACTIVE on this edge, applied
+                                          by the unit on the next edge
 ``slot_end_sent``      ord to thr  4      that final is ``SENT``, so the token is spent, not returned
-``slot_session``       ord to thr  24     session of each slot
+``slot_session``       ord to thr  24     session of each slot, read up to the edge after its final
 =====================  ==========  =====  ============================================================
 
 An ARM that ends on its check edge, by a reject, an abort or commit that
@@ -386,6 +387,23 @@ rides on it, or an abort beat on that edge, takes no token. An ARMING slot
 that ends never reports ``slot_end``, so a hold bit exists only for slots that
 are OPEN or ACTIVE, and the bound checker asserts that these are exactly the
 slots that took a token.
+
+The unit registers ``slot_end`` and ``slot_end_sent`` and moves the tokens
+on the next edge, which is the edge on which the specification spends or
+returns them. The start decision and the other causes of a final then end
+at a register in the unit instead of running on through the return count,
+the free count's adder and the clamp of a ``THR_BURST`` write. Until that
+edge the slot's hold bit stays set, so the hold still counts in the level
+that the refill visit, a load and the clamp read. The return itself is
+counted on that edge from ``slot_session``. Order control changes a slot's
+session only when it accepts an ARM on the free tag, on the edge after the
+final at the earliest, so the return still sees the old session. That ARM
+is checked one edge later and finds the hold bit clear.
+
+The clamp of a ``THR_BURST`` write needs the count of the written session
+only. It forms that count from the session's own registers, beside the
+per-session adders, so it does not wait for their results through a 64-way
+multiplexer.
 
 Host segments take tokens at the scheduler. A host candidate is checked
 against ``thr_host_ok`` of its session together with the window. A candidate

@@ -1533,8 +1533,10 @@ test-order_path         the throttle of a conservative session with burst 3: fou
                         ``ABORTED``, ``LATE_MISS``, ``RANGE``, four orders cut by one session reset
                         and an abort on the wire each return their tokens, ``SENT`` spends one, and
                         ARMs that end on their check edge (an abort or commit on the ARM, an
-                        invalid template, an abort beat on the check edge) take none. The free
-                        count is read after each step and must equal the count that the token rules
+                        invalid template, an abort beat on the check edge) take none. The token
+                        of a range failure is refused to an ARM accepted on the edge of the
+                        failure and taken by an ARM on the failed order's tag accepted on the next
+                        edge. The free count is read after each step and must equal the count that the token rules
                         give, also after a session open, after ``THR_EN`` is written with an order
                         open that holds no token and with one that holds one, after host takes,
                         returns and spends at order control's ports, and with refills every tick
@@ -1566,12 +1568,17 @@ test-order_throttle     chk_throttled, every host_ok bit and the read-back on ev
                         without SENT, host frames taken, returned and spent, configuration writes
                         and opens are driven with every change able to meet the others on one edge,
                         at THR_TICK_CYCLES 64 with periods of 1 to 3 ticks, at 391, and with the
-                        tick register changed in traffic. One phase lines ARMs, ends and writes up
-                        with the scan's visit of a session. Directed cases: an ARM on the edge
-                        after the last take is refused and one on the edge after a refill accepted,
-                        two and four returns on one edge, a burst lowered below four holds and on
-                        the edge of a take, unmarked orders across an enable, and a host segment
-                        that meets an ARM on the last token. Reset in traffic and a check on the
+                        tick register changed in traffic. One phase lines ARMs and writes up with
+                        the scan's visit of a session, and ends up with the edge before it, so
+                        that their tokens come back on the visit. The stand-in of order control
+                        frees a tag on the edge after its order's end. Directed cases: an ARM on
+                        the edge after the last take is refused and one on the edge after a
+                        refill accepted, two and four returns on one edge, a burst lowered below
+                        four holds and on the edge of a take, unmarked orders across an enable, a
+                        host segment that meets an ARM on the last token, a returned token
+                        refused to the check on its return edge and taken on the next edge by an
+                        ARM on the same tag, and a refill lost on the spend edge of an order that
+                        held the whole burst. Reset in traffic and a check on the
                         first edge after it. The run fails if any kind of event, such as refills to
                         the credit or drops over the burst, is seen too rarely. The ``-random``
                         targets start from a random state
@@ -1839,3 +1846,19 @@ times. The two that passed are equivalent to the unit: one picks between two
 equal values, and the other changes ``zero_reg`` only on an edge on which a
 registered take of the session makes the check refuse anyway. The other
 targets were not run on this change by us.
+
+The throttle now spends or returns an order's token on the edge after the
+order ends, and its ``THR_BURST`` clamp forms the written session's count
+from that session's registers. On that RTL (``a6a9dbd``) the four
+``test-order_throttle`` targets and the six ``test-order_path`` targets
+pass. ``test-order_throttle`` also passes under Verilator (``COVERAGE=1``),
+where it reaches 98 of 98 lines and 73 of 73 branches of the unit and all 7
+cover points of its checker. On the RTL before the change both tests fail,
+``test-order_throttle`` on its model and checker from the first directed
+return on, and ``test-order_path`` at the ARM accepted on the edge of a
+range failure, which the old RTL let take the returned token. ``make test``
+on 4 cores passed 252 targets and failed none, with
+``test-top-thr-spend-edge`` and ``test-top-throttle-stream`` failing as
+listed in the known issues, because the top-level model still spends the
+token on the edge of the end. ``make coverage`` and ``make mutants`` were
+not run on this change.
