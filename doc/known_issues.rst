@@ -100,30 +100,19 @@ Simulator faults
 Missing features
 ----------------
 
-* Message-rate throttle. The throttle unit (``mst_order_throttle``) and its
-  unit test, checker and proof are in, but order control, the session and
-  global registers, the scheduler and the instrumentation do not use it yet.
-  The block therefore has no ``THR_*`` registers, never answers
-  ``REJ_THROTTLED`` and has no ``throttled`` counter.
+None at present.
 
 Known limits and weaknesses
 ---------------------------
 
-* The specification's throttle section leaves some cases open, and the
+* The specification's throttle section leaves two cases open, and the
   throttle unit, its unit test's model, the checker and the proof decide
-  them as follows. A return that meets a session whose holds exceed
-  ``THR_BURST`` is dropped, so F and C stay 0 until the holds fall to
-  ``THR_BURST``, as the level bound requires. A load takes the holds after
-  the edge, the ARM take of that edge included, and the ``THR_BURST`` before
-  a write of the same edge, which then clamps. The ARM check, the take and
-  the refill use ``THR_EN`` as it stands before an ``EN`` write of their
-  edge. A host segment is refused on the edge of an ARM check of its session
-  even when C is 1, as the specification says. A refill goes to C only while
-  a host segment waits, and a refill lost at the burst still toggles the
-  phase bit. The tick fires when the next count reaches or passes
-  ``THR_TICK_CYCLES``, so lowering the register below the count gives a tick
-  on the next edge. The top-level reference model must take the same
-  readings.
+  them as follows. A load takes the holds as they stand after its edge, so
+  the ARM take of that edge counts and an order that ends on that edge still
+  holds its token. It takes the ``THR_BURST`` before a write of the same
+  edge, which then clamps. The ARM check, the take and the refill use
+  ``THR_EN`` as it stands before an ``EN`` write of their edge. The
+  top-level reference model must take the same readings.
 
 * A single-session order stream gives the slot after each order to a waiting
   host segment, because the next order of the session is held until its
@@ -357,16 +346,7 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-* ``make synth-mst_order_ctrl`` misses the 2,560 ps clock by 90 ps by the
-  layout estimate of synthesis (42,535 cells, 5,790 registers, with the
-  throttle inside). Every failing path starts at an input of the start
-  decision (``eng_data_ok``), runs through an order's end (``slot_end`` of
-  the throttle) and ends at a free count of the throttle, after the return
-  count, the count's adder and the clamp of a ``THR_BURST`` write. The same
-  run takes the output ``ord_fld_wr`` from 19 ps of slack without the
-  throttle to 71 ps short, because the order ends now drive the throttle
-  too. ``make synth-mst_tx_sched`` meets the clock with 11 ps to spare. The
-  other units were not synthesized again.
+None at present.
 
 Unrun checks
 ------------

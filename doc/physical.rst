@@ -316,6 +316,36 @@ mst_instr          32,567  8,218      27,699.5   58          ``synth-mst_instr``
 The session table's worst path runs from ``eng_closed`` through the write
 decision to the header sums, which the throttle registers do not enter.
 
+Order control now holds the throttle. We synthesized it on ``a6a9dbd`` and
+did not lay it out again.
+
+==============  =======  ======  =========  =======  ==========  =================================
+block           build    cells   registers  area     slack (ps)  target
+==============  =======  ======  =========  =======  ==========  =================================
+mst_order_ctrl  default  35,641  5,798      4,931.2  8           ``synth-mst_order_ctrl``
+mst_order_ctrl  nospec   35,869  5,762      4,919.9  29          ``synth-nospec-mst_order_ctrl``
+==============  =======  ======  =========  =======  ==========  =================================
+
+When the throttle first went in, the default build missed the clock by 90 ps
+(42,535 cells). Every failing path ran from the start decision through an
+order's end into a free count of the throttle, and the extra load on the
+ends took ``ord_fld_wr`` to 71 ps short. Two changes closed it:
+
+* The throttle registers the order ends and applies them on the next edge,
+  which is where the specification spends or returns the token. With this
+  alone the default build met the clock by 5 ps and the no-speculation build
+  by 1 ps.
+* The clamp of a ``THR_BURST`` write forms the written session's count from
+  that session's registers instead of reading it through a 64-way
+  multiplexer behind the per-session adders. An equivalence run proved the
+  throttle equal to the one before at 64 sessions.
+
+The default build's worst path now runs from ``eng_reset_session`` into the
+status queue, ``ord_fld_wr`` has 17 ps to spare, and the throttle's worst
+path, from the scan to the zero flag of a free count, 20 ps. In the
+no-speculation build the worst path runs from ``sch_thr_take_session`` to
+such a flag.
+
 No-speculation build
 ~~~~~~~~~~~~~~~~~~~~
 
