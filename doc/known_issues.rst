@@ -88,9 +88,12 @@ Known limits and weaknesses
 
 * The specification's throttle section leaves two cases open, and the
   throttle unit, its unit test's model, the checker, the proof and the
-  top-level model decide them alike. A load takes the holds after the edge,
-  the ARM take of that edge included. The ARM check, the take and the refill
-  use ``THR_EN`` as it stands before an ``EN`` write of their edge.
+  top-level model decide them as follows. A load takes the holds as they
+  stand after its edge, so the ARM take of that edge counts and an order that
+  ends on that edge still holds its token. It takes the ``THR_BURST`` before
+  a write of the same edge, which then clamps. The ARM check, the take and
+  the refill use ``THR_EN`` as it stands before an ``EN`` write of their
+  edge.
 
 * A single-session order stream gives the slot after each order to a waiting
   host segment, because the next order of the session is held until its
@@ -354,16 +357,7 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-* ``make synth-mst_order_ctrl`` misses the 2,560 ps clock by 90 ps by the
-  layout estimate of synthesis (42,535 cells, 5,790 registers, with the
-  throttle inside). Every failing path starts at an input of the start
-  decision (``eng_data_ok``), runs through an order's end (``slot_end`` of
-  the throttle) and ends at a free count of the throttle, after the return
-  count, the count's adder and the clamp of a ``THR_BURST`` write. The same
-  run takes the output ``ord_fld_wr`` from 19 ps of slack without the
-  throttle to 71 ps short, because the order ends now drive the throttle
-  too. ``make synth-mst_tx_sched`` meets the clock with 11 ps to spare. The
-  other units were not synthesized again.
+None at present.
 
 Unrun checks
 ------------
