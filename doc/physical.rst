@@ -307,17 +307,8 @@ The instrumentation's order counters take one RAM of 240-bit rows in four
 ``fakeregfile_64x64`` since the throttle added its counter, and register
 reads share that RAM's port instead of a copy of it.
 
-Order control now holds the throttle. We synthesized it on ``a6a9dbd`` and
-did not lay it out again.
-
-==============  =======  ======  =========  =======  ==========  =================================
-block           build    cells   registers  area     slack (ps)  target
-==============  =======  ======  =========  =======  ==========  =================================
-mst_order_ctrl  default  35,641  5,798      4,931.2  8           ``synth-mst_order_ctrl``
-mst_order_ctrl  nospec   35,869  5,762      4,919.9  29          ``synth-nospec-mst_order_ctrl``
-==============  =======  ======  =========  =======  ==========  =================================
-
-When the throttle first went in, the default build missed the clock by 90 ps
+Order control now holds the throttle. Its rows in the tables above and
+below are from ``a6a9dbd``. When the throttle first went in, the default build missed the clock by 90 ps
 (42,535 cells). Every failing path ran from the start decision through an
 order's end into a free count of the throttle, and the extra load on the
 ends took ``ord_fld_wr`` to 71 ps short. Two changes closed it:
