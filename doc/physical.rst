@@ -319,8 +319,9 @@ ends took ``ord_fld_wr`` to 71 ps short. Two changes closed it:
   by 1 ps.
 * The clamp of a ``THR_BURST`` write forms the written session's count from
   that session's registers instead of reading it through a 64-way
-  multiplexer behind the per-session adders. An equivalence run proved the
-  throttle equal to the one before at 64 sessions.
+  multiplexer behind the per-session adders. An equivalence run with yosys,
+  by hand and not a make target, proved the throttle equal to the one before
+  at 64 sessions.
 
 The default build's worst path now runs from ``eng_reset_session`` into the
 status queue, ``ord_fld_wr`` has 17 ps to spare, and the throttle's worst
