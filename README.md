@@ -49,6 +49,14 @@ runs TCP in hardware and time-stamps every order at the wire.
   rate-limited from registers, and a VLAN check on receive.
 - Retransmit buffer of 256 KiB with an order reserve, so retransmitted orders
   are copies of the wire.
+- A message-rate throttle per session: a token bucket (`THR_BURST`,
+  `THR_PERIOD`, refilled from a global throttle tick) refuses an ARM over the
+  exchange's cap with `REJ_THROTTLED` at its check, before any byte leaves,
+  and adds no edge to arm-to-start. Open orders hold their token, so no more
+  than `THR_BURST` messages leave in a burst, a sent order spends it and every
+  other end returns it, and with `THR_HOST` host segments take tokens too,
+  sharing the refills with ARMs. The registers can be written while the
+  session is open, and each session counts its throttled ARMs.
 - Counters, wire timestamps and a 4,096-entry trace buffer with mask, session,
   latency and two-event triggers (build option `INSTR_EN`).
 - AXI4-Lite registers (`sw/mst_toe_regs.h`) with whole-MAC commits, receive
@@ -108,8 +116,16 @@ built, every test passes in the simulator, and every test that
 modules, on which the equivalence checker gave no answer, is proved by
 induction with yosys-abc from one start state
 (`equiv-split-dsec-mst_tcp_engine`). The known limits and the checks not
-run are listed in `doc/known_issues.rst`. The commits after `1f829a5` change
-documents only.
+run are listed in `doc/known_issues.rst`.
+
+After release 1.0 the message-rate throttle was added, the first item of
+the later work. It is built in every build option with its unit test,
+bound checker, formal proof, mutants and top-level tests against the
+reference model. Order control, the scheduler, the session table, the
+instrumentation and the register front end were laid out again on its RTL
+with no DRC violation and no negative slack at WC and BC, each proved equal
+to its RTL, and `make synth-mst_toe` and `make gate` pass on it. The results
+below give the commit of each figure.
 
 ## Measured results
 
@@ -121,6 +137,8 @@ Every figure names the make target that measured it.
 | commit to start word, conservative, idle link | `test-top-latency-targets` | 2 edges | 8 or fewer |
 | late field accepted before its word leaves | `test-top-field-deadline`, `test-top-lane4-deadline` | binary 2 edges, ASCII 6 edges: a field of every kind on its last edge is sent, one edge later ends `LATE_MISS` | binary 2 cycles, ASCII 6 |
 | sustained 64-byte orders on one session | `test-top-sustained-rate` | 10.50 edges per order, no arm lost | one per minimum frame time (10.5) |
+| arm to start and sustained rate with the throttle on, a token always free | `test-top-latency-targets-throttled`, `test-top-sustained-rate-throttled` | 3 edges arm to start word, 2 edges commit to start word, 10.50 edges per order over 200 orders, every ARM checked and none refused, seeds 1 to 3 on `54bd2c4` | unchanged from the throttle off (3 edges, 10.5) |
+| throttled stream at twice the refill rate, against the model | `test-top-throttle-stream` | 4,000 ARMs on four sessions (bursts 1, 4, 12 and 2): `SENT` 592, 361, 723, 238 and `REJ_THROTTLED` 701, 279, 542, 189, each equal to the model, every ARM's status equal to the model's, with seed 1 on `cbd61ec`; seeds 2 and 3 pass as well | bit-exact to the model |
 | the same beside queued host segments | `test-top-host-sustained` | 46.2 edges per order with `STARVE_LIMIT` 16 (45.5 with 0), 15.2 Gb/s of host payload, no arm lost | not specified |
 | order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700 | up to 625 cycles (specification) |
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
@@ -129,9 +147,9 @@ Every figure names the make target that measured it.
 | tests | `test` | 233 tests (150 unit, 83 top-level), with every unit checker bound at the top level; all pass in the simulator in `.ci/run` on `1f829a5`, and the 181 that `make coverage` runs (every unit test and 28 chosen top-level tests) all pass under Verilator in the same run, on 8 cores and on 2. `test-top-campaign-short`, which places an abort in each phase of a frame, passes under Verilator with seeds 1, 2 and 3 on `6dea4d3` | all pass |
 | mutants | `mutants` | 27 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `1f829a5` | none surviving |
 | line and branch coverage | `coverage`, `coverage-full` | 99.1 % lines (5,819 of 5,873), 98.0 % branches (2,888 of 2,947), 82 of 82 cover points hit, by `make coverage` in `.ci/run` on `1f829a5` (every unit test and the 28 chosen top-level tests, all passing), the same on 8 cores and on 2; the same figures by `make coverage-full` over all 233 tests on `1f829a5` (3,158 s with five jobs on a shared machine), every test passing under Verilator, and its check found that the chosen tests and the unit tests reach every point of that run (the list was written on `d5cfffb`) | 90 %, every cover point hit |
-| synthesis of the whole block, slow corner | `synth-mst_toe` | on `1f829a5`: 482,269 cells (97,657 registers), 282,612.8 um2, met with 57 ps to spare by the layout estimate, which decides; the path report before repair gives -389.2 ps in the receive parser's option parser, which the parser's own layout meets with 338.7 ps (Physical design, Whole block) | meet 2.56 ns |
-| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-nospec-<unit>` | on `1f829a5`, all 17 units and both no-speculation builds routed with no DRC violation and no negative slack at WC or BC, and each was proved equal to its RTL. The least setup slack at WC is 74.5 ps (sequence accounting), and the least hold slack 4.6 ps at WC and 7.7 ps at BC (instrumentation). Hold buffers are at most 12.1 % of a unit's cells (template store). Every figure equals that of the earlier layouts on `064ac1f` and `4482cc9` | every unit |
-| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `1f829a5`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
+| synthesis of the whole block, slow corner | `synth-mst_toe` | on `fa8a353`, with the throttle: 509,917 cells (101,697 registers), 285,940.9 um2, 98 macros, met with 62 ps to spare by the layout estimate; the path report gives -444.4 ps in the TCP engine's retransmission deadline, which the engine's own layout meets with 304.9 ps. On `1f829a5`: 482,269 cells (97,657 registers), 282,612.8 um2, met with 57 ps to spare by the layout estimate, which decides; the path report before repair gives -389.2 ps in the receive parser's option parser, which the parser's own layout meets with 338.7 ps (Physical design, Whole block) | meet 2.56 ns |
+| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-nospec-<unit>` | with the throttle, order control in both builds on `a6a9dbd` and the scheduler, session table, instrumentation and register front end on `21ab56e` (the same RTL of those units) routed with no DRC violation and no negative slack at WC or BC, each proved equal to its RTL; order control's least setup slack at WC is 97.4 ps, and the least hold slack of all units is now 18.2 ps at WC and 8.8 ps at BC (frame builder). On `1f829a5`, all 17 units and both no-speculation builds routed with no DRC violation and no negative slack at WC or BC, and each was proved equal to its RTL. The least setup slack at WC is 74.5 ps (sequence accounting), and the least hold slack 4.6 ps at WC and 7.7 ps at BC (instrumentation). Hold buffers are at most 12.1 % of a unit's cells (template store). Every figure equals that of the earlier layouts on `064ac1f` and `4482cc9` | every unit |
+| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `fa8a353`, with the throttle, and of `1f829a5`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 21 jobs, all passed in `.ci/run` on `1f829a5`, on 8 cores and on 2; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
 | CI time | `bash .ci/run` | on `1f829a5`, 1,271 s (21.2 minutes) on 8 cores: lint 38 s, elab 4 s, mutants 142 s, test 224 s, coverage 862 s, formal 537 s beside; 3,564 s (59.4 minutes) on 2 cores (`taskset -c 0,1`, the other six cores busy with layouts, synthesis and `make coverage-full`): lint 40 s, elab 4 s, mutants 235 s, test 738 s, coverage 2,547 s, formal 1,116 s beside with one job | 30 minutes on 8 cores, within 90 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
