@@ -224,8 +224,6 @@ Known limits and weaknesses
 * The write queues of the retransmit tables are sized from their access
   rates, and an assertion in the queued RAM's checker, bound in the unit and
   top-level tests, checks that no queue fills.
-* The instrumentation counters keep a second copy of their RAM for register
-  reads, so they take six register files where three would hold the counts.
 * ``test-top-lane4-deadline`` reaches a lane-4 start in every case but one.
   The late FIX case without VLAN ends at its start decision and sends nothing,
   so its lane is not visible and the case counts on the model's start edge.

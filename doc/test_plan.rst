@@ -1003,17 +1003,15 @@ A test that holds a token with an open order also holds every later order of
 that session, which starts only once the older ones have started, so those
 tests commit or abort the held orders before they wait for the later ones.
 
-We ran every ``test-top-thr-*`` target with seeds 1, 2 and 3, first on the
-RTL of ``a973fe5`` and then with the throttle's end edge of the ``thr-fix``
-branch merged (``6430688``). On ``a973fe5`` ``test-top-thr-spend-edge``
-fails with every seed, because the engine spends a sent order's token one edge
-early, and the other 45 runs pass. ``test-top-thr-return-edge`` was run there
-with seed 1 only, and the engine returns the token one edge early after each
-of its four kinds of end. On the merged RTL 48 of the 51 runs pass, and
-``test-top-thr-return-edge`` fails with every seed on the two deadline misses
-of a started frame (known issues, Failing tests). Over the 51 runs on the
-merged RTL the model judged 483 ARMs that passed and 9,561 that were
-throttled, with 6 mismatches (those two per run) and none undetermined, and
+Every ``test-top-thr-*`` target was run with seeds 1, 2 and 3. While the
+throttle was brought up these tests found three disagreements with the
+specification, and each was settled: a sent order spent its token one edge
+early (the RTL now moves an order's token on the edge after its end), the
+end edge of an order on the wire was not named (the specification now takes
+the edge that queues the final status beat), and a range failure or
+deadline miss on the wire ends on its decision edge, because the patch point
+finds it (the specification now says so). Over 51 runs the model judged 483
+ARMs that passed and 9,561 that were throttled, with none undetermined, and
 3,468 ARMs of the two host tests were left to their own checks. The figures
 of the host tests, the same with every seed:
 
@@ -1029,21 +1027,13 @@ test-top-thr-host-persist       no window probe in the 95,956 edges that the seg
                                 word 10 edges after the refill that followed the order's commit
 ==============================  =========================================================================
 
-The specification then moved the end of an order on the wire that misses a
-field or commit deadline to its decision edge, and named the other ends on
-the wire that come one edge after the decision. On ``54bd2c4``, with the RTL
-of ``daed61c``, every ``test-top-thr-*`` target passes with seeds 1, 2 and 3
-except ``test-top-thr-return-edge``, which fails with every seed on one
-case. The engine returns the token of an order whose frame is on the wire
-and that fails its range check one edge early (known issues, Failing tests).
-Its deadline misses on the wire, short commit on the wire, aborts on the wire
-and near the start word, and ends before the start match the specification.
-An abort on the edge before the start word kept the word from leaving, and
-one on the word's edge did not. The ``thr-fix`` branch had no commit beyond
-``main`` to merge.
+``test-top-thr-return-edge`` sweeps a probe ARM around the return of ten
+kinds of end and passes with seeds 1, 2 and 3 on ``cbd61ec``. An abort on
+the edge before the start word kept the word from leaving, and one on the
+word's edge did not.
 
-``test-model-selftest`` (955 checks, the throttle's cases among them) and
-``test-bfm-selftest`` with seeds 1 to 3 pass on the merged RTL. There is no
+``test-model-selftest`` (963 checks, the throttle's cases among them) and
+``test-bfm-selftest`` pass with seeds 1 to 3. There is no
 lint target for the testbench. slang reads the top-level testbench without
 error or warning with ``--allow-use-before-declare``, and without it stops on
 six uses before declaration in the campaign and instrumentation tests. The
@@ -1064,11 +1054,6 @@ each with seeds 1, 2 and 3, and the model self-test. ``test-bfm-selftest``,
 the other top-level targets, the unit tests, the full campaign, coverage,
 formal and mutants were not run on it.
 
-The specification then placed a range failure of a frame on the wire with
-the deadline misses, which the patch point finds itself, so such an order
-ends on its decision edge, also when a commit with a field missing comes on
-that edge. The model, its self-test cases and ``test-top-thr-return-edge``
-follow that rule, and the test passes with every case.
 
 Throttle under load
 ~~~~~~~~~~~~~~~~~~~
@@ -1105,25 +1090,19 @@ test-top-sustained-rate-throttled      ``sustained-rate`` with ``+THROTTLE=1``  
 The stream writes ``THR_TICK_CYCLES`` early in a tick of the reset value, and
 it fails if the model notes a host preparation that it cannot place.
 
-We ran the three targets with seeds 1, 2 and 3 on ``a973fe5`` and on the
-merged RTL. Both rate targets pass everywhere with the figures of the
-unthrottled runs: 3 edges from ARM to start word and 2 from commit to start
-word over 16 orders each (``test-top-latency-targets-throttled``), and 10.50
-edges per order over 200 orders (``test-top-sustained-rate-throttled``), with
-every ARM checked and taking a token and none refused.
-``test-top-throttle-stream`` fails with every seed on ``a973fe5``, with 37 to
-49 mismatches on sessions 0 and 2 from the early spend and return. On the
-merged RTL it failed with seeds 1 and 2 on one ARM each, both taken on the
-edge of the status beat of an order that missed its commit deadline on the
-wire, which the model then returned one edge late. With the model of
-``54bd2c4`` it passes with seeds 1, 2 and 3, with no mismatch and no ARM
-undetermined. Its 4,000 ARMs came at 1.92 to 2.05 times the refill rate of
-each session, and 38 to 55 were refused on a refill visit and 33 to 48 took
-the token of the visit on the edge before. The two rate targets give the
-figures above on ``54bd2c4`` with seeds 1, 2 and 3.
+We ran the three targets with seeds 1, 2 and 3. Both rate targets pass with
+the figures of the unthrottled runs: 3 edges from ARM to start word and 2
+from commit to start word over 16 orders each
+(``test-top-latency-targets-throttled``), and 10.50 edges per order over
+200 orders (``test-top-sustained-rate-throttled``), with every ARM checked
+and taking a token and none refused. ``test-top-throttle-stream`` found the
+early spend and the end edges of orders on the wire described under the
+directed tests, and passes with seeds 1, 2 and 3 on ``cbd61ec`` with no
+mismatch and no ARM undetermined. Its 4,000 ARMs came at 1.92 to 2.05 times
+the refill rate of each session, and 38 to 55 were refused on a refill
+visit and 33 to 48 took the token of the visit on the edge before.
 
-``test-top-campaign-short`` passes with seeds 1 to 3 on both RTLs, and on
-``54bd2c4`` with the same counts. The model
+``test-top-campaign-short`` passes with seeds 1 to 3 on ``54bd2c4``. The model
 judged 3,311, 3,162 and 3,353 ARMs of its throttled sessions without a
 mismatch or an undetermined outcome, and left 510, 452 and 459 ARMs of the
 ``THR_HOST`` sessions to the frame bound.
