@@ -86,15 +86,6 @@ No feature is missing at present.
 Known limits and weaknesses
 ---------------------------
 
-* The specification's throttle section leaves two cases open, and the
-  throttle unit, its unit test's model, the checker, the proof and the
-  top-level model decide them as follows. A load takes the holds as they
-  stand after its edge, so the ARM take of that edge counts and an order that
-  ends on that edge still holds its token. It takes the ``THR_BURST`` before
-  a write of the same edge, which then clamps. The ARM check, the take and
-  the refill use ``THR_EN`` as it stands before an ``EN`` write of their
-  edge.
-
 * A single-session order stream gives the slot after each order to a waiting
   host segment, because the next order of the session is held until its
   predecessor has been decided. ``test-top-host-sustained`` measured 46.2

@@ -402,8 +402,11 @@ Loads and writes:
 * The edge after an active or passive open of the session is answered
   without error, and the edge of a write that sets ``THR_EN`` from 0 to 1,
   load F with B less the holds (0 if the holds exceed B), D with
-  ``THR_PERIOD`` and C and the phase bit with 0. Holds taken while
-  ``THR_EN`` was clear are not marked, so they never return a token.
+  ``THR_PERIOD`` and C and the phase bit with 0. The load counts the holds
+  as they stand after its edge, the take of an ARM checked on that edge
+  included, and uses B as it was before a ``THR_BURST`` write of the same
+  edge, which then clamps. Holds taken while ``THR_EN`` was clear are not
+  marked, so they never return a token.
 * A write of ``THR_PERIOD`` loads D with the new value on its edge. The
   visit on that edge, if any, has already made its refill decision from the
   old D.
@@ -411,7 +414,8 @@ Loads and writes:
   that edge. If the level then exceeds the new B, F is lowered first, to no
   less than 0, and then C.
 * A write that clears ``THR_EN`` stops the checks, takes, and refills of the
-  session. Marked holds still end as above.
+  session. Marked holds still end as above. Checks, takes and refills on the
+  edge of any ``THR_EN`` write use the value before it.
 
 The ``THR_*`` registers can be written while the session is open. The
 interface document gives the edge on which a write takes effect.
