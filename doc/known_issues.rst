@@ -377,6 +377,14 @@ Unrun checks
   a top-level test raises the hold while order events wait.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
+* ``make coverage-full`` and its ``select.py --check`` were not run to the
+  end with the throttle. The run on ``cbd61ec`` was stopped after 57
+  top-level tests, every throttle test among them passing under Verilator,
+  to leave the machine to the CI runs. ``dv/coverage/top_tests.txt`` was
+  therefore not written again. ``make coverage`` runs every throttle test
+  anyway, because the list holds no test of their group.
+* The full campaign with throttled sessions ran with seed 1 only, before the
+  throttle's end edges were settled, and was not run again.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.

@@ -216,8 +216,9 @@ if [ "$random_start" != 0 ]; then
   random_options=(+verilator+rand+reset+2)
 fi
 # The testbenches stop a hung test with their own cycle watchdogs. This limit only guards against
-# a model that never returns, and the slowest top-level tests take over 10 minutes under Verilator.
-timeout "${COV_TIMEOUT:-1800}" "$build_dir/obj/V$top" \
+# a model that never returns. The campaign slice took over 30 minutes under Verilator on a loaded
+# machine, so the limit is an hour.
+timeout "${COV_TIMEOUT:-3600}" "$build_dir/obj/V$top" \
   +verilator+seed+"$seed" ${random_options[@]+"${random_options[@]}"} \
   +verilator+coverage+file+"$run_dir/coverage.dat" \
   ${run_options[@]+"${run_options[@]}"}
