@@ -385,6 +385,28 @@ Unrun checks
   anyway, because the list holds no test of their group.
 * The full campaign with throttled sessions ran with seed 1 only, before the
   throttle's end edges were settled, and was not run again.
+* Under Verilator the top-level tests take about twice the time they took
+  before the throttle (``test-top-order-reserve-full`` used 260 s of
+  processor time in ``make coverage`` of a CI run on ``8af3dfa`` on a loaded
+  machine, against 120 s in the list of ``dv/coverage/seconds.txt``), while
+  their time in the simulator hardly changed (``test-top-campaign-short`` 42
+  s against 38 s). The cause was not found. The throttle's bound checker,
+  which every top-level model holds with its per-session assertions, and the
+  testbench's throttle process are the candidates. On a machine loaded with
+  two CI runs the campaign slice passed the 30 minutes that
+  ``dv/coverage/sim.sh`` allowed one test, so the limit is now an hour.
+* No CI run with the throttle was completed. On ``fad4308``, on 8 cores,
+  lint, elab, mutants (39 killed, 1 proved equivalent, 2 waived), all 257
+  tests and all 23 formal jobs passed, and ``make coverage`` was cut short
+  when the machine's disk filled with the build folders of earlier runs, so
+  line, branch and cover point figures with the throttle, and the CI time,
+  were not measured.
+* The CI run on two cores (``taskset -c 0,1``) was not completed with the
+  throttle. A run on ``d53dbf0`` beside another CI run took 43 s for lint,
+  4 s for elab, 185 s for the mutants and 1,151 s for the tests, and was
+  stopped in ``make coverage`` when the campaign slice neared the old limit.
+  With the top-level tests at about twice their earlier time under
+  Verilator, the two-core run may exceed 120 minutes.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.
