@@ -123,7 +123,7 @@ code    name                    meaning
 9       ``REJ_SESSION``         ARM on a session that is not ESTABLISHED or CLOSE-WAIT, or
                                 after a close was requested
 10      ``REJ_TEMPLATE``        ARM on a template that is not valid
-11      ``REJ_BLOCKS``          ARM without a block credit in the order reserve
+11      ``REJ_BLOCKS``          ARM that finds too few free blocks for its payload
 12      ``REJ_WAITING``         ARM on a session that already has an order waiting for its
                                 window
 13      ``PROTOCOL``            FIELD or CTRL on a tag with no open order, or a field index
@@ -134,6 +134,9 @@ code    name                    meaning
 Every ARM beat, accepted or rejected, takes the next order id, a 16-bit
 count that starts at 0 after reset. A ``PROTOCOL`` status carries the last
 order id that used its tag, or 0 if the tag has not been used since reset.
+An ARM refused with ``REJ_TAG`` does not use its tag. The session field of a
+beat's own status (``PROTOCOL``, ``REJ_TAG``) is ``s_strat_session`` of that
+beat.
 
 Order timing
 ~~~~~~~~~~~~
@@ -165,7 +168,7 @@ commit and abort on one beat                                the order aborts (``
 internal abort (range, deadline, session reset) on the      the order aborts with the internal cause
 commit's edge
 FIELD accepted on its deadline edge                         the field is sent
-FIELD accepted one edge after its deadline                  the frame was aborted on the deadline edge
+FIELD accepted one edge after its deadline                  the frame is aborted on that edge
                                                             (``LATE_MISS``). The FIELD itself is dropped
                                                             with ``PROTOCOL`` if the tag is free by then
 abort after the good decision (the last data word in the    the frame ends good and the order is ``SENT``.
@@ -198,25 +201,25 @@ Registers
 ---------
 
 The AXI4-Lite slave decodes a 1 MiB space into regions. Reads and writes of
-a region that does not exist return ``DECERR``. A region of a feature left
+an address outside every region return ``DECERR``. A region of a feature left
 out at build time reads as zero and ignores writes. Only 32-bit accesses are
 defined, and write strobes apply per byte.
 
-==========  ==============  ===============================================
-base        region          contents
-==========  ==============  ===============================================
-0x00000     global          identification, control, addresses, timer
-                            settings, interrupts, cycle counter
-0x01000     ARP             8-entry ARP cache
-0x02000     receive         reply limits, parser verdict counters, reply
-                            counters
-0x10000     session         configuration and status, 256 bytes per session
-0x20000     command         session commands
-0x40000     template        template window
-0x60000     counter         per-session counters
-0x70000     trace           trace buffer
-0x80000     DMA             ring registers
-==========  ==============  ===============================================
+==========  =======  ==============  ===============================================
+base        size     region          contents
+==========  =======  ==============  ===============================================
+0x00000     4 KiB    global          identification, control, addresses, timer
+                                     settings, interrupts, cycle counter
+0x01000     4 KiB    ARP             8-entry ARP cache
+0x02000     4 KiB    receive         reply limits, parser verdict counters, reply
+                                     counters
+0x10000     64 KiB   session         configuration and status, 256 bytes per session
+0x20000     128 KiB  command         session commands
+0x40000     128 KiB  template        template window
+0x60000     64 KiB   counter         per-session counters
+0x70000     64 KiB   trace           trace buffer
+0x80000     64 KiB   DMA             ring registers
+==========  =======  ==============  ===============================================
 
 The address's two low bits are ignored. A region answers every request
 exactly once.
@@ -332,20 +335,25 @@ offset      name                 access  reset                 meaning
                                                                bits 15:8 sessions minus one
 0x00C       ``CONTROL``          RW      0                     bit 0 transmit enable, bit 1 receive enable
 0x010       ``LOCAL_MAC_LO``     RW      0                     MAC bits 31:0
-0x014       ``LOCAL_MAC_HI``     RW      0                     MAC bits 47:32 in bits 15:0
+0x014       ``LOCAL_MAC_HI``     RW      0                     MAC bits 47:32 in bits 15:0. Bits 47:40
+                                                               are the first byte on the wire
 0x018       ``LOCAL_IP``         RW      0
-0x01C       ``TICK_CYCLES``      RW      391                   timer tick in clock cycles (about 1 us)
-0x020       ``TS_PRESCALE``      RW      1000                  timer ticks per TCP timestamp tick
-0x024       ``RTO_INIT``         RW      1,000,000             timer ticks
-0x028       ``RTO_MIN``          RW      1,000,000             timer ticks
-0x02C       ``RTO_MAX``          RW      60,000,000            timer ticks
-0x030       ``DELACK_TICKS``     RW      40,000                timer ticks
-0x034       ``KEEPALIVE_IDLE``   RW      7,200,000             timestamp ticks, 0 disables
-0x038       ``MSL_TICKS``        RW      30,000                timestamp ticks
+0x01C       ``TICK_CYCLES``      RW      391                   bits 15:0, timer tick in clock cycles
+                                                               (about 1 us)
+0x020       ``TS_PRESCALE``      RW      1000                  bits 15:0, timer ticks per TCP timestamp
+                                                               tick
+0x024       ``RTO_INIT``         RW      1,000,000             bits 31:0, timer ticks
+0x028       ``RTO_MIN``          RW      1,000,000             bits 31:0, timer ticks
+0x02C       ``RTO_MAX``          RW      60,000,000            bits 31:0, timer ticks
+0x030       ``DELACK_TICKS``     RW      40,000                bits 31:0, timer ticks
+0x034       ``KEEPALIVE_IDLE``   RW      7,200,000             bits 31:0, timestamp ticks, 0 disables
+0x038       ``MSL_TICKS``        RW      30,000                bits 31:0, timestamp ticks
 0x03C       ``SYN_RETRIES``      RW      5                     bits 3:0
-0x040       ``STARVE_LIMIT``     RW      16                    order frames before one lower-class frame
-                                                               may go, 0 disables the guard
-0x044       ``ORDER_RESERVE``    RW      1024                  retransmit blocks kept for orders
+0x040       ``STARVE_LIMIT``     RW      16                    bits 7:0, order frames before one
+                                                               lower-class frame may go, 0 disables the
+                                                               guard
+0x044       ``ORDER_RESERVE``    RW      1024                  bits 11:0, retransmit blocks kept for
+                                                               orders
 0x048       ``IRQ_STATUS``       W1C     0                     a cause set on the edge of its clear wins
 0x04C       ``IRQ_MASK``         RW      0
 0x050       ``CYCLE_LO``         RO                            cycle counter bits 31:0, latches the upper
@@ -594,7 +602,9 @@ offset        access      meaning
 0x014         RW          ``TRAILER``: bit 31 enable, bits 7:0 offset of the first CheckSum
                           digit
 0x018         RW          ``BALANCE``: bit 31 enable, bits 7:0 offset
-0x01C         RO          ``SUMS``: bits 15:0 payload sum, bits 23:16 FIX byte sum
+0x01C         RO          ``SUMS``: bits 15:0 payload sum, bits 23:16 FIX byte sum. The FIX
+                          byte sum covers the bytes in front of the ``10=`` tag, with the late
+                          fields' placeholder bytes left out
 0x020+16f     RW          ``FIELDf``: bit 31 enable, bits 23:20 scale, bits 17:16 kind
                           (0 binary big-endian, 1 binary little-endian, 2 ASCII), bits 12:8
                           width, bits 7:0 offset
@@ -630,18 +640,31 @@ code  rule broken
       least 10^min(15, w-1-[s>0]))
 6     balance slot less than 16 bytes after the last byte of a late field
 7     trailer and balance slot together
-8     FIX rules (BodyLength or trailer digits)
+8     FIX rules (BodyLength or trailer digits). BodyLength needs the trailer
 ====  ============================================================================
 
 Counters
 ~~~~~~~~
 
 From 0x60000, 0x40 bytes per session, two words per counter. Counter i of
-session s is at s times 0x40 plus i times 8, low word first. The counters are
-0 arms, 1 commits, 2 aborts, 3 late-field misses, 4 retransmits and 5
-throttled ARMs (status ``REJ_THROTTLED``), 48 bits each. Reading the low
-word captures all 48 bits and the high word returns the captured upper
-bits, so a value is never torn.
+session s is at s times 0x40 plus i times 8, low word first. Every counter
+is 48 bits. Reading the low word captures all 48 bits and the high word
+returns the captured upper bits, so a value is never torn.
+
+=====  =================  ================================================================
+index  counter            counts
+=====  =================  ================================================================
+0      arms               ARMs that pass their checks
+1      commits            commit beats that an open order takes, and the commit on its ARM
+                          unless an abort rides with it. A commit that ends the order
+                          ``LATE_MISS`` for a missing field is counted
+2      aborts             orders that end ``ABORTED``, ``RANGE`` or ``SESSION_RESET``. An
+                          ARM that a session reset ends at its check is counted here and
+                          not as an arm
+3      late-field misses  orders that end ``LATE_MISS``
+4      retransmits        retransmission frames sent
+5      throttled ARMs     ARMs refused with ``REJ_THROTTLED``
+=====  =================  ================================================================
 
 The low-word read shares the counter memory's read port with the counter
 updates and takes it on a cycle without an update. It returns the value
@@ -678,11 +701,12 @@ offset  access  meaning
 ======  ======  ====================================================================
 0x00    RW      ``CTRL``: bit 0 writing 1 restarts recording with an empty buffer,
                 bit 1 the next recorded event is the trigger. Writing 0 to both bits
-                stops recording and keeps the entries. Writing 2 forces the trigger
-                of a running capture without restarting it
+                stops recording and keeps the entries. Writing 2 makes the next
+                recorded event of a running capture the trigger without restarting
+                it
 0x04    RO      ``STATUS``: bit 0 running, bit 1 triggered, bit 2 done
 0x08    RW      ``PRE``: pre-trigger depth, 12 bits
-0x0C    RO      ``WRITE_INDEX``
+0x0C    RO      ``WRITE_INDEX``: the place of the next entry. A restart writes from 0
 0x10    RO      ``FILL``, 0 to 4096
 0x14    RO      ``TRIG_INDEX``
 0x18    RO      events dropped
@@ -704,10 +728,10 @@ offset  access  meaning
 ======  ======  ====================================================================
 
 An entry holds the timestamp in bits 127:64, the event type in bits 63:60,
-the tag, the session, the order id in bits 51:36, the status in bits 35:32 and
-32 bits of data. The types are 0 to 5 for the order events (arm, commit,
-abort, late-field miss, sent, rejected), 6 first word, 7 last word and 8
-retransmission. The data of a first-word or last-word entry is the latency
+the tag in bits 59:58, the session in bits 57:52, the order id in bits 51:36,
+the status in bits 35:32 and 32 bits of data. The types are 0 to 5 for the
+order events (arm, commit, abort, late-field miss, sent, rejected), 6 first
+word, 7 last word and 8 retransmission. The data of a first-word or last-word entry is the latency
 from the arm in cycles, saturated at 32 bits. Every entry of an order,
 first-word and last-word entries included, carries the order id that the
 strategy port reports in its status beat.
@@ -782,7 +806,9 @@ doorbell write and the DMA's update never meet on one register.
   (byte 2), template (byte 3), order id or ring index (bytes 4 and 5), and for
   order records the arm, first-word and last-word timestamps (bytes 8, 16 and
   24). The types are 1 session state change, 2 transmit completion and 3 order
-  record. A record that finds the ring full is dropped, counted and flagged.
+  record. The ring index of a transmit completion is the descriptor's
+  free-running index. A record that finds the ring full is dropped, counted
+  and flagged.
 * Every ARM gets exactly one order record. An accepted order gets it once it
   is final and, if it started, its frame has ended. A rejected ARM gets it at
   its rejection, with its own order id, the edge of the ARM as its arm
