@@ -200,8 +200,8 @@ Order life
 An order opens when an ARM is accepted. The ARM is rejected, with its own
 status code and no other effect, if the tag is busy, the session is not
 ESTABLISHED or CLOSE-WAIT or has a close pending, the template is not valid,
-there is no block credit in the order reserve, the session already has an
-order waiting for its window, or the session's throttle has no token.
+too few retransmit blocks are free for its payload, the session already has
+an order waiting for its window, or the session's throttle has no token.
 
 An order starts when all of these hold:
 
@@ -239,8 +239,17 @@ becomes a retransmit descriptor. Nothing moves before it, so an aborted frame
 never moves SND.NXT, never creates a descriptor and never consumes window.
 An abort that arrives while the frame is on the wire makes the MAC end the
 frame with error characters, so it never carries a good FCS. An abort before
-the start sends nothing. After the decision, the order's final status beat is
-queued and its tag becomes free on the edge after the beat is queued.
+the start sends nothing.
+
+The order's final status beat is queued on the edge of its decision, with
+one exception. The patch point reports the end of a frame on the wire that
+is sent, or that is cut by a strategy abort, a session reset or a commit
+with a field missing, and its beat is queued on the edge after the
+decision. A frame on the wire that misses a field or commit deadline or
+fails a range check has its beat queued on the decision edge, because the
+patch point finds these itself, also when a commit with a field missing
+comes on that edge. The tag becomes free on the edge after the beat is
+queued, so an ARM on the edge after the decision can still find it busy.
 
 Late field deadlines
 ~~~~~~~~~~~~~~~~~~~~
@@ -270,13 +279,13 @@ the same on a template with a FIX CheckSum trailer   t + C - 4 and
 commit of a speculative order                        t + N - 1
 ===================================================  ==================
 
-N is the number of data words of the frame, so edge t + N - 1 places the
-last data word into the MAC's first register. An input accepted on its last
-edge is sent. One that is missing by then aborts the frame with
-``LATE_MISS`` on the edge after. A range failure is found on the edge after
-the FIELD beat and aborts the order on that edge, so a commit on the same beat
-as an out-of-range value never sends it. For a speculative order armed on
-edge a on an idle link, t = a + 3.
+N counts the data words of the frame before the MAC's padding, so edge
+t + N - 1 places the last data word into the MAC's first register. An input
+accepted on its last edge is sent. One that is missing by then aborts the
+frame with ``LATE_MISS`` on the edge after. A range failure is found on the
+edge after the FIELD beat and aborts the order on that edge, so a commit on
+the same beat as an out-of-range value never sends it. For a speculative
+order armed on edge a on an idle link, t = a + 3.
 
 Templates with a balance slot send the TCP checksum of the placeholder
 payload, and the slot's two bytes receive the sum of every change: the
@@ -348,14 +357,9 @@ and the changes of one edge combine exactly:
   returns. Every other end of an order that holds a token returns it to F.
   Both happen on the edge after the one on which the order ends, and the
   hold counts in the level until then. An order ends on the edge that
-  queues its final status beat. That is the edge of its decision, except
-  for a frame on the wire that is sent, or cut by a strategy abort, a
-  session reset or a commit with a field missing. The patch point reports
-  the end of those one edge after the decision. A frame on the wire that
-  misses a field or commit deadline or fails a range check ends on its
-  decision edge, because the patch point finds these itself, also when a
-  commit with a field missing comes on that edge. Several orders of
-  one session can end on one edge, and each returns its own token.
+  queues its final status beat, which the Decision section gives. Several
+  orders of one session can end on one edge, and each returns its own
+  token.
 * With ``THR_EN`` and ``THR_HOST`` set, a host segment of the session is
   prepared only when C = 1 or F is at least 1, and never on an edge on which
   an ARM of the session is checked. Preparation takes the credit if C = 1 and
@@ -430,8 +434,9 @@ store computes the payload sum and the FIX byte sum when the host commits the
 template, and writes the BodyLength digits. The host never supplies a sum.
 
 * Binary fields are 1, 2, 4 or 8 bytes, big- or little-endian, and carry the
-  low bytes of the two's-complement value.
-* ASCII fields have a fixed width of 1 to 20 characters and a scale of 0 to
+  low bytes of the two's-complement value. The scale of a binary field is
+  ignored.
+* ASCII fields have a fixed width of 2 to 20 characters and a scale of 0 to
   15, with a width of at least the scale plus 2 when the scale is above 0. The value is an
   integer in units of 10^-scale. The digits are right-aligned and padded with
   zeros to the full width. With a scale s above 0, a point sits s characters
@@ -443,7 +448,9 @@ template, and writes the BodyLength digits. The host never supplies a sum.
   ``RANGE``.
 * The FIX CheckSum trailer is three ASCII digits of the byte sum modulo 256
   of every payload byte before the ``10=`` tag, with late fields counted as
-  sent. The tag must occupy the three bytes in front of the digits. A template cannot have both a trailer and a balance slot, because a
+  sent. The tag must occupy the three bytes in front of the digits. Commit
+  does not check the tag bytes, which the host writes. A template cannot
+  have both a trailer and a balance slot, because a
   one's-complement word sum equals the byte sum modulo 255 while the trailer
   fixes it modulo 256.
 
@@ -485,12 +492,13 @@ decision compares the template length with it. Every comparison of sequence
 numbers is modulo 2^32.
 
 The retransmit buffer holds 256 KiB in 2,048 blocks of 128 bytes. An order
-takes a block credit at its ARM (one block per 128 payload bytes) from the
-order reserve, a register of 1,024 blocks by default. The DMA takes blocks for
-host segments only while more blocks than the reserve are free. At one
+takes a block credit at its ARM, one block per started 128 payload bytes.
+Orders take their blocks from every free block. The DMA takes the blocks of
+a host segment only when at least ``ORDER_RESERVE`` (1,024 by default) free
+blocks remain after it, so orders always have at least that many. At one
 64-byte order frame per 10.5 words (26.9 ns) with one block each, the default
 reserve holds the orders of a round trip of up to 27.5 us. A longer round trip
-at the full order rate is outside the specification, and its ARMs are
+at the full order rate is outside the specification, and its ARMs can be
 rejected with ``REJ_BLOCKS``.
 
 The payload of an order is copied from the patch point, so the copy is
@@ -623,8 +631,10 @@ congestion control with fast retransmit on the third duplicate ACK.
   change event reports CLOSE-WAIT. When the window cuts the payload, the FIN
   lies beyond it and is not taken, so the session stays in ESTABLISHED.
 * The initial congestion window follows RFC 5681 and ssthresh starts at
-  0xFFFFFFFF. In congestion avoidance, cwnd grows by one MSS each time the
-  acknowledged bytes reach cwnd. On the third duplicate ACK, ssthresh =
+  0xFFFFFFFF. MSS in this bullet is the sender MSS (SMSS) of RFC 5681, which
+  is the session's effective send MSS as Send MSS defines it. In congestion
+  avoidance, cwnd grows by one MSS each time the acknowledged bytes reach
+  cwnd. On the third duplicate ACK, ssthresh =
   max(flight / 2, 2 MSS) and cwnd = ssthresh + 3 MSS, each further duplicate
   adds one MSS, and the next new ACK sets cwnd to ssthresh. On a
   retransmission timeout, ssthresh = max(flight / 2, 2 MSS) and cwnd = MSS.
@@ -979,8 +989,12 @@ Order control passes its order events (arm, commit, abort, late-field miss,
 sent and rejected) to the instrumentation through a 16-entry queue that
 sends one event per cycle. A commit that rides on an accepted ARM without an
 abort is a commit event of its own, on the edge of the arm event and right
-after it. The events of one edge enter the queue in this order: the arm, its
-commit, the final events by tag, and the event of the strategy beat.
+after it. A commit that ends an order ``LATE_MISS`` because a field is
+missing is a commit event too. An ARM refused at the arm records its
+rejection event only, with no arm event, and one that a session reset ends
+at its check records an abort event only. The events of one edge enter the
+queue in this order: the arm, its commit, the final events by tag, and the
+event of the strategy beat.
 
 The events of one edge are registered once before they enter the queue, to
 keep the slot logic off the queue's write decode. An event is therefore
