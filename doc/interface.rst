@@ -203,7 +203,10 @@ Registers
 The AXI4-Lite slave decodes a 1 MiB space into regions. Reads and writes of
 an address outside every region return ``DECERR``. A region of a feature left
 out at build time reads as zero and ignores writes. Only 32-bit accesses are
-defined, and write strobes apply per byte.
+defined. Bits outside a register's fields read as 0 and ignore writes. Write
+strobes apply per byte, except in the template window's ``SELECT`` and
+descriptor registers, which take the whole written word whatever its strobes.
+The DMA's ring size registers take the whole word as well and clamp it.
 
 ==========  =======  ==============  ===============================================
 base        size     region          contents
@@ -755,17 +758,18 @@ offset  access  meaning
 0x008   RO      event records dropped
 0x010   RW      transmit ring base bits 31:0, 16-byte aligned
 0x014   RW      transmit ring base bits 63:32
-0x018   RW      transmit ring size as log2 of entries (1 to 15)
+0x018   RW      transmit ring size as log2 of entries (1 to 15). A write of 0 gives
+                1, and a value above 15 or with a bit of 31:5 set gives 15
 0x01C   RW      transmit producer index (host)
 0x020   RO      transmit consumer index
 0x030   RW      receive ring base bits 31:0, 2 KiB aligned
 0x034   RW      receive ring base bits 63:32
-0x038   RW      receive ring size, log2 of entries
+0x038   RW      receive ring size, log2 of entries, clamped as the transmit size
 0x03C   RO      receive producer index
 0x040   RW      receive consumer index (host)
 0x050   RW      event ring base bits 31:0, 32-byte aligned
 0x054   RW      event ring base bits 63:32
-0x058   RW      event ring size, log2 of entries
+0x058   RW      event ring size, log2 of entries, clamped as the transmit size
 0x05C   RO      event producer index
 0x060   RW      event consumer index (host)
 ======  ======  =====================================================================

@@ -312,7 +312,8 @@ over ``RANGE``, which takes precedence over ``LATE_MISS``. ``PROTOCOL`` is
 returned for a FIELD or CTRL on a tag with no open order (including one that
 ends on that edge), a field index that the template lacks, a repeated field
 index, a FIELD after the commit and a repeated commit. It carries the last
-order id that used the tag.
+order id that used the tag. A CTRL beat with neither flag on a tag
+with an open order is ignored and gets no status.
 
 An order is "waiting for its window" from the turn at which it was found short
 of window until it starts. A FIELD after the commit of an order that has not
