@@ -169,8 +169,11 @@ internal abort (range, deadline, session reset) on the      the order aborts wit
 commit's edge
 FIELD accepted on its deadline edge                         the field is sent
 FIELD accepted one edge after its deadline                  the frame is aborted on that edge
-                                                            (``LATE_MISS``). The FIELD itself is dropped
-                                                            with ``PROTOCOL`` if the tag is free by then
+                                                            (``LATE_MISS``) and the FIELD gets
+                                                            ``PROTOCOL``. A FIELD that carries an abort
+                                                            on an order not yet committed takes the
+                                                            place of that end, and the order ends
+                                                            ``ABORTED``
 abort after the good decision (the last data word in the    the frame ends good and the order is ``SENT``.
 MAC's first register with the commit taken)                 The abort beat finds no open order and gets
                                                             ``PROTOCOL``
