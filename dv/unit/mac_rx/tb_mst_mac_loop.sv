@@ -9,6 +9,7 @@ module tb_mst_mac_loop;
   typedef struct {
     byte data[$];
     bit  bad;
+    int  known;  // leading bytes that were sent as data, the rest were /E/
   } frame_t;
 
   reg            clk = 1'b0;
@@ -118,16 +119,19 @@ module tb_mst_mac_loop;
     end
     idle_inputs();
 
-    // the receiver cuts four bytes before the end, whatever ended the frame
+    // The receiver cuts four bytes before the end. An aborted frame ends at the /T/ after its
+    // word of /E/, and the /E/ bytes count as frame bytes.
     if (abort_word >= 0 && abort_word < words) begin
-      sent_bytes = 8 * abort_word - offset;
-      frame.bad  = 1;
+      sent_bytes  = 8 * abort_word - offset + 8;
+      frame.known = 8 * abort_word - offset;
+      frame.bad   = 1;
     end else begin
       while (data.size() < MIN_FRAME) data.push_back(8'h00);
-      sent_bytes = data.size() + 4;
-      frame.bad  = 0;
+      sent_bytes  = data.size() + 4;
+      frame.known = data.size();
+      frame.bad   = 0;
     end
-    for (int i = 0; i < sent_bytes - 4 && i < data.size(); i++) frame.data.push_back(data[i]);
+    for (int i = 0; i < sent_bytes - 4; i++) frame.data.push_back(i < frame.known ? data[i] : 8'h00);
     if (sent_bytes > 4) expected.push_back(frame);
   endtask
 
@@ -143,7 +147,9 @@ module tb_mst_mac_loop;
           $error("frame received with nothing expected");
         end else begin
           automatic frame_t frame = expected.pop_front();
-          if (mrx_bad !== frame.bad || got != frame.data)
+          automatic bit same = got.size() == frame.data.size();
+          foreach (got[i]) if (same && i < frame.known && got[i] !== frame.data[i]) same = 0;
+          if (mrx_bad !== frame.bad || !same)
             $error(
                 "frame of %0d bytes (bad %b) received as %0d bytes (bad %b)",
                 frame.data.size(),

@@ -8,6 +8,7 @@ module tb_mst_mac_rx;
   localparam byte START = 8'hfb;
   localparam byte TERM = 8'hfd;
   localparam byte ERROR = 8'hfe;
+  localparam byte SEQUENCE = 8'h9c;
 
   typedef enum {
     KIND_GOOD,
@@ -17,12 +18,18 @@ module tb_mst_mac_rx;
     KIND_ERROR_CHAR,
     KIND_NO_TERM,
     KIND_CUT_BY_START,
-    KIND_BAD_SFD
+    KIND_BAD_SFD,
+    KIND_CUT_BY_IDLE,
+    KIND_CUT_BY_CTRL,
+    KIND_ERROR_NO_TERM
   } kind_t;
 
   typedef struct {
     byte data[$];
     bit  bad;
+    int  error_at;  // byte sent as /E/, whose value is not checked
+    kind_t kind;
+    bit    lane4;
   } frame_t;
 
   reg            clk = 1'b0;
@@ -117,9 +124,10 @@ module tb_mst_mac_rx;
     s_mii_rx_ctrl <= ctrl;
   end
 
-  // min_gap counts /T/ and idles between the FCS and the next /S/.
+  // min_gap counts /T/ and idles between the FCS and the next /S/. An error character or a
+  // cut lands on byte at of the frame and FCS, or on a random byte when at is negative.
   task automatic send_frame(input kind_t kind, input integer length, input integer min_gap,
-                            input bit lane4);
+                            input bit lane4, input integer at = -1);
     byte           body     [$];
     frame_t        frame;
     bit     [31:0] fcs;
@@ -130,8 +138,9 @@ module tb_mst_mac_rx;
     for (int i = 0; i < 4; i++) body.push_back(fcs[8*i+:8]);
     if (kind == KIND_BAD_FCS)
       body[$urandom_range(0, body.size()-1)] ^= 8'h01 << $urandom_range(0, 7);
-    if (kind == KIND_ERROR_CHAR || kind == KIND_CUT_BY_START)
-      cut = $urandom_range(0, body.size() - 1);
+    if (kind inside {KIND_ERROR_CHAR, KIND_CUT_BY_START, KIND_CUT_BY_IDLE, KIND_CUT_BY_CTRL,
+                     KIND_ERROR_NO_TERM})
+      cut = (at >= 0) ? at : $urandom_range(0, body.size() - 1);
 
     // idles up to the gap and the chosen start lane
     while (gap < min_gap || (pushed % 8) != (lane4 ? 4 : 0)) push_char(IDLE, 1);
@@ -144,19 +153,28 @@ module tb_mst_mac_rx;
       push_char(body[i], 0);
     end
 
-    // the last four bytes before the end are taken as the FCS and removed
+    // The last four bytes before the end are taken as the FCS and removed. An error character
+    // is a frame byte, so only a control character that is not /E/ ends the frame early.
     frame.bad = kind != KIND_GOOD;
+    frame.error_at = -1;
+    frame.kind = kind;
+    frame.lane4 = lane4;
+    if (kind == KIND_ERROR_CHAR || kind == KIND_ERROR_NO_TERM) begin
+      frame.error_at = cut;
+      cut = -1;
+    end
     for (int i = 0; i < ((cut >= 0) ? cut : body.size()) - 4; i++) frame.data.push_back(body[i]);
     if (frame.data.size() != 0) expected.push_back(frame);
     sent[kind]++;
 
     case (kind)
-      KIND_ERROR_CHAR: begin
+      KIND_ERROR_CHAR, KIND_ERROR_NO_TERM: begin
         push_char(ERROR, 1);
-        for (int i = cut + 1; i < body.size(); i++) push_char(body[i], 0);
-        push_char(TERM, 1);
+        for (int i = frame.error_at + 1; i < body.size(); i++) push_char(body[i], 0);
+        push_char((kind == KIND_ERROR_CHAR) ? TERM : IDLE, 1);
       end
-      KIND_NO_TERM: push_char(IDLE, 1);
+      KIND_NO_TERM, KIND_CUT_BY_IDLE: push_char(IDLE, 1);
+      KIND_CUT_BY_CTRL: push_char(SEQUENCE, 1);
       KIND_CUT_BY_START: gap = 100;
       default: push_char(TERM, 1);
     endcase
@@ -191,13 +209,15 @@ module tb_mst_mac_rx;
           frame = expected.pop_front();
           if (mrx_bad !== frame.bad)
             $error(
-                "frame of %0d bytes: bad %b, expected %b", frame.data.size(), mrx_bad, frame.bad
+                "%s frame of %0d bytes: bad %b, expected %b", frame.kind.name(), frame.data.size(),
+                mrx_bad, frame.bad
             );
           if (got.size() != frame.data.size()) begin
-            $error("frame of %0d bytes received as %0d", frame.data.size(), got.size());
+            $error("%s frame of %0d bytes (error at %0d, lane4 %0b) received as %0d",
+                   frame.kind.name(), frame.data.size(), frame.error_at, frame.lane4, got.size());
           end else begin
             foreach (got[i]) begin
-              if (got[i] !== frame.data[i]) begin
+              if (i != frame.error_at && got[i] !== frame.data[i]) begin
                 $error("byte %0d is %h, expected %h", i, got[i], frame.data[i]);
                 break;
               end
@@ -225,6 +245,7 @@ module tb_mst_mac_rx;
   // ---------------------------------------------------------------------------
 
   int limit_lengths[6] = '{59, 60, 1517, 1518, 1519, 1600};
+  int error_bytes[2] = '{58, 30};
 
   initial begin
     repeat (3) @(posedge clk);
@@ -276,6 +297,27 @@ module tb_mst_mac_rx;
       send_frame(KIND_GOOD, $urandom_range(60, 100), 12, $urandom_range(0, 1));
       drain();
     end
+
+    // An error character in a minimum frame keeps the frame whole and bad, wherever it falls
+    foreach (error_bytes[i]) begin
+      for (int lane = 0; lane < 2; lane++) send_frame(KIND_ERROR_CHAR, 60, 12, lane, error_bytes[i]);
+    end
+    drain();
+    for (int at = 0; at < 64; at++) begin
+      for (int lane = 0; lane < 2; lane++) send_frame(KIND_ERROR_CHAR, 60, 12, lane, at);
+    end
+    drain();
+
+    // A terminate that never comes: the frame ends at the next control character that is not /E/
+    for (int at = 0; at < 64; at++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        send_frame(KIND_ERROR_NO_TERM, 60, 12, lane, at);
+        send_frame(KIND_CUT_BY_IDLE, 60, 12, lane, at);
+        send_frame(KIND_CUT_BY_CTRL, 60, 12, lane, at);
+        send_frame(KIND_CUT_BY_START, 60, 12, lane, at);
+      end
+    end
+    drain();
 
     if (sent[KIND_ERROR_CHAR] < 100 || sent[KIND_NO_TERM] < 100 || sent[KIND_CUT_BY_START] < 100
         || sent[KIND_BAD_SFD] < 100)
