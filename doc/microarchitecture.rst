@@ -837,6 +837,14 @@ The MAC receive output is a word stream with lane 0 holding frame byte 0:
 ``mrx_bad`` (with last: FCS, framing or length error). The FCS bytes are not
 passed on. No backpressure.
 
+A frame ends at its terminate. An error character (``0xFE`` with its control
+bit set) inside the frame is a frame byte like any other, counted in the
+length and passed on, but it marks the frame bad. Any other control character
+ends the frame in its lane and marks it bad for the missing terminate, and a
+start also opens the next frame. A link that goes idle therefore always ends
+the frame, and a frame of 57 bytes or more still reaches the parser with
+exactly one last word.
+
 The tuple CAM holds the 4-tuple and the VLAN ID of every session with its
 match bit set, and returns the matching index and whether the VLAN ID agrees.
 The VLAN ID takes no part in the match itself. The session table rewrites a

@@ -59,6 +59,7 @@ module mst_mac_rx (
   // CHECK AND DELAY
   reg     [       31:0] crc_reg;
   reg     [COUNT_W-1:0] count_reg;
+  reg                   error_seen_reg;  // an /E/ in an earlier word of the frame
   reg                   hold_valid_reg;
   reg                   hold_flush_reg;
   reg     [       63:0] hold_data_reg;
@@ -73,6 +74,7 @@ module mst_mac_rx (
   reg                   out_bad_reg;
 
   integer               lane;
+  integer               decode_lane;
 
   function [7:0] keep_of;
     input [3:0] bytes;
@@ -113,6 +115,25 @@ module mst_mac_rx (
   wire [63:0] aligned_data = lane4_reg ? {in_data_reg[31:0], prev_data_reg} : in_data_reg;
   wire [ 7:0] aligned_ctrl = lane4_reg ? {in_ctrl_reg[3:0], prev_ctrl_reg} : in_ctrl_reg;
 
+  // An /E/ is a frame byte that makes the frame bad, so the frame ends at the first other
+  // control character of the word.
+  reg  [ 7:0] error_lanes;
+  reg  [ 7:0] term_lanes;
+
+  always @(*) begin
+    for (decode_lane = 0; decode_lane < 8; decode_lane = decode_lane + 1) begin
+      error_lanes[decode_lane] = aligned_ctrl[decode_lane] &&
+          aligned_data[8*decode_lane+:8] == MST_MII_ERROR;
+      term_lanes[decode_lane] = aligned_ctrl[decode_lane] &&
+          aligned_data[8*decode_lane+:8] == MST_MII_TERM;
+    end
+  end
+
+  wire [ 7:0] end_lanes = aligned_ctrl & ~error_lanes;
+  wire [ 7:0] end_first = end_lanes & (~end_lanes + 8'd1);
+  wire [ 7:0] before_end = end_first - 8'd1;  // every lane when the word has no end
+  wire        char_error = |(error_lanes & before_end);
+
   reg  [ 3:0] ctrl_lane;
   reg         ctrl_found;
   reg         term_found;
@@ -122,16 +143,16 @@ module mst_mac_rx (
   reg         may_start;
 
   always @(*) begin
-    // first control character of the aligned word
+    // first control character of the aligned word that ends the frame
     ctrl_lane  = FULL_WORD;
     ctrl_found = 1'b0;
     for (lane = 7; lane >= 0; lane = lane - 1) begin
-      if (aligned_ctrl[lane]) begin
+      if (end_lanes[lane]) begin
         ctrl_lane  = lane[3:0];
         ctrl_found = 1'b1;
       end
     end
-    term_found         = ctrl_found && aligned_data[8*ctrl_lane[2:0]+:8] == MST_MII_TERM;
+    term_found         = |(end_first & term_lanes);
 
     state_next         = state_reg;
     lane4_next         = lane4_reg;
@@ -197,7 +218,7 @@ module mst_mac_rx (
       al_valid_reg      <= word_valid;
       al_first_reg      <= first_pending_reg;
       al_final_reg      <= word_final;
-      al_error_reg      <= word_error;
+      al_error_reg      <= word_error || char_error;
       al_sfd_bad_reg    <= sfd_bad_reg;
       al_bytes_reg      <= ctrl_lane;
     end
@@ -216,7 +237,8 @@ module mst_mac_rx (
   wire [COUNT_W-1:0] count_sum = count_base + {{(COUNT_W - 4) {1'b0}}, al_bytes_reg};
   wire count_wrap = count_base > COUNT_WRAP;
   wire [COUNT_W-1:0] count_word = count_wrap ? COUNT_MAX : count_sum;
-  wire               frame_bad = al_error_reg || al_sfd_bad_reg || crc_word != CRC_RESIDUE
+  wire               frame_error = al_error_reg || !al_first_reg && error_seen_reg;
+  wire               frame_bad = frame_error || al_sfd_bad_reg || crc_word != CRC_RESIDUE
                                || count_word < RUNT_BYTES || count_word > MAX_BYTES;
 
   mst_crc32_d64 u_crc (
@@ -228,11 +250,13 @@ module mst_mac_rx (
 
   always @(posedge clk) begin
     if (rst) begin
-      crc_reg   <= CRC_INIT;
-      count_reg <= {COUNT_W{1'b0}};
+      crc_reg        <= CRC_INIT;
+      count_reg      <= {COUNT_W{1'b0}};
+      error_seen_reg <= 1'b0;
     end else if (al_valid_reg) begin
-      crc_reg   <= crc_word;
-      count_reg <= count_word;
+      crc_reg        <= crc_word;
+      count_reg      <= count_word;
+      error_seen_reg <= frame_error;
     end
   end
 
