@@ -1166,6 +1166,29 @@ module tb_mst_frame_builder;
     if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(1, 4));
   endtask
 
+  // The scheduler decides a cancel on a ready builder and registers it, and on that edge an order
+  // frame of the same session starts. The sequence hold then masks bld_prep_ready in the cancel
+  // cycle, and the builder must still leave its prepared state and unpin the segment.
+  int held_cancels = 0;
+
+  task automatic cancel_under_hold(input int cls, input int s, input bit lane4);
+    bit ready;
+    bit ready_at_decision;
+    randomize_state(s);
+    @(posedge clk);
+    do prepare(cls, s, MST_CTRL_ACK, 0, ready); while (!ready);
+    start_order(s, lane4);
+    ready_at_decision = bld_prep_ready;
+    sch_prep_cancel <= 1;
+    @(posedge clk);
+    sch_prep_cancel <= 0;
+    check_eq("ready when the cancel was decided", ready_at_decision, 1);
+    check_eq("ready masked by the hold in the cancel cycle", bld_prep_ready, 0);
+    if (ready_at_decision && !bld_prep_ready) held_cancels++;
+    @(posedge clk);
+    check_eq("idle after a cancel under the hold", bld_prep_idle, 1);
+  endtask
+
   task automatic drain_all();
     int guard = 0;
     while ((started_q.size() != 0 || wire_q.size() != 0 || end_q.size() != 0 || !bld_free ||
@@ -1339,8 +1362,16 @@ module tb_mst_frame_builder;
 
     // checksums that sum to ffff
     for (int n = 0; n < 6; n++) zero_sum_frame($urandom_range(0, SESSIONS - 1));
-
     drain_all();
+
+    // cancels that meet the sequence hold of an order of their session
+    for (int lane = 0; lane < 2; lane++) begin
+      cancel_under_hold(MST_CLASS_CTRL, $urandom_range(0, SESSIONS - 1), lane);
+      cancel_under_hold(MST_CLASS_RETX, $urandom_range(0, SESSIONS - 1), lane);
+      cancel_under_hold(MST_CLASS_HOST, $urandom_range(0, SESSIONS - 1), lane);
+    end
+    drain_all();
+    check_eq("cancels under the hold", held_cancels, 6);
     check_eq("descriptor drops seen", drops_seen, drops_expected);
     if (wscale_omitted == 0) fail("no SYN or SYN-ACK without the window scale option");
     if (fin_retransmits == 0) fail("no retransmitted FIN");

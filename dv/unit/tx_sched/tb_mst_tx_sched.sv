@@ -184,9 +184,13 @@ module tb_mst_tx_sched;
   int txe_due_q[$];
   int blocked_events[SESSIONS];
   int cancels = 0;
+  // The sequence hold of the builder masks ready while a frame of the prepared session runs.
+  bit hold_next_edge = 0;
+  int hold_count = 0;
+  int held_cancels = 0;
 
   assign bld_prep_idle = prep_state == IDLE;
-  assign bld_prep_ready = prep_state == READY;
+  assign bld_prep_ready = prep_state == READY && hold_count == 0;
   assign bld_free = !running || remaining == 1;
   assign bld_blk_ready = !blocked_hold;
 
@@ -240,6 +244,13 @@ module tb_mst_tx_sched;
         default: ;
       endcase
       if (sch_prep_cancel) cancels++;
+      if (sch_prep_cancel && hold_count != 0) held_cancels++;
+      if (hold_next_edge) begin
+        hold_count <= 4;
+        hold_next_edge = 0;
+      end else if (hold_count != 0) begin
+        hold_count <= hold_count - 1;
+      end
       if (sch_prep_stb || sch_start || ord_start) checks++;
       if (sch_prep_stb && prep_state != IDLE) fail("preparation while the builder is busy");
       if (sch_start && prep_state != READY) fail("start without a prepared frame");
@@ -598,6 +609,33 @@ module tb_mst_tx_sched;
     ord_busy[15] = 0;
     wait_quiet();
     check_eq("FIN sent after the order", starts.size() - first, 1);
+  endtask
+
+  // The engine withdraws a prepared ACK in a cycle in which the builder is ready, and the edge
+  // that registers the cancel raises the builder's sequence hold, as an order frame of the
+  // session that starts on that edge does. The cancel must still empty the builder.
+  task automatic test_cancel_under_hold();
+    int first = starts.size();
+    int cancels_before = cancels;
+    int held_before = held_cancels;
+    force mtx_link_ready = 0;
+    eng_ctrl_req[17*8+MST_CTRL_ACK] = 1;
+    wait_cycles(10);
+    check_eq("ACK prepared", prep_state, READY);
+    check_eq("ACK ready before the cancel", bld_prep_ready, 1);
+    withdraw_request(0, 17, MST_CTRL_ACK);
+    hold_next_edge = 1;
+    wait_cycles(1);
+    check_eq("cancel in the first cycle of the hold", sch_prep_cancel && !bld_prep_ready, 1);
+    release mtx_link_ready;
+    wait_cycles(20);
+    check_eq("ACK cancelled", cancels - cancels_before, 1);
+    check_eq("cancel seen under the hold", held_cancels - held_before, 1);
+    check_eq("builder empty after the cancel", prep_state, IDLE);
+    check_eq("no ACK after the withdrawal", starts.size() - first, 0);
+    eng_ctrl_req[17*8+MST_CTRL_ACK] = 1;
+    wait_quiet();
+    check_eq("ACK sent once raised again", starts.size() - first, 1);
   endtask
 
   task automatic test_blocked();
@@ -1059,6 +1097,8 @@ module tb_mst_tx_sched;
     $display("%0d: fin hold done, %0d frames so far", cycle, starts.size());
     test_fin_cancel();
     $display("%0d: fin cancel done, %0d frames so far", cycle, starts.size());
+    test_cancel_under_hold();
+    $display("%0d: cancel under the hold done, %0d frames so far", cycle, starts.size());
     test_blocked();
     $display("%0d: blocked done, %0d frames so far", cycle, starts.size());
     test_round_robin();
