@@ -458,6 +458,13 @@ signal                  dir         width  meaning
 ``bld_pay_len``         bld to rtb  11
 ======================  ==========  =====  =============================================================
 
+The scheduler decides a cancel in a cycle in which ``bld_prep_ready`` is high
+and registers it as ``sch_prep_cancel``. The sequence hold can mask
+``bld_prep_ready`` in that next cycle, when a frame of the prepared session
+started on the edge between. The builder therefore leaves its prepared state
+and raises ``bld_seg_cancel`` from its own state, not from the masked ready,
+and the bound checkers require that state in the cancel cycle.
+
 The buffer keeps two pins, one for the prepared frame and one for the frame
 being sent. A lookup that finds a segment sets the first. ``bld_seg_start``
 moves it to the second and ``bld_seg_cancel`` clears it. A transmit event of

@@ -8,6 +8,7 @@ module mst_frame_builder_chk (
     input wire       sch_start,
     input wire       bld_prep_idle,
     input wire       bld_prep_ready,
+    input wire       prep_ready,
     input wire       bld_prep_drop,
     input wire       bld_free,
     input wire       sch_blk_valid,
@@ -58,8 +59,12 @@ module mst_frame_builder_chk (
   // PREPARATION HANDSHAKE
   a_prep_when_idle :
   assert property (@(posedge clk) disable iff (rst) sch_prep_stb |-> bld_prep_idle);
+  // A cancel is decided on bld_prep_ready a cycle earlier, and the sequence hold can mask ready in
+  // the cancel cycle. The frame must still be prepared there, because only that state empties the
+  // builder and unpins the segment.
   a_cancel_when_ready :
-  assert property (@(posedge clk) disable iff (rst) sch_prep_cancel |-> bld_prep_ready);
+  assert property (@(posedge clk) disable iff (rst)
+      sch_prep_cancel |-> prep_ready && $past(bld_prep_ready));
   a_ack_after_request :
   assert property (@(posedge clk) disable iff (rst) bld_seg_req |-> !rtb_seg_ack);
   a_drop_pulse :

@@ -76,8 +76,12 @@ module mst_tx_sched_chk (
   assert property (@(posedge clk) disable iff (rst) sch_prep_stb |-> bld_prep_idle);
   a_prep_pulse :
   assert property (@(posedge clk) disable iff (rst) sch_prep_stb |=> !sch_prep_stb);
+  // A cancel is decided on a ready builder and registered, so the sequence hold can mask ready
+  // in the cancel cycle. The builder then still holds the frame, as it never goes from ready to
+  // waiting.
   a_cancel_when_ready :
-  assert property (@(posedge clk) disable iff (rst) sch_prep_cancel |-> bld_prep_ready);
+  assert property (@(posedge clk) disable iff (rst)
+      sch_prep_cancel |-> $past(prep_valid_reg && bld_prep_ready) && !bld_prep_idle);
   a_blocked_when_ready :
   assert property (@(posedge clk) disable iff (rst) sch_blk_valid |-> bld_blk_ready);
 
