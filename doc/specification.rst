@@ -791,8 +791,10 @@ Receive path
 
 The receive MAC aligns a lane-4 start to lane 0, strips the preamble and FCS,
 and marks a frame bad for a bad FCS, a frame under 64 or over 1,522 bytes
-(FCS included), an error character, a missing terminate or a wrong SFD. The
-parser checks the frame in cut-through and writes TCP payload into the RX
+(FCS included), an error character, a missing terminate or a wrong SFD. A
+frame ends at its terminate. An error character inside it counts as a frame
+byte, and a start, idle or other control character ends the frame without a
+terminate. The parser checks the frame in cut-through and writes TCP payload into the RX
 FIFO as it arrives. It sends one summary per good segment that matches a
 session, at the end of the frame. Every frame of 57 bytes or more gets exactly
 one verdict, which is counted. The verdicts and their counters are listed in
