@@ -598,14 +598,29 @@ module tb_mst_order_path #(
   assign sqa_uw_idle  = 1'b1;
   int blocked_count;
   int blocked_session;
+  int blocked_of[64];
   always @(posedge clk) begin
     if (rst) begin
       blocked_count <= 0;
     end else if (ord_blocked_valid) begin
       blocked_count   <= blocked_count + 1;
       blocked_session <= ord_blocked_session;
+      blocked_of[ord_blocked_session] <= blocked_of[ord_blocked_session] + 1;
     end
   end
+
+  // Window updates of the engine. The read port shows the new window from the next cycle on.
+  logic eng_una_valid = 1'b0;
+  logic [5:0] eng_una_session = 6'd0;
+
+  task automatic window_update(input int session, input int bytes);
+    @(negedge clk);
+    eng_una_valid   = 1'b1;
+    eng_una_session = 6'(session);
+    @(negedge clk);
+    eng_una_valid = 1'b0;
+    uw[session]   = bytes;
+  endtask
   assign rtb_rsv_ok = credits >= ord_rsv_count;
 
   bit vlan_on[64];
@@ -1383,6 +1398,63 @@ module tb_mst_order_path #(
     idle(4);
   endtask
 
+  // SHORT WINDOW
+  // The engine stops the persist timer at every window update that leaves the window nonzero,
+  // the same window included, so a head order still short of it must be reported again after
+  // each one, and only then. A speculative order is reported at its turn, a conservative one
+  // once it is committed.
+  localparam int T_BARE = 4;  // 100 bytes, no late fields
+
+  task automatic test_short_window(input int session, input bit commit_on_arm, input string what);
+    longint leave;
+    int tag = 2;
+    int first_count = blocked_of[session];
+    int expected = spec_active(session) ? 1 : 0;
+    uw[session] = 50;
+    arm(tag, session, T_BARE, commit_on_arm);
+    idle(20);
+    if (commit_on_arm) begin
+      expected = 1;
+    end else begin
+      check({what, ": persist requests before the commit"}, blocked_of[session] - first_count, expected);
+      window_update(session, 50);
+      idle(20);
+      ctrl(tag, 1, 0);
+      idle(20);
+      expected++;
+    end
+    check({what, ": persist requests at the first wait"}, blocked_of[session] - first_count, expected);
+
+    window_update(session, 50);
+    idle(20);
+    expected++;
+    check({what, ": persist request after a probe answered with the same window"},
+          blocked_of[session] - first_count, expected);
+    check({what, ": session of the persist request"}, blocked_session, session);
+
+    window_update(session, 99);
+    idle(20);
+    expected++;
+    check({what, ": persist request after a wider window still short"},
+          blocked_of[session] - first_count, expected);
+
+    idle(500);
+    window_update(S_QUEUE, 40);
+    idle(20);
+    check({what, ": no persist request without an update of the session"},
+          blocked_of[session] - first_count, expected);
+    check({what, ": no start into a short window"}, captures.size(), 0);
+
+    window_update(session, 100);
+    expect_frame(tag, 1, what, leave);
+    expect_status(tag, ST_SENT, what);
+    check({what, ": no persist request once the window fits"}, blocked_of[session] - first_count,
+          expected);
+    uw[session] = 65535;
+    uw[S_QUEUE] = 65535;
+    idle(4);
+  endtask
+
   // THROTTLE
   // Expected free counts follow the token rules of the specification. Only the refill case
   // lets the throttle tick change a count, so every other count is exact.
@@ -1858,6 +1930,15 @@ module tb_mst_order_path #(
     expect_frame(1, 1, "fallback to conservative", leave);
     expect_status(1, ST_SENT, "fallback to conservative");
     uw[S_WAIT] = 0;
+
+    // SHORT WINDOW, EVERY MODE
+    t = empty_template(100);
+    load_template(S_SPEC, T_BARE, t);
+    load_template(S_CONS, T_BARE, t);
+    test_short_window(S_CONS, 1, "conservative, commit on the ARM");
+    test_short_window(S_SPEC, 1, "speculative, commit on the ARM");
+    test_short_window(S_CONS, 0, "conservative, committed late");
+    test_short_window(S_SPEC, 0, "speculative, not committed at the update");
 
     // PROTOCOL ERRORS
     field(3, 0, 5);

@@ -46,6 +46,8 @@ module tb_mst_tx_sched;
   logic [63:0] ord_busy = 0;
   logic ord_blocked_valid = 0;
   logic [5:0] ord_blocked_session = 0;
+  logic eng_una_valid = 0;
+  logic [5:0] eng_una_session = 0;
   wire sch_order_ok;
   logic [511:0] eng_ctrl_req = 0;
   logic [63:0] eng_retx_req = 0;
@@ -639,6 +641,81 @@ module tb_mst_tx_sched;
     head_len[22] = 100;
   endtask
 
+  // The engine's window update of a session, then the usable window that the read port shows
+  // from the next cycle on.
+  int window_updates[SESSIONS];
+
+  task automatic window_update(input int session, input int bytes);
+    eng_una_valid   <= 1;
+    eng_una_session <= 6'(session);
+    window_updates[session]++;
+    @(negedge clk);
+    eng_una_valid   <= 0;
+    usable[session] = 17'(bytes);
+  endtask
+
+  // The persist timer stops at every ACK that leaves the window nonzero, also one that answers a
+  // probe with the same window. A host segment still short of the window must be reported again
+  // after each such update, and never without one.
+  task automatic test_blocked_short_window();
+    int session = 23;
+    int blocked_before = blocked_events[23];
+    int first = starts.size();
+    wait_quiet();
+    head_len[session] = 100;
+    usable[session] = 0;
+    idle_flight[session] = 1;
+    host_count[session] = 1;
+    wait_cycles(300);
+    check_eq("zero window: BLOCKED once", blocked_events[session] - blocked_before, 1);
+
+    window_update(session, 50);
+    wait_cycles(300);
+    check_eq("zero to short window raises BLOCKED again", blocked_events[session] - blocked_before, 2);
+
+    window_update(session, 50);
+    wait_cycles(300);
+    check_eq("probe answered with the same short window raises BLOCKED again",
+             blocked_events[session] - blocked_before, 3);
+
+    window_update(session, 99);
+    wait_cycles(300);
+    check_eq("a wider window still short raises BLOCKED again",
+             blocked_events[session] - blocked_before, 4);
+
+    wait_cycles(2000);
+    check_eq("no BLOCKED without a window update", blocked_events[session] - blocked_before, 4);
+    window_update(24, 50);
+    wait_cycles(300);
+    check_eq("no BLOCKED at another session's update", blocked_events[session] - blocked_before, 4);
+
+    // a burst of updates on every second edge raises no more events than updates
+    for (int n = 0; n < 20; n++) begin
+      window_update(session, 50 + n);
+      @(negedge clk);
+    end
+    wait_cycles(300);
+    check_true("BLOCKED events of an update burst bounded by the updates",
+               blocked_events[session] - blocked_before <= 4 + 20);
+    check_true("BLOCKED again after an update burst", blocked_events[session] - blocked_before > 4);
+    blocked_before = blocked_events[session];
+
+    idle_flight[session] = 0;
+    window_update(session, 60);
+    wait_cycles(300);
+    check_eq("no BLOCKED at an update with data in flight", blocked_events[session] - blocked_before, 0);
+    idle_flight[session] = 1;
+    check_eq("no host frame into a short window", starts.size() - first, 0);
+
+    window_update(session, 100);
+    wait_cycles(300);
+    check_eq("no BLOCKED when the update opens the window", blocked_events[session] - blocked_before, 0);
+    check_eq("host frame once the window fits", host_starts(session, first), 1);
+    usable[session] = 2000;
+    idle_flight[session] = 0;
+    wait_quiet();
+  endtask
+
   function automatic int host_starts(int session, int from);
     int count = 0;
     for (int i = from; i < starts.size(); i++) begin
@@ -1061,6 +1138,8 @@ module tb_mst_tx_sched;
     $display("%0d: fin cancel done, %0d frames so far", cycle, starts.size());
     test_blocked();
     $display("%0d: blocked done, %0d frames so far", cycle, starts.size());
+    test_blocked_short_window();
+    $display("%0d: blocked short window done, %0d frames so far", cycle, starts.size());
     test_round_robin();
     $display("%0d: round robin done, %0d frames so far", cycle, starts.size());
     test_arp_reply();
