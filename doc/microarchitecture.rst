@@ -311,6 +311,9 @@ signal                  dir         width  meaning
 ``eng_reset_stb``       eng to ord  1      pulse: the session is reset (RST accepted, host abort); every
                                            open order of it aborts, a frame of it on the wire included
 ``eng_reset_session``   eng to ord  6
+``eng_una_valid``       eng to ord  1      pulse: window update of the session (see Sequence accounting),
+                                           which lets a head still short of the window be reported again
+``eng_una_session``     eng to ord  6
 ``ord_busy``            ord to eng  64     registered: the session has an order armed and not yet final.
                                            The engine holds a FIN while this bit or the session's pending
                                            host segments are set
@@ -563,8 +566,16 @@ signal                   width  meaning
 =======================  =====  ================================================
 
 ``MST_TXE_BLOCKED`` is raised by the scheduler for a session whose head order
-or host segment is refused by the peer window while nothing is in flight, once
-per blocking, so that the engine starts the persist timer. A host segment that
+or host segment is refused by the peer window while nothing is in flight, so
+that the engine starts the persist timer. Order control and the scheduler
+report a waiting head once, and again after each window update of its session
+that still leaves it short. They take the update (``eng_una_valid``) one edge
+late, when the usable-window read ports already show it. The repeat is needed
+because the engine stops the persist timer at every update that leaves the
+window nonzero. For the same reason the engine raises ``eng_una_valid`` also
+for an update that stops the timer at an unchanged window, such as a probe
+answered with the window it already had. Reports never outnumber the engine's
+own updates, so they cannot crowd out its other events. A host segment that
 waits only for a throttle token raises none.
 
 Sequence accounting
@@ -581,7 +592,8 @@ engine's updates:
 =========================  =====  ============================================
 signal                     width  meaning
 =========================  =====  ============================================
-``eng_una_valid``          1      pulse
+``eng_una_valid``          1      pulse: SND.UNA, SND.WND or cwnd moved, or the
+                                  persist timer stopped
 ``eng_una_session``        6
 ``eng_una``                32     new SND.UNA
 ``eng_wnd``                32     new min(SND.WND scaled, cwnd)

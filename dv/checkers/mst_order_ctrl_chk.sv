@@ -41,7 +41,15 @@ module mst_order_ctrl_chk (
     input wire       thr_throttled,
     input wire       thr_chk_take,
     input wire [3:0] thr_slot_end,
-    input wire [3:0] thr_slot_end_sent
+    input wire [3:0] thr_slot_end_sent,
+    input wire       blocked_now,
+    input wire       candidate_any,
+    input wire [1:0] candidate_tag,
+    input wire       window_ok,
+    input wire [3:0] slot_open,
+    input wire [23:0] session_vec,
+    input wire       eng_una_valid,
+    input wire [5:0] eng_una_session
 );
 
   localparam [1:0] OP_ARM = 2'd0;
@@ -249,6 +257,28 @@ module mst_order_ctrl_chk (
       m_strat_status_valid && m_strat_status_code == ST_PROTOCOL && !used_tag[m_strat_status_tag] |->
       m_strat_status_order_id == 16'd0);
 
+  // PERSIST REQUESTS
+  // A waiting slot is reported again only after a window update of its session, so the reports
+  // never outrun the engine's own events. A report on the edge of an update read the window
+  // before it, so that update still allows one more.
+  logic [3:0] reported;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reported <= 4'd0;
+    end else begin
+      if (blocked_now) reported[candidate_tag] <= 1'b1;
+      for (int i = 0; i < 4; i++) begin
+        if (!slot_open[i] || (eng_una_valid && eng_una_session == session_vec[6*i+:6]) ||
+            (candidate_any && candidate_tag == 2'(i) && window_ok)) begin
+          reported[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_report_after_update :
+  assert property (@(posedge clk) disable iff (rst) blocked_now |-> !reported[candidate_tag]);
+
 endmodule
 
 bind mst_order_ctrl mst_order_ctrl_chk u_chk (
@@ -293,5 +323,13 @@ bind mst_order_ctrl mst_order_ctrl_chk u_chk (
     .thr_throttled        (thr_throttled),
     .thr_chk_take         (thr_chk_take),
     .thr_slot_end         (thr_slot_end),
-    .thr_slot_end_sent    (thr_slot_end_sent)
+    .thr_slot_end_sent    (thr_slot_end_sent),
+    .blocked_now          (blocked_now),
+    .candidate_any        (candidate_any),
+    .candidate_tag        (candidate_tag),
+    .window_ok            (window_ok),
+    .slot_open            (slot_open),
+    .session_vec          (session_vec),
+    .eng_una_valid        (eng_una_valid),
+    .eng_una_session      (eng_una_session)
 );

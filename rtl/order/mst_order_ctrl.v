@@ -50,6 +50,8 @@ module mst_order_ctrl #(
     input  wire        sqa_uw_idle,
     output wire        ord_blocked_valid,
     output wire [ 5:0] ord_blocked_session,
+    input  wire        eng_una_valid,        // window update of the engine
+    input  wire [ 5:0] eng_una_session,
 
     // ORDER BLOCKS
     output wire       ord_rsv_req,
@@ -163,6 +165,7 @@ module mst_order_ctrl #(
   reg [SLOTS-1:0] wnd_wait_next;
   reg [SLOTS-1:0] blocked_sent_reg;  // BLOCKED raised for this wait
   reg [SLOTS-1:0] blocked_sent_next;
+  reg [SLOTS-1:0] wnd_update_reg;  // window update of the slot's session
   reg [SLOTS-1:0] skip_reg;
   reg [SLOTS-1:0] skip_next;
   reg [SLOTS-1:0] kill_reg;
@@ -425,7 +428,10 @@ module mst_order_ctrl #(
 
   // PERSIST REQUEST
   // An order short of window on a session with nothing in flight would wait for an ACK that
-  // never comes, so the scheduler is told once per wait and the engine probes the window.
+  // never comes, so the scheduler is told and the engine probes the window. The engine stops
+  // probing at every update that leaves the window nonzero, even at an unchanged value, so the
+  // order is reported again after each update of its session. The update is taken one edge
+  // late, when the read port already shows it.
   wire blocked_now = candidate_any && !window_ok && sqa_uw_idle && !blocked_sent_reg[candidate_tag];
 
   // SLOT NEXT STATE
@@ -513,7 +519,7 @@ module mst_order_ctrl #(
     end
 
     for (i = 0; i < SLOTS; i = i + 1) begin
-      blocked_sent_next[i] = blocked_sent_reg[i] && state_next[i] == SLOT_OPEN;
+      blocked_sent_next[i] = blocked_sent_reg[i] && !wnd_update_reg[i] && state_next[i] == SLOT_OPEN;
     end
     if (candidate_any && window_ok) blocked_sent_next[candidate_tag] = 1'b0;
     if (blocked_now) blocked_sent_next[candidate_tag] = 1'b1;
@@ -565,6 +571,7 @@ module mst_order_ctrl #(
       wnd_wait_reg        <= {SLOTS{1'b0}};
       skip_reg            <= {SLOTS{1'b0}};
       blocked_sent_reg    <= {SLOTS{1'b0}};
+      wnd_update_reg      <= {SLOTS{1'b0}};
       blocked_valid_reg   <= 1'b0;
       blocked_session_reg <= 6'd0;
       kill_reg            <= {SLOTS{1'b0}};
@@ -584,6 +591,9 @@ module mst_order_ctrl #(
       skip_reg          <= skip_next;
       blocked_sent_reg  <= blocked_sent_next;
       blocked_valid_reg <= blocked_now;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        wnd_update_reg[i] <= eng_una_valid && eng_una_session == session_reg[i];
+      end
       if (blocked_now) blocked_session_reg <= session_reg[candidate_tag];
       kill_reg <= kill_next;
 

@@ -17,6 +17,8 @@ module mst_tx_sched (
     // SESSION ENGINE
     input wire [511:0] eng_ctrl_req,
     input wire [ 63:0] eng_retx_req,
+    input wire         eng_una_valid,   // window update
+    input wire [  5:0] eng_una_session,
 
     // RETRANSMIT BUFFER
     input  wire [63:0] rtb_host_pending,
@@ -371,6 +373,11 @@ module mst_tx_sched (
   end
 
   // BLOCKED EVENTS
+  // The engine stops probing at every update that leaves the window nonzero, so a host segment
+  // still short of it is reported again after each update of its session. The update is taken
+  // one edge late, when the read port already shows it.
+  reg         una_valid_reg;
+  reg  [ 5:0] una_session_reg;
   reg  [63:0] blocked_pending_reg;
   reg  [63:0] blocked_pending_next;
   wire        blocked_any;
@@ -390,6 +397,9 @@ module mst_tx_sched (
   always @(*) begin
     host_blocked_next    = host_blocked_reg & rtb_host_pending;
     blocked_pending_next = blocked_pending_reg;
+    if (una_valid_reg) begin
+      host_blocked_next[una_session_reg] = 1'b0;
+    end
     if (blocked_send) begin
       blocked_pending_next = blocked_pending_next & ~blocked_onehot;
     end
@@ -434,6 +444,8 @@ module mst_tx_sched (
       host_fit_reg          <= 1'b0;
       host_fit_session_reg  <= 6'd0;
       host_blocked_reg      <= 64'd0;
+      una_valid_reg         <= 1'b0;
+      una_session_reg       <= 6'd0;
       blocked_pending_reg   <= 64'd0;
       prep_valid_reg        <= 1'b0;
       prep_class_reg        <= MST_CLASS_CTRL;
@@ -472,6 +484,8 @@ module mst_tx_sched (
         host_fit_reg <= 1'b0;
       end
       host_blocked_reg    <= host_blocked_next;
+      una_valid_reg       <= eng_una_valid;
+      una_session_reg     <= eng_una_session;
       blocked_pending_reg <= blocked_pending_next;
 
       // masks

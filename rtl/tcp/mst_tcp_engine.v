@@ -730,9 +730,12 @@ module mst_tcp_engine #(
   wire [31:0] c_radv = c_rec_reg[REC_RADV+:32];
   wire [3:0] c_state = c_rec_reg[REC_STATE+:4];
   /* verilator lint_on UNUSEDSIGNAL */
+  // An update that stops the persist timer is sent on even when the window keeps its value, so
+  // that order control and the scheduler report a head that is still short of it again.
+  wire persist_stopped = c_rec_reg[REC_PERSIST] && !next_rec[REC_PERSIST];
   wire        window_changed = (next_rec[REC_SND_UNA+:32] != c_rec_reg[REC_SND_UNA+:32]) ||
       (next_rec[REC_SND_WND+:32] != c_rec_reg[REC_SND_WND+:32]) ||
-      (next_rec[REC_CWND+:32] != c_rec_reg[REC_CWND+:32]);
+      (next_rec[REC_CWND+:32] != c_rec_reg[REC_CWND+:32]) || persist_stopped;
 
   // READ-PORT MIRRORS
   wire status_rtt_first;

@@ -17,7 +17,7 @@ module mst_tcp_results #(
     input wire [         7:0] c_flags,
     input wire [        10:0] c_len,
     input wire [RECORD_W-1:0] next_rec,
-    input wire                window_changed, // SND.UNA, SND.WND or cwnd moved
+    input wire                window_changed, // SND.UNA, SND.WND or cwnd moved, or persist stopped
 
     // ACTIONS OF THE EVENT
     input wire [ 7:0] ctrl_set,

@@ -32,6 +32,8 @@ module mst_order_ctrl_formal #(
     input wire [63:0] stb_spec_mode,
     input wire        eng_reset_stb,
     input wire [ 5:0] eng_reset_session,
+    input wire        eng_una_valid,
+    input wire [ 5:0] eng_una_session,
     input wire [16:0] sqa_uw_bytes,
     input wire        rtb_rsv_ok,
     input wire        sch_order_ok,

@@ -114,6 +114,8 @@ module tb_mst_order_path #(
   wire sqa_uw_idle;
   wire ord_blocked_valid;
   wire [5:0] ord_blocked_session;
+  logic eng_una_valid = 1'b0;
+  logic [5:0] eng_una_session = 6'd0;
   wire ord_rsv_req;
   wire [1:0] ord_rsv_count;
   wire rtb_rsv_ok;
@@ -280,6 +282,8 @@ module tb_mst_order_path #(
       .sqa_uw_idle            (sqa_uw_idle),
       .ord_blocked_valid      (ord_blocked_valid),
       .ord_blocked_session    (ord_blocked_session),
+      .eng_una_valid          (eng_una_valid),
+      .eng_una_session        (eng_una_session),
       .ord_rsv_req            (ord_rsv_req),
       .ord_rsv_count          (ord_rsv_count),
       .rtb_rsv_ok             (rtb_rsv_ok),
@@ -610,9 +614,6 @@ module tb_mst_order_path #(
   end
 
   // Window updates of the engine. The read port shows the new window from the next cycle on.
-  logic eng_una_valid = 1'b0;
-  logic [5:0] eng_una_session = 6'd0;
-
   task automatic window_update(input int session, input int bytes);
     @(negedge clk);
     eng_una_valid   = 1'b1;

@@ -160,6 +160,8 @@ module tb_mst_tx_rate;
       .sch_order_ok         (sch_order_ok),
       .eng_ctrl_req         (eng_ctrl_req),
       .eng_retx_req         (64'd0),
+      .eng_una_valid        (1'b0),
+      .eng_una_session      (6'd0),
       .rtb_host_pending     (64'd0),
       .sch_host_session     (sch_host_session),
       .rtb_host_head_len    (11'd0),

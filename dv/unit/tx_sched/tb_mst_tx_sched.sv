@@ -704,10 +704,11 @@ module tb_mst_tx_sched;
     window_update(session, 60);
     wait_cycles(300);
     check_eq("no BLOCKED at an update with data in flight", blocked_events[session] - blocked_before, 0);
-    idle_flight[session] = 1;
     check_eq("no host frame into a short window", starts.size() - first, 0);
 
+    // the ACK that ends the flight opens the window
     window_update(session, 100);
+    idle_flight[session] = 1;
     wait_cycles(300);
     check_eq("no BLOCKED when the update opens the window", blocked_events[session] - blocked_before, 0);
     check_eq("host frame once the window fits", host_starts(session, first), 1);
