@@ -146,6 +146,54 @@ task automatic test_persist_probe();
   if (sb.order_frames != sent + 1) tb_error($sformatf("order did not leave after the probe"));
 endtask
 
+// The peer answers the first probe with the same short window, which stops the persist timer
+// while the order still waits. The order must be reported again, so the timer restarts with no
+// backoff and a second probe follows the answer by RTO_INIT ticks. The window update that opens
+// the window is lost, so only that probe's answer lets the order leave. The peer scales its
+// window by 2^7, so a field of 1 gives 128 bytes against a template of 200.
+task automatic test_persist_short_window();
+  localparam int TICK = 100;
+  localparam int BASE = 10;
+  localparam int TMPL_BARE = 6;
+  mst_strat_beat last;
+  longint gap;
+  int sent;
+  setup_sessions(1, 1'b0, 32'h7300_0000, 1'b0);
+  host_timers(TICK, 1000, BASE, 5, 40);
+  template_must_load(0, TMPL_BARE, order_template(200));
+  peer.set_window(0, 16'd1, edge_count);
+  wait_edges(200);
+  sb.window_blocked[0] = 1'b1;
+  sent = sb.order_frames;
+  peer.conn[0].probe_edges.delete();
+  send_order(2'd0, 0, TMPL_BARE, last);
+  wait_beat(last);
+  repeat (4 * BASE * TICK) begin
+    if (peer.conn[0].probe_edges.size() > 0) break;
+    @(negedge clk);
+  end
+  if (peer.conn[0].probe_edges.size() == 0) tb_error("no window probe into the short window");
+
+  peer.drop_window_updates = 1'b1;
+  peer.set_window(0, 16'hffff, edge_count);
+  peer.drop_window_updates = 1'b0;
+  sb.window_blocked[0] = 1'b0;
+  repeat (12000) begin
+    if (sb.order_frames != sent) break;
+    @(negedge clk);
+  end
+  if (peer.conn[0].probe_edges.size() < 2) begin
+    tb_error($sformatf("%0d window probes in all, the persist timer did not restart", peer.conn[0].probe_edges.size()));
+  end else begin
+    gap = peer.conn[0].probe_edges[1] - peer.conn[0].probe_edges[0];
+    $display("measured: second probe %0d edges after the first, model %0d ticks", gap, BASE);
+    if (gap < (BASE - 1) * TICK || gap > (BASE + 1) * TICK + 120)
+      tb_error($sformatf("second probe %0d edges after the first, %0d ticks expected", gap, BASE));
+  end
+  wait_tag_free(2'd0, 2000);
+  if (sb.order_frames != sent + 1) tb_error($sformatf("order did not leave after the second probe"));
+endtask
+
 // Start edges of the window probes of session s: no payload, SEQ one below SND.UNA
 function automatic void probe_times(int s, ref longint edges[$]);
   edges.delete();
@@ -279,6 +327,7 @@ task automatic run_tcp(input string name, output bit found);
     "rtt_estimator":          fork test_rtt_estimator(); join
     "zero_window":            fork test_zero_window(); join
     "persist_probe":          fork test_persist_probe(); join
+    "persist_short_window":   fork test_persist_short_window(); join
     "blocked_arms_stream":    fork test_blocked_arms_stream(); join
     "status_fifo":            fork test_status_fifo(); join
     "fin_after_orders":       fork test_fin_after_orders(); join
