@@ -88,6 +88,7 @@ TOP_TESTS += test-top-parser-verdicts
 # HOST RINGS
 $(eval $(call dv_top_test,host-h2c,host_h2c,0,0,))
 $(eval $(call dv_top_test,host-h2c-early-order,host_h2c,0,0,+EARLY_ORDERS))
+$(eval $(call dv_top_test,host-persist-short,host_persist_short,0,any,))
 $(eval $(call dv_top_test,host-sustained,host_sustained,0,0,))
 $(eval $(call dv_top_test,host-c2h,host_c2h,0,0,))
 $(eval $(call dv_top_test,host-events,host_events,0,0,))

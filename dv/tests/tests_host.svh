@@ -369,6 +369,50 @@ task automatic test_host_h2c();
   event_check();
 endtask
 
+// A host segment waits for a short window. The peer answers the first probe with the same
+// window, and the update that opens the window is lost. The segment must be reported again, so a
+// second probe follows the answer by RTO_INIT ticks and its answer lets the segment leave. The
+// peer scales its window by 2^7, so a field of 1 gives 128 bytes against 300.
+task automatic test_host_persist_short();
+  localparam int TICK = 100;
+  localparam int BASE = 10;
+  longint gap;
+  int sent;
+  host_rings_setup(4, 4, 10, DMA_TX_RING | DMA_EVENT_RING);
+  host_sessions(1, 1'b0, 32'ha100_0000, 1'b0);
+  host_timers(TICK, 1000, BASE, 5, 40);
+  peer.set_window(0, 16'd1, edge_count);
+  wait_edges(200);
+  sent = sb.host_frames;
+  peer.conn[0].probe_edges.delete();
+  host_segment_submit(0, host_payload(300, 0));
+  repeat (4 * BASE * TICK) begin
+    if (peer.conn[0].probe_edges.size() > 0) break;
+    @(negedge clk);
+  end
+  if (peer.conn[0].probe_edges.size() == 0) tb_error("no window probe into the short window");
+
+  peer.drop_window_updates = 1'b1;
+  peer.set_window(0, 16'hffff, edge_count);
+  peer.drop_window_updates = 1'b0;
+  repeat (12000) begin
+    if (sb.host_frames != sent) break;
+    @(negedge clk);
+  end
+  if (peer.conn[0].probe_edges.size() < 2) begin
+    tb_error($sformatf("%0d window probes in all, the persist timer did not restart", peer.conn[0].probe_edges.size()));
+  end else begin
+    gap = peer.conn[0].probe_edges[1] - peer.conn[0].probe_edges[0];
+    $display("measured: second probe %0d edges after the first, model %0d ticks", gap, BASE);
+    if (gap < (BASE - 1) * TICK || gap > (BASE + 1) * TICK + 120)
+      tb_error($sformatf("second probe %0d edges after the first, %0d ticks expected", gap, BASE));
+  end
+  if (sb.host_frames != sent + 1) tb_error("host segment did not leave after the second probe");
+  wait_tx_consumed();
+  drain();
+  host_final_check();
+endtask
+
 // SUSTAINED ORDERS BESIDE HOST SEGMENTS
 
 function automatic int frame_session(mst_wire_frame w);
@@ -1151,6 +1195,7 @@ task automatic run_host(input string name, output bit found);
   found = 1'b1;
   case (name)
     "host_h2c":        fork test_host_h2c(); join
+    "host_persist_short": fork test_host_persist_short(); join
     "host_sustained":  fork test_host_sustained(); join
     "host_c2h":        fork test_host_c2h(); join
     "host_events":     fork test_host_events(); join
