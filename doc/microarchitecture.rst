@@ -574,9 +574,10 @@ late, when the usable-window read ports already show it. The repeat is needed
 because the engine stops the persist timer at every update that leaves the
 window nonzero. For the same reason the engine raises ``eng_una_valid`` also
 for an update that stops the timer at an unchanged window, such as a probe
-answered with the window it already had. Reports never outnumber the engine's
-own updates, so they cannot crowd out its other events. A host segment that
-waits only for a throttle token raises none.
+answered with the window it already had. Every report after the first of a
+wait follows a window update of its session, so the reports cannot crowd out
+the engine's other events. A host segment that waits only for a throttle token
+raises none.
 
 Sequence accounting
 -------------------
