@@ -157,6 +157,216 @@ function automatic void probe_times(int s, ref longint edges[$]);
   end
 endfunction
 
+// SHORT WINDOW
+
+localparam int TMPL_PLAIN = 6;   // 100 payload bytes without late fields
+
+typedef enum int {
+  HEAD_CONSERVATIVE,   // committed on its ARM beat
+  HEAD_SPECULATIVE,    // speculative session, committed on its ARM beat
+  HEAD_LATE_COMMIT,    // committed three ticks after its ARM
+  HEAD_UNCOMMITTED,    // speculative session, committed after the first probe is answered
+  HEAD_HOST            // host segment from the transmit ring
+} short_head_t;
+
+// Until the peer has seen count window probes of session s, or edge last_edge has passed. at is
+// the edge on which the last of them arrived, or -1.
+task automatic wait_probe(int s, int count, longint last_edge, output longint at);
+  while (peer.conn[s].probe_edges.size() < count && edge_count <= last_edge) @(negedge clk);
+  at = (peer.conn[s].probe_edges.size() >= count) ? peer.conn[s].probe_edges[count-1] : -1;
+endtask
+
+// First good data frame of session s kept from index from on, or null
+function automatic mst_wire_frame first_data_frame(int s, int from);
+  for (int i = from; i < sb.kept.size(); i++) begin
+    parsed_t p;
+    if (sb.kept[i].status != FRAME_GOOD) continue;
+    p = parse_frame(sb.kept[i].without_fcs());
+    if (p.ok && sb.session_of(p) == s && p.payload_len > 0) return sb.kept[i];
+  end
+  return null;
+endfunction
+
+// Whole frame against the model. SEQ and ACK come from the testbench's own counts and the flags are
+// ACK and PSH, as an order and a descriptor with PSH both give. The window field and the
+// identification are taken from the wire.
+function automatic void short_window_frame(int s, mst_wire_frame w, bytes_t payload, bit [31:0] seq, string what);
+  parsed_t p;
+  tcp_fields_t h;
+  p = parse_frame(w.without_fcs());
+  h = p.h;
+  h.seq = seq;
+  h.ack = peer.conn[s].snd_nxt;
+  h.flags = 8'h18;
+  sb.compare(wire_frame(build_frame(sb.cfg[s], h, payload)), w.data, s, what);
+  if (!p.tcp_sum_ok) tb_error($sformatf("%s: TCP checksum wrong", what));
+endfunction
+
+// The peer shows a window of 50 bytes and the head needs 100. Its first probe is answered with the
+// same short window, and the update that opens the window to 65,535 is lost, so only a second probe
+// can learn of it. The window field is taken unscaled.
+task automatic short_window_case(short_head_t head);
+  localparam int TICK = 100;
+  localparam int BASE = 10;
+  localparam int LENGTH = 100;
+  localparam bit [15:0] SHORT = 16'd50;
+  mst_strat_beat b;
+  mst_wire_frame w;
+  bytes_t payload;
+  bit [31:0] seq, window;
+  longint armed, ready, low, high, first, second, answer, opened;
+  int sent, kept_from, delay;
+
+  sb.keep_frames = 1'b1;
+  if (head == HEAD_HOST) host_rings_setup(4, 4, 10, DMA_TX_RING);
+  peer.conn[0].wscale = 4'd0;
+  setup_sessions(1, head == HEAD_SPECULATIVE || head == HEAD_UNCOMMITTED, 32'h7500_0000, 1'b0);
+  host_timers(TICK, 1000, BASE, 5, 40);
+  template_must_load(0, TMPL_PLAIN, order_template(LENGTH));
+  peer.conn[0].probe_edges.delete();
+  seq = sb.snd_nxt[0];
+
+  // short window, then the head
+  peer.set_window(0, SHORT, edge_count);
+  wait_edges(200);
+  sb.window_blocked[0] = 1'b1;
+  sent = sb.order_frames + sb.host_frames;
+  case (head)
+    HEAD_HOST: begin
+      payload = host_payload(LENGTH, 0);
+      armed = edge_count;
+      host_segment_submit(0, payload);
+    end
+    HEAD_LATE_COMMIT, HEAD_UNCOMMITTED: begin
+      b = arm(2'd0, 0, TMPL_PLAIN);
+      wait_beat(b);
+      armed = b.accepted_edge;
+    end
+    default: begin
+      b = arm(2'd0, 0, TMPL_PLAIN, 0, 1'b1);
+      wait_beat(b);
+      armed = b.accepted_edge;
+    end
+  endcase
+  if (head != HEAD_HOST) payload = sb.tmpl[0][TMPL_PLAIN].payload;
+  ready = armed;
+  if (head == HEAD_LATE_COMMIT) begin
+    wait_edges(3 * TICK);
+    b = ctrl(2'd0, 0, 1'b1, 1'b0);
+    wait_beat(b);
+    ready = b.accepted_edge;
+  end
+
+  // First probe, BASE ticks after the head is found waiting. A late commit may be that moment or
+  // not, so its bound runs from the ARM to the commit. The DMA's fetch time is not specified, so a
+  // host segment gets a loose upper bound only.
+  low = armed + (BASE - 1) * TICK;
+  high = ready + (BASE + 1) * TICK + 120;
+  if (head == HEAD_HOST) high = armed + 3 * BASE * TICK;
+  wait_probe(0, 1, high, first);
+  if (first < 0) begin
+    tb_error($sformatf("no window probe within %0d edges of the head", high - armed));
+    return;
+  end
+  $display("measured: first probe %0d edges after the head, %0d after it was ready", first - armed, first - ready);
+  if (first < low) tb_error($sformatf("first probe %0d edges after the head, %0d ticks expected", first - armed, BASE));
+
+  // the answer shows the short window, and the update that opens it is lost
+  answer = first + peer.delay_edges;
+  peer.drop_window_updates = 1'b1;
+  peer.set_window(0, 16'hffff, edge_count);
+  peer.drop_window_updates = 1'b0;
+  if (head == HEAD_UNCOMMITTED) begin
+    while (edge_count < answer + 100) @(negedge clk);
+    b = ctrl(2'd0, 0, 1'b1, 1'b0);
+    wait_beat(b);
+  end
+
+  // The short window leaves the head waiting, so the timer starts afresh and the second probe
+  // comes BASE ticks after the answer. The engine's tick phase is not seen at the ports, so one
+  // tick of slack is allowed on each side, and 120 cycles more for the session scan and the link.
+  low = answer + (BASE - 1) * TICK;
+  high = answer + (BASE + 1) * TICK + 120;
+  wait_probe(0, 2, high, second);
+  if (second < 0) begin
+    wait_probe(0, 2, answer + 12000, second);
+    if (second < 0)
+      tb_error($sformatf("no second window probe in the 12000 edges after the answer that showed %0d bytes, %0d ticks expected",
+                         SHORT, BASE));
+    else
+      tb_error($sformatf("second window probe %0d edges after the answer that showed %0d bytes, %0d to %0d expected",
+                         second - answer, SHORT, low - answer, high - answer));
+    if (sb.order_frames + sb.host_frames != sent) tb_error("the head left while the peer's window was short");
+    return;
+  end
+  $display("measured: second probe %0d edges after the answer to the first", second - answer);
+  if (second < low)
+    tb_error($sformatf("second window probe %0d edges after the answer, %0d to %0d expected", second - answer, low - answer,
+                       high - answer));
+  if (sb.order_frames + sb.host_frames != sent) tb_error("the head left while the peer's window was short");
+
+  // The answer shows the open window and the head leaves. The peer's ACK of it is held back for
+  // six ticks, below RTO_INIT, so the data is in flight for a while without a retransmission.
+  opened = second + peer.delay_edges;
+  kept_from = sb.kept.size();
+  delay = peer.delay_edges;
+  peer.delay_edges = 6 * TICK;
+  sb.window_blocked[0] = 1'b0;
+  w = null;
+  while (w == null && edge_count < opened + 1000) begin
+    @(negedge clk);
+    w = first_data_frame(0, kept_from);
+  end
+  if (w == null) begin
+    tb_error("head not sent within 1000 edges of the answer that opened the window");
+    peer.delay_edges = delay;
+    return;
+  end
+  if (w.start_edge <= opened) tb_error($sformatf("head started on edge %0d, before the open window reached the engine", w.start_edge));
+  short_window_frame(0, w, payload, seq, (head == HEAD_HOST) ? "host segment" : "order frame");
+  if (head == HEAD_HOST) begin
+    if (sb.host_frames != sent + 1) tb_error($sformatf("%0d host frames after the window opened, 1 expected", sb.host_frames - sent));
+  end else begin
+    wait_tag_free(2'd0);
+    if (sb.order_frames != sent + 1) tb_error($sformatf("%0d order frames after the window opened, 1 expected", sb.order_frames - sent));
+  end
+  axil.read_ok(session_reg(0, REG_S_SND_WND), window);
+  if (window != 32'hffff) tb_error($sformatf("SND.WND %0d after the probe's answer, 65535 expected", window));
+
+  // no probe while the data is in flight, nor once it is acknowledged with the window open
+  while (peer.out_queue.size() > 0) @(negedge clk);
+  peer.delay_edges = delay;
+  wait_edges(50 * TICK);
+  if (peer.conn[0].probe_edges.size() != 2)
+    tb_error($sformatf("%0d window probes, 2 expected; the third arrived on edge %0d, %0d after the head started",
+                       peer.conn[0].probe_edges.size(), peer.conn[0].probe_edges[2], peer.conn[0].probe_edges[2] - w.start_edge));
+  if (peer.conn[0].rcv_nxt != seq + LENGTH) tb_error($sformatf("peer RCV.NXT %08h, %08h expected", peer.conn[0].rcv_nxt, seq + LENGTH));
+  if (head == HEAD_HOST) begin
+    wait_tx_consumed();
+    host_final_check();
+  end
+endtask
+
+task automatic test_short_window_probe();
+  short_window_case(HEAD_CONSERVATIVE);
+endtask
+
+task automatic test_short_window_spec();
+  short_window_case(HEAD_SPECULATIVE);
+endtask
+
+task automatic test_short_window_late_commit();
+  short_window_case(HEAD_LATE_COMMIT);
+endtask
+
+task automatic test_short_window_uncommitted();
+  short_window_case(HEAD_UNCOMMITTED);
+endtask
+
+task automatic test_short_window_host();
+  short_window_case(HEAD_HOST);
+endtask
+
 // Session 1 is blocked by its window while session 0 carries a steady order stream.
 task automatic test_blocked_arms_stream();
   mst_strat_beat last, blocked;
@@ -280,6 +490,11 @@ task automatic run_tcp(input string name, output bit found);
     "zero_window":            fork test_zero_window(); join
     "persist_probe":          fork test_persist_probe(); join
     "blocked_arms_stream":    fork test_blocked_arms_stream(); join
+    "short_window_probe":     fork test_short_window_probe(); join
+    "short_window_spec":      fork test_short_window_spec(); join
+    "short_window_late_commit": fork test_short_window_late_commit(); join
+    "short_window_uncommitted": fork test_short_window_uncommitted(); join
+    "short_window_host":      fork test_short_window_host(); join
     "status_fifo":            fork test_status_fifo(); join
     "fin_after_orders":       fork test_fin_after_orders(); join
     default:                  found = 1'b0;
