@@ -763,7 +763,10 @@ The persist timer stops, and the backoff count returns to 0, at an ACK that
 updates the send window to a nonzero value. It also stops at the good
 transmission of new data or a FIN, whose retransmission timer replaces it. A
 window that is nonzero but still short of the head leaves the head waiting,
-so the scheduler reports it again and the timer starts afresh.
+so the scheduler reports it again and the timer starts afresh. Order control
+and the scheduler report a waiting head again after every window update of
+its session, and the ACK that stops the timer counts as one even where it
+leaves the window unchanged.
 
 RTT estimator
 ~~~~~~~~~~~~~
