@@ -851,6 +851,11 @@ module tb_mst_session_table;
     check_builder_port(12);
   endtask
 
+  // The MSS that SYN and SYN-ACK offer, 536 for a register field of 0
+  function automatic bit [15:0] offered_mss(int s);
+    return (sh[s].options[15:0] == 16'd0) ? 16'd536 : sh[s].options[15:0];
+  endfunction
+
   task automatic check_builder_port(int s);
     bit [15:0] ip_words[] = '{
         16'h4500,
@@ -881,7 +886,7 @@ module tb_mst_session_table;
     expect_eq("builder peer IP", stb_peer_ip, sh[s].peer_ip);
     expect_eq("builder ports", {stb_peer_port, stb_local_port}, {sh[s].peer_port, sh[s].local_port
               });
-    expect_eq("builder MSS", stb_mss, sh[s].options[15:0]);
+    expect_eq("builder MSS", stb_mss, offered_mss(s));
     expect_eq("builder window scale", stb_wscale, sh[s].options[19:16]);
     expect_eq("builder timestamps", stb_ts_offer, sh[s].options[20]);
     expect_eq("IPv4 header sum", stb_ip_sum, ones_sum(ip_words));
@@ -892,7 +897,7 @@ module tb_mst_session_table;
     expect_eq("tuple port ports", {stb_tuple_peer_port, stb_tuple_local_port},
               {sh[s].peer_port, sh[s].local_port});
     expect_eq("engine quota", stb_eng_quota, sh[s].quota);
-    expect_eq("engine MSS", stb_eng_mss, sh[s].options[15:0]);
+    expect_eq("engine MSS", stb_eng_mss, offered_mss(s));
     expect_eq("engine window scale", stb_eng_wscale, sh[s].options[19:16]);
     expect_eq("engine timestamps", stb_eng_ts_offer, sh[s].options[20]);
     expect_eq("speculative mode", stb_spec_mode[s], sh[s].spec);
@@ -1062,6 +1067,17 @@ module tb_mst_session_table;
     session_write(5, 'h04, 32'haabbccdd, 4'b0101);
     session_read_check(5, 'h04);
     check_builder_port(5);
+
+    // Offered MSS of 0 and 1, each read back as written
+    session_write(6, 'h0c, 32'h0017_0000);
+    session_read_check(6, 'h0c);
+    check_builder_port(6);
+    expect_eq("builder MSS for a register of 0", stb_mss, 536);
+    expect_eq("engine MSS for a register of 0", stb_eng_mss, 536);
+    session_write(6, 'h0c, 32'h0000_0001);
+    session_read_check(6, 'h0c);
+    check_builder_port(6);
+    expect_eq("builder MSS for a register of 1", stb_mss, 1);
 
     // Writes while the session is open are refused and change nothing
     eng_closed[9] = 1'b0;
@@ -1309,10 +1325,13 @@ module tb_mst_session_table;
     access (1, 0, MST_REG_ARP + 3 * 16 + 4, 0, 0, rdata, err);
     expect_eq("ARP low word after reset", rdata, 0);
     session_read_check(2, 'h10);
+    session_read_check(2, 'h0c);
     session_read_check(7, 'h1c);
     foreach (offsets[k]) if (offsets[k] inside {'h20, 'h24, 'h28, 'h2c, 'h74})
       session_read_check(21, offsets[k]);
     check_builder_port(2);
+    expect_eq("builder MSS at the reset value", stb_mss, 536);
+    expect_eq("engine MSS at the reset value", stb_eng_mss, 536);
 
     if (mac_changes < 20) begin
       errors++;

@@ -254,7 +254,7 @@ module tb_mst_tcp_engine;
 
   always @(posedge clk) begin
     stb_eng_quota    <= cfg_quota[eng_stb_session];
-    stb_eng_mss      <= cfg_mss[eng_stb_session];
+    stb_eng_mss      <= (cfg_mss[eng_stb_session] == 16'd0) ? 16'd536 : cfg_mss[eng_stb_session];
     stb_eng_wscale   <= cfg_ws[eng_stb_session];
     stb_eng_ts_offer <= cfg_ts[eng_stb_session];
   end
@@ -391,6 +391,7 @@ module tb_mst_tcp_engine;
     int snd_ws;
     int rcv_ws;
     int mss;
+    int smss;  // effective send MSS, the SMSS of RFC 5681
     bit [31:0] iss;
     bit iss_pending;
     bit [31:0] iss_f;  // F of the open
@@ -501,6 +502,13 @@ module tb_mst_tcp_engine;
     return (a > b) ? a : b;
   endfunction
 
+  // The session MSS limited to a 1,500-byte MTU, less the timestamp option, at least 0
+  function automatic int effective_send_mss(int mss, bit ts_on);
+    int limited = (mss > 1460) ? 1460 : mss;
+    if (ts_on) limited -= 12;
+    return (limited < 0) ? 0 : limited;
+  endfunction
+
   function automatic longint initial_window(int mss);
     if (mss <= 1095) return 4 * mss;
     if (mss <= 2190) return 3 * mss;
@@ -552,12 +560,13 @@ module tb_mst_tcp_engine;
     int offer = (cfg_mss[s] == 0) ? 536 : cfg_mss[s];
     int peer = mss_v ? mss : 536;
     m[s].mss = (peer < offer) ? peer : offer;
-    m[s].cwnd = initial_window(m[s].mss);
     m[s].ws_ok = ws_v && cfg_ws[s] != 15;
     m[s].snd_ws = m[s].ws_ok ? ((ws > 14) ? 14 : ws) : 0;
     m[s].rcv_ws = m[s].ws_ok ? cfg_ws[s] : 0;
     m[s].ts_on = ts_v && cfg_ts[s];
     m[s].ts_recent = m[s].ts_on ? tsval : 0;
+    m[s].smss = effective_send_mss(m[s].mss, m[s].ts_on);
+    m[s].cwnd = initial_window(m[s].smss);
   endtask
 
   task automatic model_rx(int s, bit [31:0] seq, bit [31:0] ack, bit [7:0] flags, int wnd, int len,
@@ -703,9 +712,9 @@ module tb_mst_tcp_engine;
                 m[s].recovery = 0;
                 m[s].acked_bytes = 0;
               end else if (m[s].cwnd < m[s].ssthresh) begin
-                m[s].cwnd += (acked < m[s].mss) ? acked : m[s].mss;
+                m[s].cwnd += (acked < m[s].smss) ? acked : m[s].smss;
               end else if (m[s].acked_bytes + acked >= m[s].cwnd) begin
-                m[s].cwnd += m[s].mss;
+                m[s].cwnd += m[s].smss;
                 m[s].acked_bytes = 0;
               end else m[s].acked_bytes += acked;
               if (ack == snd_nxt[s]) begin
@@ -719,11 +728,11 @@ module tb_mst_tcp_engine;
                          wnd_bytes == m[s].snd_wnd && snd_nxt[s] != m[s].snd_una) begin
               if (m[s].dupacks == 2) begin
                 m[s].dupacks = 3;
-                m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
-                m[s].cwnd = m[s].ssthresh + 3 * m[s].mss;
+                m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].smss);
+                m[s].cwnd = m[s].ssthresh + 3 * m[s].smss;
                 m[s].recovery = 1;
                 m[s].retx = 1;
-              end else if (m[s].dupacks == 3) m[s].cwnd += m[s].mss;
+              end else if (m[s].dupacks == 3) m[s].cwnd += m[s].smss;
               else m[s].dupacks++;
             end
             if (!seq_lt(
@@ -864,6 +873,7 @@ module tb_mst_tcp_engine;
         m[s].resets = resets;
         m[s].rx_avail = cfg_quota[s];
         m[s].mss = 536;
+        m[s].smss = 536;
         m[s].ssthresh = 32'hffff_ffff;
         if (code == MST_CMD_OPEN) begin
           m[s].state   = MST_STATE_SYN_SENT;
@@ -1205,11 +1215,11 @@ module tb_mst_tcp_engine;
   bit [31:0] peer_seq[S];  // next sequence number of the peer
 
   task automatic establish_active(int s, bit [31:0] iss, bit [31:0] peer_isn, int peer_ws = 15,
-                                  bit peer_ts = 0, int peer_wnd = 16'hffff);
+                                  bit peer_ts = 0, int peer_wnd = 16'hffff, int peer_mss = 1400);
     host_cmd(s, MST_CMD_OPEN, iss, 1);
     check_session(s, "open");
     drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYN, iss, 0, 1, 0, wnd_field(s), F_SYN);
-    drive_seg(s, peer_isn, iss + 1, F_SYN | F_ACK, peer_wnd, 0, 1, 1400, peer_ws != 15, peer_ws,
+    drive_seg(s, peer_isn, iss + 1, F_SYN | F_ACK, peer_wnd, 0, 1, peer_mss, peer_ws != 15, peer_ws,
               peer_ts, 32'd1000);
     check_session(s, "established");
     drive_txe(s, MST_TXE_CTRL, MST_CTRL_ACK, iss + 1, 0);
@@ -1323,8 +1333,8 @@ module tb_mst_tcp_engine;
     check_session(s, "segment in flight");
     wait_request(s, -1, rto - 40, rto + 80 + 64, "first retransmission request");
     m[s].retx = 1;
-    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
-    m[s].cwnd = m[s].mss;
+    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].smss);
+    m[s].cwnd = m[s].smss;
     m[s].recovery = 0;
     m[s].dupacks = 0;
     m[s].acked_bytes = 0;
@@ -1333,7 +1343,7 @@ module tb_mst_tcp_engine;
     check_session(s, "retransmitted");
     wait_request(s, -1, 2 * rto - 80, 2 * rto + 80 + 64, "backed-off retransmission request");
     m[s].retx = 1;
-    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
+    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].smss);
     check_session(s, "second RTO with backoff");
     drive_txe(s, MST_TXE_RETX, 0, m[s].snd_una, 200);
     drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
@@ -1371,8 +1381,8 @@ module tb_mst_tcp_engine;
     drive_seg(s, peer_seq[s], una + 200, F_ACK, 8000, 0);
     wait_request(s, -1, rto - 40, rto + 80 + 64, "retransmission after the first sample");
     m[s].retx = 1;
-    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
-    m[s].cwnd = m[s].mss;
+    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].smss);
+    m[s].cwnd = m[s].smss;
     m[s].recovery = 0;
     m[s].dupacks = 0;
     m[s].acked_bytes = 0;
@@ -1380,6 +1390,55 @@ module tb_mst_tcp_engine;
     drive_txe(s, MST_TXE_RETX, 0, m[s].snd_una, 100);
     drive_seg(s, peer_seq[s], snd_nxt[s], F_ACK, 8000, 0);
     check_session(s, "all acknowledged after the retransmission");
+  endtask
+
+  // Congestion control runs on the effective send MSS (SMSS of RFC 5681), not on the session MSS.
+  // Initial windows are 3 x 1,460, 3 x 1,448 and 4 x 524.
+  task automatic test_congestion_smss();
+    int s = 60;
+    bit [31:0] una;
+
+    // Jumbo MSS on both sides without timestamps
+    cfg_mss[s] = 16'd9000;
+    cfg_ts[s]  = 1'b0;
+    establish_active(s, 32'h5000_0000, 32'h6000_0000, 15, 0, 16'hffff, 8960);
+    expect_eq("cwnd at MSS 8,960", eng_st_cwnd, 3 * 1460);
+    expect_eq("session MSS at MSS 8,960", eng_mss, 8960);
+    una = snd_nxt[s];
+    for (int i = 0; i < 4; i++) begin
+      offer_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 1000);
+      @(posedge clk);
+    end
+    bld_txe_valid <= 1'b0;
+    check_session(s, "four segments in flight at MSS 8,960");
+    drive_seg(s, peer_seq[s], una + 4000, F_ACK, 16'hffff, 0);
+    check_session(s, "slow start at MSS 8,960");
+    expect_eq("cwnd after an ACK of 4,000 bytes", eng_st_cwnd, 4 * 1460);
+    test_fast_retransmit(s);
+    test_rto(s);
+
+    // MSS 1,460 on both sides with timestamps
+    s = 61;
+    cfg_mss[s] = 16'd1460;
+    cfg_ts[s]  = 1'b1;
+    establish_active(s, 32'h7000_0000, 32'h8000_0000, 15, 1, 16'hffff, 1460);
+    expect_eq("cwnd at MSS 1,460 with timestamps", eng_st_cwnd, 3 * 1448);
+
+    // Offered MSS of 0 with timestamps, passive open
+    s = 62;
+    cfg_mss[s] = 16'd0;
+    cfg_ts[s]  = 1'b1;
+    host_cmd(s, MST_CMD_LISTEN);
+    check_session(s, "listen, offered MSS 0");
+    drive_seg(s, 32'h2345_0000, 0, F_SYN, 8000, 0, 1, 1460, 0, 0, 1, 32'd500);
+    check_session(s, "SYN with timestamps, offered MSS 0");
+    drive_txe(s, MST_TXE_CTRL, MST_CTRL_SYNACK, m[s].iss, 0, 1, m[s].rcv_nxt, wnd_field(s),
+              F_SYN | F_ACK);
+    peer_seq[s] = 32'h2345_0001;
+    drive_seg(s, peer_seq[s], m[s].iss + 1, F_ACK, 8000, 0, .ts_v(1), .tsval(501));
+    check_session(s, "passive established, offered MSS 0");
+    expect_eq("cwnd at offered MSS 0 with timestamps", eng_st_cwnd, 4 * 524);
+    test_rto(s);
   endtask
 
   task automatic test_passive_open_and_close(int s);
@@ -1856,8 +1915,8 @@ module tb_mst_tcp_engine;
              start);
     end
     m[s].retx = 1;
-    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].mss);
-    m[s].cwnd = m[s].mss;
+    m[s].ssthresh = max2(flight(s) / 2, 2 * m[s].smss);
+    m[s].cwnd = m[s].smss;
     for (int i = 1; i < 4; i++) begin
       checks++;
       if (rxc_time[i] - rxc_time[i-1] != 2) begin
@@ -2511,6 +2570,7 @@ module tb_mst_tcp_engine;
     test_old_ack();
     test_fin_hold(33);
     test_first_sample_rto(36);
+    test_congestion_smss();
     test_event_rate(7);
     test_random(10, 600);
     test_sws_unscaled(11);
