@@ -652,6 +652,15 @@ module               function
 ``mst_timers``       timer tick, timestamp clock, ISS clock and deadline scan
 ===================  ============================================================
 
+Congestion control runs on the effective send MSS (SMSS), never on the
+session MSS itself. The compare stage forms it for each event from the
+record's session MSS and timestamp flag, as the send MSS table does, and
+registers it for the window after a timeout. On a SYN it forms the SMSS of
+the peer's MSS and of the offered MSS before the compare between the two
+picks one, so the offered MSS from the session table passes only a limit
+and one select before the initial window. The record keeps the session MSS,
+which the view and the send MSS table take.
+
 The engine requests control segments with per-session request bits,
 ``eng_ctrl_req`` (64 x 8, registered, index session x 8 + kind). The
 scheduler picks one, the builder sends it, and the engine clears the bit on
@@ -671,7 +680,7 @@ signal                 width  meaning
 ``eng_snd_una``        32
 ``eng_state``          4      TCP state
 ``eng_iss``            32     for SYN and SYN-ACK
-``eng_mss``            16     peer MSS (effective)
+``eng_mss``            16     session MSS, the smaller of peer and offered
 ``eng_fin_sent``       1      the first FIN was sent and is counted in SND.NXT,
                               so a FIN sent now carries SND.NXT - 1
 ``eng_rst_reply``      1      the pending RST answers a received segment
@@ -726,7 +735,9 @@ The session table gives the rest of the header of a session through the
 same kind of port (``bld_stb_session`` in): local and peer IP, local and peer
 port, the IPv4 header constant sum and the TCP pseudo-header and port
 constant sum, and the session options (MSS, window scale, timestamps
-offered). The stored sums leave the local IP out, and the table adds it in
+offered). The table turns an MSS field of 0 into 536 on this port and on the
+engine's configuration port, so the SYN, the SYN-ACK and the engine all see
+the MSS that is offered, while the register reads back as written. The stored sums leave the local IP out, and the table adds it in
 the read stage, so a ``LOCAL_IP`` write reaches the address and the sums of
 the same frame. A session write is summed from the written word on its own
 edge, and a sweep of one session a cycle fills the sums after reset.

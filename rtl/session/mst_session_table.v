@@ -143,6 +143,7 @@ module mst_session_table #(
   localparam [15:0] IP_FLAGS_WORD = 16'h4000;
   localparam [15:0] IP_TTL_PROTO_WORD = {8'd64, MST_IPPROTO_TCP};
   localparam [15:0] PSEUDO_PROTO_WORD = {8'd0, MST_IPPROTO_TCP};
+  localparam [15:0] DEFAULT_MSS = 16'd536;  // offered for an MSS field of 0
 
   // CONFIGURATION ARRAYS
   reg [           31:0] peer_ip_mem   [   0:SESSIONS-1];
@@ -662,9 +663,11 @@ module mst_session_table #(
   end
 
   // ENGINE CONFIGURATION PORT
+  wire [15:0] eng_mss_field = options_mem[eng_stb_session][15:0];
+
   always @(posedge clk) begin
     stb_eng_quota    <= quota_mem[eng_stb_session];
-    stb_eng_mss      <= options_mem[eng_stb_session][15:0];
+    stb_eng_mss      <= (eng_mss_field == 16'd0) ? DEFAULT_MSS : eng_mss_field;
     stb_eng_wscale   <= options_mem[eng_stb_session][19:16];
     stb_eng_ts_offer <= options_mem[eng_stb_session][20];
   end
@@ -677,6 +680,7 @@ module mst_session_table #(
   end
 
   // BUILDER HEADER PORT
+  wire [15:0] bld_mss_field = options_mem[bld_stb_session][15:0];
   wire [15:0] read_ip_sum;
   wire [15:0] read_tcp_sum;
 
@@ -703,7 +707,7 @@ module mst_session_table #(
     stb_peer_port  <= peer_port_mem[bld_stb_session];
     stb_ip_sum     <= read_ip_sum;
     stb_tcp_sum    <= read_tcp_sum;
-    stb_mss        <= options_mem[bld_stb_session][15:0];
+    stb_mss        <= (bld_mss_field == 16'd0) ? DEFAULT_MSS : bld_mss_field;
     stb_wscale     <= options_mem[bld_stb_session][19:16];
     stb_ts_offer   <= options_mem[bld_stb_session][20];
   end

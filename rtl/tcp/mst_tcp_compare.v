@@ -82,6 +82,7 @@ module mst_tcp_compare #(
     output reg f_below_ssthresh,
     output reg [15:0] syn_mss,
     output reg [31:0] syn_cwnd,
+    output reg [15:0] smss,
     output reg f_txe_ack_cur,
     output reg [31:0] tx_end,
     output reg [31:0] tx_edge,
@@ -112,8 +113,26 @@ module mst_tcp_compare #(
 
   localparam [31:0] SAMPLE_MAX = (32'd1 << SAMPLE_W) - 32'd1;
   localparam [15:0] DEFAULT_MSS = 16'd536;
+  localparam [15:0] MTU_MSS = 16'd1460;  // 1,500-byte IPv4 MTU less the IPv4 and TCP headers
+  localparam [15:0] TS_OPTION_LEN = 16'd12;
   localparam [15:0] IW4_LIMIT = 16'd1095;
-  localparam [15:0] IW3_LIMIT = 16'd2190;
+
+  // Effective send MSS of a session MSS, the SMSS of RFC 5681
+  function [15:0] send_mss;
+    input [15:0] mss;
+    input ts_on;
+    begin
+      if (!ts_on) begin
+        send_mss = (mss > MTU_MSS) ? MTU_MSS : mss;
+      end else if (mss > MTU_MSS) begin
+        send_mss = MTU_MSS - TS_OPTION_LEN;
+      end else if (mss > TS_OPTION_LEN) begin
+        send_mss = mss - TS_OPTION_LEN;
+      end else begin
+        send_mss = 16'd0;
+      end
+    end
+  endfunction
 
   // RECORD FIELDS
   wire [3:0] r_state = p_rec[REC_STATE+:4];
@@ -177,20 +196,29 @@ module mst_tcp_compare #(
   wire [31:0] wnd_scaled_next = {16'd0, ev_wnd} << r_snd_ws;
 
   // CONGESTION CONTROL
-  wire [31:0] mss_wide = {16'd0, r_mss};
+  wire [15:0] smss_next = send_mss(r_mss, r_ts_on);
+  wire [31:0] mss_wide = {16'd0, smss_next};
   wire [31:0] mss_double = mss_wide << 1;
   wire [31:0] flight_half = flight >> 1;
   wire [31:0] ssthresh_loss_next = (flight_half > mss_double) ? flight_half : mss_double;
   wire [31:0] cwnd_fast_next = ssthresh_loss_next + mss_double + mss_wide;
   wire [31:0] acked_step = (ack_una > mss_wide) ? mss_wide : ack_una;
   wire [31:0] acked_sum_next = r_acked_bytes + ack_una;
-  wire [15:0] offer_mss = (stb_eng_mss == 16'd0) ? DEFAULT_MSS : stb_eng_mss;
+
+  // SYN: session MSS and initial window
+  // Both candidates are limited before the compare picks one, which keeps the table's MSS input
+  // off a serial chain. SMSS never exceeds 1,460, so the two-segment window never applies.
+  wire [15:0] offer_mss = stb_eng_mss;
   wire [15:0] peer_mss = ev_mss_valid ? ev_mss : DEFAULT_MSS;
-  wire [15:0] syn_mss_next = (peer_mss < offer_mss) ? peer_mss : offer_mss;
-  wire [31:0] syn_mss_wide = {16'd0, syn_mss_next};
-  wire [31:0] syn_cwnd_next = (syn_mss_next <= IW4_LIMIT) ? (syn_mss_wide << 2) :
-                         (syn_mss_next <= IW3_LIMIT) ? ((syn_mss_wide << 1) + syn_mss_wide) :
-                         (syn_mss_wide << 1);
+  wire syn_ts_on = ev_ts_valid && stb_eng_ts_offer;
+  wire peer_lower = (peer_mss < offer_mss);
+  wire [15:0] syn_mss_next = peer_lower ? peer_mss : offer_mss;
+  wire [15:0] peer_smss = send_mss(peer_mss, syn_ts_on);
+  wire [15:0] offer_smss = send_mss(offer_mss, syn_ts_on);
+  wire [15:0] syn_smss = peer_lower ? peer_smss : offer_smss;
+  wire [31:0] syn_smss_wide = {16'd0, syn_smss};
+  wire [31:0] syn_cwnd_next = (syn_smss <= IW4_LIMIT) ? (syn_smss_wide << 2) :
+      ((syn_smss_wide << 1) + syn_smss_wide);
 
   // DATA ON A SYN
   // The payload of a SYN-ACK starts at IRS + 1 and is cut to the space left.
@@ -285,6 +313,7 @@ module mst_tcp_compare #(
     f_below_ssthresh <= (r_cwnd < r_ssthresh);
     syn_mss <= syn_mss_next;
     syn_cwnd <= syn_cwnd_next;
+    smss <= smss_next;
     f_txe_ack_cur <= (ev_ack == r_rcv_nxt);
     tx_end <= ev_seq + {21'd0, ev_len};
     tx_edge <= ev_ack + tx_window;

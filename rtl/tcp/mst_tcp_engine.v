@@ -424,6 +424,7 @@ module mst_tcp_engine #(
   wire [        31:0] acked_sum;
   wire [        15:0] syn_mss;
   wire [        31:0] syn_cwnd;
+  wire [        15:0] smss;
   wire [        31:0] tx_end;
   wire [        31:0] tx_edge;
   wire [        23:0] sws_threshold;
@@ -519,6 +520,7 @@ module mst_tcp_engine #(
       .f_below_ssthresh  (f_below_ssthresh),
       .syn_mss           (syn_mss),
       .syn_cwnd          (syn_cwnd),
+      .smss              (smss),
       .f_txe_ack_cur     (f_txe_ack_cur),
       .tx_end            (tx_end),
       .tx_edge           (tx_edge),
@@ -681,6 +683,7 @@ module mst_tcp_engine #(
       .f_below_ssthresh (f_below_ssthresh),
       .syn_mss          (syn_mss),
       .syn_cwnd         (syn_cwnd),
+      .smss             (smss),
       .f_txe_ack_cur    (f_txe_ack_cur),
       .f_txe_wnd_cover  (f_txe_wnd_cover),
       .tx_end           (tx_end),

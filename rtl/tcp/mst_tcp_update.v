@@ -73,6 +73,7 @@ module mst_tcp_update #(
     input wire        f_below_ssthresh,
     input wire [15:0] syn_mss,
     input wire [31:0] syn_cwnd,
+    input wire [15:0] smss,              // effective send MSS
 
     // TRANSMIT COMPARES
     input wire        f_txe_ack_cur,
@@ -147,7 +148,6 @@ module mst_tcp_update #(
   wire [1:0] dupacks = cur_rec[REC_DUPACKS+:2];
   wire [3:0] backoff = cur_rec[REC_BACKOFF+:4];
   wire [3:0] retries = cur_rec[REC_RETRIES+:4];
-  wire [15:0] peer_mss = cur_rec[REC_PEER_MSS+:16];
   wire [23:0] rx_avail = cur_rec[REC_RX_AVAIL+:24];
   wire [31:0] ssthresh = cur_rec[REC_SSTHRESH+:32];
   wire [31:0] max_snd_wnd = cur_rec[REC_MAX_SND_WND+:32];
@@ -637,7 +637,7 @@ module mst_tcp_update #(
             end
           end else if (!f_flight_zero) begin
             next_rec[REC_SSTHRESH+:32]    = ssthresh_loss;
-            next_rec[REC_CWND+:32]        = {16'd0, peer_mss};
+            next_rec[REC_CWND+:32]        = {16'd0, smss};
             next_rec[REC_RECOVERY]        = 1'b0;
             next_rec[REC_DUPACKS+:2]      = 2'd0;
             next_rec[REC_RTT_TIMING]      = 1'b0;
