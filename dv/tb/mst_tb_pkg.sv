@@ -150,6 +150,10 @@ package mst_tb_pkg;
     int               thr_rejected[int]; // serial of each ARM expected REJ_BLOCKS that the throttle may reject first, by order id
     int               arm_serial;
 
+    // A host abort of the session is in flight. An ARM of the session is taken as an open order until
+    // its status shows whether its check came before the reset or after it.
+    bit               reset_pending[64];
+
     function new();
       foreach (cfg[s]) begin
         cfg[s] = new();
@@ -596,6 +600,11 @@ package mst_tb_pkg;
         throttled_order(open_order[st.tag], st);
         return;
       end
+      if (st.code == MST_ST_REJ_SESSION && open_order[st.tag] != null && open_order[st.tag].order_id == st.order_id &&
+          reset_pending[open_order[st.tag].session]) begin
+        refused_order(open_order[st.tag], st);
+        return;
+      end
       if (st.code >= MST_ST_REJ_TAG) begin
         if (!match_expected(st)) unmatched.push_back(st);
         return;
@@ -617,12 +626,17 @@ package mst_tb_pkg;
       end
     endfunction
 
-    // An ARM taken as an open order that the throttle rejected: the order never was, its beats
-    // found no open order, and the rejection is counted instead
+    // An ARM taken as an open order that the throttle rejected
     function void throttled_order(mst_order o, strat_status_t st);
-      open_order[o.tag] = null;
       thr_open.delete(o.arm_serial);
       thr.observe(o.arm_serial, 1'b1);
+      refused_order(o, st);
+    endfunction
+
+    // An ARM taken as an open order that its check refused: the order never was, its beats found no
+    // open order, and the rejection is recorded instead
+    function void refused_order(mst_order o, strat_status_t st);
+      open_order[o.tag] = null;
       for (int k = 0; k < session_orders[o.session].size(); k++)
         if (session_orders[o.session][k] == o) begin
           session_orders[o.session].delete(k);
@@ -641,7 +655,8 @@ package mst_tb_pkg;
       instr.unarm(o);
       instr.reject(st.tag, st.session, o.order_id, st.code, o.arm_edge);
       instr.reject_record(st.session, o.tmpl, o.order_id, st.code, o.arm_edge);
-      if (st.session != o.session) error($sformatf("status tag %0d REJ_THROTTLED: session %0d, expected %0d", st.tag, st.session, o.session));
+      if (st.session != o.session)
+        error($sformatf("status tag %0d code %0d: session %0d, expected %0d", st.tag, st.code, st.session, o.session));
     endfunction
 
     function bit match_expected(strat_status_t st);

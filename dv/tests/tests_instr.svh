@@ -930,6 +930,227 @@ task automatic test_host_blocks();
   peer.delay_edges = 20;
 endtask
 
+// SESSION RESET AT THE ARM CHECK
+
+localparam int TMPL_PLAIN = 6;   // 64 payload bytes and no late field, committed on its ARM
+
+// Final status of every ARM from the status port, by order id
+bit       arm_watch;
+bit [3:0] arm_code[int];
+int       arm_beats[int];
+
+always @(posedge clk)
+  if (arm_watch && status_valid === 1'b1 && status_code != MST_ST_PROTOCOL) begin
+    if (!arm_beats.exists(status_order_id)) arm_beats[status_order_id] = 0;
+    arm_beats[status_order_id]++;
+    arm_code[status_order_id] = status_code;
+  end
+
+function automatic bit [3:0] port_code(int id);
+  return arm_code.exists(id) ? arm_code[id] : 4'hf;
+endfunction
+
+function automatic bit [3:0] final_code(mst_strat_beat b);
+  return (b.order_id < 0) ? 4'hf : port_code(b.order_id);
+endfunction
+
+// Host abort of session 0 with 'count' ARMs of TMPL_MIN on session 0, one per tag on consecutive
+// edges from 'offset' edges after 'first', the first edge that can take the command's write. With
+// gap > 0 an ARM of TMPL_PLAIN on session 1 and the tag of the first ARM follows it by gap edges.
+task automatic abort_with_arms(int offset, int count, int gap, output mst_strat_beat arms[$], output mst_strat_beat follow,
+                               output longint first, output longint answer);
+  arms = {};
+  follow = null;
+  @(negedge clk);
+  first = edge_count + 4;
+  for (int k = 0; k < count; k++) arms.push_back(arm(2'(k), 0, TMPL_MIN, first + offset + k));
+  if (gap > 0) follow = arm(2'd0, 1, TMPL_PLAIN, first + offset + gap, 1'b1);
+  sb.reset_pending[0] = 1'b1;
+  while (edge_count < first - 1) @(negedge clk);
+  axil.write_ok(REG_CMD, {16'd0, 2'd0, 6'd0, 5'd0, MST_CMD_ABORT});
+  @(negedge clk);
+  answer = edge_count;
+  sb.session_reset(0, answer);
+
+  foreach (arms[k]) wait_beat(arms[k]);
+  if (follow != null) wait_beat(follow);
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+  drain(100);
+  sb.reset_pending[0] = 1'b0;
+endtask
+
+function automatic event_record_t model_order_record(int id);
+  event_record_t r;
+  order_record_t m;
+  m = sb.instr.records[id];
+  r.kind = EVENT_ORDER;
+  r.session = 8'(m.session);
+  r.status = 8'(m.status);
+  r.tmpl = 8'(m.tmpl);
+  r.index = 16'(id);
+  r.arm_time = m.arm_ts;
+  r.first_time = m.first_ts;
+  r.last_time = m.last_ts;
+  return r;
+endfunction
+
+// Session 0 is aborted by the host while ARMs come on every edge around the command's write, and
+// the ARMs that its check ends SESSION_RESET are found from the session's counters. The tag of such
+// an ARM is then taken again at once by a committed order of session 1. Every ARM must get exactly
+// one order record, equal to the model's.
+task automatic test_reset_arm_record();
+  mst_strat_beat arms[$], follow;
+  longint first, answer, arms_before, aborts_before, arms_after, aborts_after;
+  bit [31:0] iss, record_drops, dma_drops, dma_drops_before, context_losses;
+  int offset, latency, trials, resets, at_check, at_check_total, center, follows_freed, follows_sent;
+  int records[int];
+  bit refused;
+  string line;
+
+  setup_sessions(2, 1'b0, 32'h2400_0000, 1'b0);
+  template_must_load(1, TMPL_PLAIN, order_template(64));
+  event_ring_log2 = 8;
+  event_cons = 0;
+  axil.write_ok(REG_EVENT_BASE_LO, EVENT_RING_ADDR[31:0]);
+  axil.write_ok(REG_EVENT_BASE_HI, EVENT_RING_ADDR[63:32]);
+  axil.write_ok(REG_EVENT_SIZE, event_ring_log2);
+  axil.write_ok(REG_DMA_CONTROL, DMA_EVENT_RING);
+  axil.read_ok(REG_DMA_EVENT_DROPS, dma_drops_before);
+  arm_watch = 1'b1;
+  iss = 32'h2600_0000;
+  drain(100);
+
+  // sweep of four ARMs a trial until the ARMs pass the command's answer
+  latency = 0;
+  trials = 0;
+  center = 0;
+  at_check_total = 0;
+  for (offset = -2; trials == 0 || offset <= latency + 1; offset += 4) begin
+    if (trials > 0) begin
+      session_open(0, iss);
+      iss += 32'h0100_0000;
+      drain(100);
+    end
+    trials++;
+    if (trials > 16) begin
+      tb_error($sformatf("the abort command took %0d edges, the sweep gives up", latency));
+      break;
+    end
+    read_counter(0, CNT_ARMS, arms_before);
+    read_counter(0, CNT_ABORTS, aborts_before);
+    abort_with_arms(offset, 4, 0, arms, follow, first, answer);
+    read_counter(0, CNT_ARMS, arms_after);
+    read_counter(0, CNT_ABORTS, aborts_after);
+    latency = int'(answer - first);
+
+    resets = 0;
+    refused = 1'b0;
+    line = "";
+    foreach (arms[k]) begin
+      bit [3:0] code;
+      int at;
+      code = final_code(arms[k]);
+      at = int'(arms[k].accepted_edge - first);
+      line = {line, $sformatf(" %0d:%0d", at, code)};
+      if (arm_beats[arms[k].order_id] != 1)
+        tb_error($sformatf("ARM %0d (order %0d) got %0d status beats", at, arms[k].order_id, arm_beats[arms[k].order_id]));
+      if (code == MST_ST_SESS_RESET) begin
+        resets++;
+        center = at;
+        if (refused) tb_error($sformatf("ARM %0d ended SESSION_RESET after an earlier ARM was refused", at));
+      end else if (code == MST_ST_REJ_SESSION) refused = 1'b1;
+      else tb_error($sformatf("ARM %0d ended with status %0d during the session's reset", at, code));
+      if (arms[k].accepted_edge + 1 < first && code != MST_ST_SESS_RESET)
+        tb_error($sformatf("ARM %0d was checked before the abort could be taken, status %0d", at, code));
+      if (arms[k].accepted_edge >= answer && code != MST_ST_REJ_SESSION)
+        tb_error($sformatf("ARM %0d came after the abort was answered, status %0d", at, code));
+    end
+
+    // an ARM ended at its check counts as an abort and never as an arm
+    at_check = resets - int'(arms_after - arms_before);
+    $display("reset sweep: write taken from edge %0d, answered %0d edges later, ARM edge:status%s, %0d arms and %0d aborts",
+             first, latency, line, arms_after - arms_before, aborts_after - aborts_before);
+    if (INSTR_EN != 0) begin
+      if (aborts_after - aborts_before != resets)
+        tb_error($sformatf("%0d aborts counted for %0d SESSION_RESET statuses", aborts_after - aborts_before, resets));
+      if (at_check < 0) tb_error($sformatf("%0d arms counted for %0d orders", arms_after - arms_before, resets));
+      else at_check_total += at_check;
+    end
+    event_collect();
+  end
+  $display("measured: %0d ARMs ended SESSION_RESET at their check, the last on edge %0d of the sweep", at_check_total,
+           center);
+  if (INSTR_EN != 0 && at_check_total == 0) tb_error("no ARM of the sweep was ended SESSION_RESET at its check");
+
+  // the tag taken again right after the check, around the edge found above
+  follows_freed = 0;
+  follows_sent = 0;
+  for (int gap = 2; gap <= 3; gap++)
+    for (int d = center - 1; d <= center + 1; d++) begin
+      bit [3:0] code, follow_code;
+      session_open(0, iss);
+      iss += 32'h0100_0000;
+      drain(100);
+      read_counter(0, CNT_ARMS, arms_before);
+      abort_with_arms(d, 1, gap, arms, follow, first, answer);
+      read_counter(0, CNT_ARMS, arms_after);
+      code = final_code(arms[0]);
+      follow_code = final_code(follow);
+      $display("reset follow: ARM on edge %0d status %0d, %0d arms counted, ARM of session 1 on edge %0d status %0d",
+               arms[0].accepted_edge - first, code, arms_after - arms_before, follow.accepted_edge - first, follow_code);
+      if (follow_code == MST_ST_SENT) follows_sent++;
+      if (INSTR_EN != 0 && code == MST_ST_SESS_RESET && arms_after == arms_before) begin
+        follows_freed++;
+        if (follow_code != MST_ST_SENT)
+          tb_error($sformatf("ARM of session 1, %0d edges after an ARM ended at its check on the same tag, status %0d", gap,
+                             follow_code));
+      end
+      event_collect();
+    end
+  $display("measured: %0d orders of session 1 sent, %0d on a tag freed by a check that the reset ended", follows_sent,
+           follows_freed);
+  if (INSTR_EN != 0 && follows_freed == 0) tb_error("no ARM followed one that its check ended SESSION_RESET");
+
+  // exactly one record of every ARM, against the model
+  drain(200);
+  event_collect();
+  axil.read_ok(INS_RECORD_DROPS, record_drops);
+  axil.read_ok(REG_DMA_EVENT_DROPS, dma_drops);
+  axil.read_ok(INS_CONTEXT_LOSSES, context_losses);
+  dma_drops -= dma_drops_before;
+  $display("measured: %0d order records dropped, %0d event records dropped by the DMA, %0d order contexts overwritten",
+           record_drops, dma_drops, context_losses);
+  if (record_drops != 0 || dma_drops != 0)
+    tb_error($sformatf("%0d order records dropped by the instrumentation, %0d event records by the DMA", record_drops,
+                       dma_drops));
+  foreach (events_got[i]) begin
+    event_record_t got;
+    string d;
+    got = events_got[i];
+    if (got.kind != EVENT_ORDER) continue;
+    if (!records.exists(got.index)) records[got.index] = 0;
+    records[got.index]++;
+    if (records[got.index] > 1) tb_error($sformatf("order %0d has %0d order records", got.index, records[got.index]));
+    else if (!sb.instr.records.exists(got.index))
+      tb_error($sformatf("order record for order %0d, which the model does not know", got.index));
+    else begin
+      d = event_record_diff(model_order_record(got.index), got);
+      if (d != "")
+        tb_error($sformatf({"order record of order %0d (status %0d on the port):%s, the record reads session %0d",
+                            " status %0d template %0d arm %0d first %0d last %0d"}, got.index, port_code(got.index), d,
+                           got.session, got.status, got.tmpl, got.arm_time, got.first_time, got.last_time));
+    end
+  end
+  for (int id = 0; id < sb.next_order_id; id++) begin
+    if (!sb.instr.records.exists(id)) tb_error($sformatf("the model has no record of order %0d", id));
+    if (INSTR_EN != 0 && !records.exists(id))
+      tb_error($sformatf("no order record for order %0d, status %0d on the port", id, port_code(id)));
+  end
+  if (INSTR_EN == 0 && records.size() != 0)
+    tb_error($sformatf("%0d order records without instrumentation", records.size()));
+  $display("measured: %0d ARMs, %0d order records", sb.next_order_id, records.size());
+endtask
+
 // DISPATCH
 task automatic run_instr(input string name, output bit found);
   found = 1'b1;
@@ -944,6 +1165,7 @@ task automatic run_instr(input string name, output bit found);
     "release_lookup":   fork test_release_lookup(); join
     "delack_abort":     fork test_delack_abort(); join
     "host_blocks":      fork test_host_blocks(); join
+    "reset_arm_record": fork test_reset_arm_record(); join
     default:            found = 1'b0;
   endcase
 endtask
