@@ -932,7 +932,7 @@ endtask
 
 // SESSION RESET AT THE ARM CHECK
 
-localparam int TMPL_PLAIN = 6;   // 64 payload bytes and no late field, committed on its ARM
+localparam int TMPL_FOLLOW = 6;   // 64 payload bytes and no late field, committed on its ARM
 
 // Final status of every ARM from the status port, by order id
 bit       arm_watch;
@@ -956,7 +956,7 @@ endfunction
 
 // Host abort of session 0 with 'count' ARMs of TMPL_MIN on session 0, one per tag on consecutive
 // edges from 'offset' edges after 'first', the first edge that can take the command's write. With
-// gap > 0 an ARM of TMPL_PLAIN on session 1 and the tag of the first ARM follows it by gap edges.
+// gap > 0 an ARM of TMPL_FOLLOW on session 1 and the tag of the first ARM follows it by gap edges.
 task automatic abort_with_arms(int offset, int count, int gap, output mst_strat_beat arms[$], output mst_strat_beat follow,
                                output longint first, output longint answer);
   arms = {};
@@ -964,7 +964,7 @@ task automatic abort_with_arms(int offset, int count, int gap, output mst_strat_
   @(negedge clk);
   first = edge_count + 4;
   for (int k = 0; k < count; k++) arms.push_back(arm(2'(k), 0, TMPL_MIN, first + offset + k));
-  if (gap > 0) follow = arm(2'd0, 1, TMPL_PLAIN, first + offset + gap, 1'b1);
+  if (gap > 0) follow = arm(2'd0, 1, TMPL_FOLLOW, first + offset + gap, 1'b1);
   sb.reset_pending[0] = 1'b1;
   while (edge_count < first - 1) @(negedge clk);
   axil.write_ok(REG_CMD, {16'd0, 2'd0, 6'd0, 5'd0, MST_CMD_ABORT});
@@ -1008,7 +1008,7 @@ task automatic test_reset_arm_record();
   string line;
 
   setup_sessions(2, 1'b0, 32'h2400_0000, 1'b0);
-  template_must_load(1, TMPL_PLAIN, order_template(64));
+  template_must_load(1, TMPL_FOLLOW, order_template(64));
   event_ring_log2 = 8;
   event_cons = 0;
   axil.write_ok(REG_EVENT_BASE_LO, EVENT_RING_ADDR[31:0]);
