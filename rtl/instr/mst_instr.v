@@ -196,8 +196,15 @@ module mst_instr (
   };
   wire [CTX_INDEX_W-1:0] head_ctx = frame_ctx_reg[frame_head_reg];
 
+  // An ARM that a session reset ends at its check opens no context and sends no arm event, so
+  // its abort comes while the tag's arm and final pointers are equal. It is recorded from its
+  // event, as a rejected ARM is, and leaves the context of a later ARM on the tag alone.
+  wire ord_reset_at_check = ord_valid_reg & (ord_kind_reg == KIND_ABORT) &
+      (ord_status_reg == MST_ST_SESS_RESET) &
+      (arm_ptr_reg[ord_tag_reg] == final_ptr_reg[ord_tag_reg]);
+
   // A final event with no open context of its tag is counted and traced but closes nothing.
-  wire ord_final = ord_final_kind & ctx_valid_reg[final_ctx];
+  wire ord_final = ord_final_kind & ~ord_reset_at_check & ctx_valid_reg[final_ctx];
   wire eof_pop = eof_valid_reg & (frame_count_reg != {(FRAME_PTR_W + 1) {1'b0}});
   wire head_order = frame_order_reg[frame_head_reg];
   wire end_now = eof_pop & head_order;
@@ -209,10 +216,10 @@ module mst_instr (
   // A final event closes an order that never started or whose frame has ended, and a terminate
   // word closes one whose final event came first.
   wire final_closes = ord_final & (~started_at_final | ended_at_final);
-  wire event_record = ord_reject | final_closes;
+  wire event_record = ord_reject | ord_reset_at_check | final_closes;
   wire frame_record = end_now & ctx_final_reg[head_ctx];
 
-  // The event of a rejected ARM may have waited in order control's queue, so its arm time is
+  // The event of a refused ARM may have waited in order control's queue, so its arm time is
   // rebuilt from the low bits that it carries, which are exact for a wait below 2^24 cycles.
   wire arm_time_wrapped = ord_arm_time_reg > cycle_prev_reg[MST_ARM_TIME_W-1:0];
   wire [TIME_W-MST_ARM_TIME_W-1:0] arm_time_high = cycle_prev_reg[TIME_W-1:MST_ARM_TIME_W] -

@@ -19,6 +19,7 @@ module tb_mst_instr;
   localparam logic [2:0] KIND_LATE_MISS = 3'd3;
   localparam logic [2:0] KIND_SENT = 3'd4;
   localparam logic [2:0] KIND_REJECT = 3'd5;
+  localparam int ST_SESS_RESET = 4;
   localparam int ST_PROTOCOL = 13;
   localparam int ST_REJ_THROTTLED = 14;
   localparam int COUNTERS = 6;  // arms, commits, aborts, late misses, retransmits, throttled
@@ -348,6 +349,22 @@ module tb_mst_instr;
     event_queue.push_back(e);
   endtask
 
+  // An ARM that a session reset ends at its check opens no context, and its abort is its only
+  // event. Its record carries the edge of the ARM, as a rejected ARM's does.
+  task automatic end_at_check(input int tag);
+    int id;
+    id = next_id++;
+    orders[id] = '{
+        session: $urandom_range(0, SESSIONS - 1),
+        template_id: $urandom_range(0, 7),
+        tag: tag,
+        default: 0
+    };
+    orders[id].arm_ts  = now;
+    orders[id].decided = 1;
+    push_event(KIND_ABORT, tag, id, ST_SESS_RESET);
+  endtask
+
   // LINK AND TERMINATE PULSES
   semaphore link = new(1);
   typedef struct {
@@ -485,7 +502,39 @@ module tb_mst_instr;
         push_event(KIND_REJECT, tag, rejected, $urandom_range(0, 1) ? 8 : ST_REJ_THROTTLED);
       end
       if (id % 5 == 0) push_event(KIND_REJECT, tag, id, ST_PROTOCOL);
+      if ($urandom_range(0, 7) == 0) end_at_check(tag);
     end
+  endtask
+
+  // ARMS ENDED AT THEIR CHECK
+  // With follow set, the next ARM on the tag opens its context while the abort of the ended ARM
+  // still waits in the queue.
+  task automatic reset_at_check(input int tag, input bit follow);
+    int later;
+    events_on = 1;
+    wait (event_queue.size() == 0);
+    events_on = 0;
+    end_at_check(tag);
+    if (follow) begin
+      later = next_id++;
+      orders[later] = '{
+          session: $urandom_range(0, SESSIONS - 1),
+          template_id: $urandom_range(0, 7),
+          tag: tag,
+          default: 0
+      };
+      repeat (2) @(negedge clk);
+      open_order(tag, later);
+      push_event(KIND_ARM, tag, later, 0);
+      push_event(KIND_COMMIT, tag, later, 0);
+      events_on = 1;
+      send_frame(later, tag, 10, -1);
+      orders[later].decided = 1;
+      push_event(KIND_SENT, tag, later, 0);
+    end
+    events_on = 1;
+    wait (event_queue.size() == 0 && eof_queue.size() == 0);
+    repeat (20) @(negedge clk);
   endtask
 
   task automatic other_frames(input int count);
@@ -1029,6 +1078,14 @@ module tb_mst_instr;
     // Counter clear from its control register.
     reg_write(0, 16'h1000, 1);
     foreach (counts[s, k]) counts[s][k] = 0;
+    check_counters();
+
+    // ARMs that a session reset ends at their check, alone and with a later ARM on the tag
+    for (int tag = 0; tag < TAGS; tag++) begin
+      reset_at_check(tag, 1'b0);
+      reset_at_check(tag, 1'b1);
+    end
+    check_records_drained();
     check_counters();
 
     // A rejected ARM whose event waits across 2^24 carries an arm time from below it.
