@@ -1277,6 +1277,27 @@ its read port with the updates.
 the hold leaves free, and checks each answer against the bound and the
 reference counts.
 
+Order records are built in order contexts, two per tag, because order events
+can reach the unit several cycles after the frame has left.
+
+* The arm decision (``ord_open_valid``) opens a context, which takes the arm
+  edge at once and the first-word and last-word edges as they happen.
+* The order's final event closes the context when the order never started
+  or its frame has ended. Otherwise the terminate word closes it.
+* Each tag has an open, an arm and a final pointer over its two contexts.
+  The final events of one tag come in arm order, so the final pointer finds
+  the order's own context.
+* An ARM that a session reset ends at its check opens no context and has no
+  arm event, so its abort arrives while the tag's arm and final pointers are
+  equal. The unit records it from the event, as it records a rejected ARM,
+  and moves no pointer. A later ARM on the tag can have opened its context
+  by then, and that context stays with its own order.
+* Any other final event that finds no open context of its tag is counted and
+  traced but makes no record.
+
+``test-instr`` and ``test-top-reset-arm-record`` end ARMs at their check,
+alone and with a later ARM on the same tag.
+
 RX FIFO
 ~~~~~~~
 
