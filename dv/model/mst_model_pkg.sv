@@ -336,6 +336,11 @@ package mst_model_pkg;
     bit        ip_df     = 1'b1;
   endclass
 
+  // MSS that a session offers on its SYN or SYN-ACK, 536 for a register value of 0
+  function automatic int offered_mss(int register_value);
+    return (register_value == 0) ? 536 : register_value;
+  endfunction
+
   typedef struct {
     bit [31:0] seq;
     bit [31:0] ack;
@@ -378,7 +383,7 @@ package mst_model_pkg;
   function automatic bytes_t syn_options(mst_session_cfg cfg, tcp_fields_t h);
     bytes_t o;
     o = '{8'd2, 8'd4};
-    put16(o, cfg.mss);
+    put16(o, 16'(offered_mss(cfg.mss)));
     o.push_back(8'd1);
     o.push_back(8'd3);
     o.push_back(8'd3);
@@ -716,6 +721,73 @@ package mst_model_pkg;
     mss -= timestamps ? 12 : 0;
     return (mss < 0) ? 0 : mss;
   endfunction
+
+  // CONGESTION WINDOW
+  // SMSS of RFC 5681 is the effective send MSS, the largest segment that the session sends.
+
+  // Initial window of RFC 5681 section 3.1
+  function automatic int initial_window(int smss);
+    if (smss > 2190) return 2 * smss;
+    if (smss > 1095) return 3 * smss;
+    return 4 * smss;
+  endfunction
+
+  // ssthresh after a timeout or the third duplicate ACK
+  function automatic longint loss_ssthresh(longint flight, int smss);
+    return (flight / 2 > 2 * smss) ? flight / 2 : 2 * longint'(smss);
+  endfunction
+
+  // cwnd of one session, exact where the specification fixes it and bounded where RFC 5681 leaves
+  // the growth open
+  class mst_cwnd_model;
+    int     smss;
+    longint low;
+    longint high;
+    longint ssthresh;
+    int     dup_acks;
+
+    function new(int smss);
+      this.smss = smss;
+      low = initial_window(smss);
+      high = low;
+      ssthresh = 64'hffff_ffff;
+      dup_acks = 0;
+    endfunction
+
+    function bit holds(longint cwnd);
+      return cwnd >= low && cwnd <= high;
+    endfunction
+
+    // The loss window is one full-sized segment
+    function void timeout(longint flight);
+      ssthresh = loss_ssthresh(flight, smss);
+      low = smss;
+      high = smss;
+      dup_acks = 0;
+    endfunction
+
+    function void duplicate_ack(longint flight);
+      dup_acks++;
+      if (dup_acks == 3) begin
+        ssthresh = loss_ssthresh(flight, smss);
+        low = ssthresh + 3 * smss;
+        high = low;
+      end else if (dup_acks > 3) begin
+        low += smss;
+        high += smss;
+      end
+    endfunction
+
+    // An ACK of new data ends fast recovery at ssthresh. Otherwise cwnd may grow by at most one
+    // SMSS (RFC 5681 section 3.1), and the specification fixes no more.
+    function void new_ack();
+      if (dup_acks >= 3) begin
+        low = ssthresh;
+        high = ssthresh;
+      end else high += smss;
+      dup_acks = 0;
+    endfunction
+  endclass
 
   // PARSED FRAMES
 

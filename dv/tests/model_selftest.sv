@@ -115,6 +115,42 @@ module mst_model_selftest;
           effective_send_mss(10, 1460, 1'b1) == 0, "effective send MSS");
   endtask
 
+  // MSS OPTION AND CONGESTION WINDOW, worked by hand from RFC 5681
+  task automatic congestion_vectors();
+    mst_session_cfg cfg;
+    mst_cwnd_model w;
+    tcp_fields_t h;
+    bytes_t o;
+    h = '{default: 0};
+    cfg = new();
+    cfg.mss = 0;
+    o = syn_options(cfg, h);
+    check(o[0] == 2 && o[1] == 4 && o[2] == 8'h02 && o[3] == 8'h18, "SYN of a session with MSS register 0 offers 536");
+    cfg.mss = 9000;
+    o = syn_options(cfg, h);
+    check(o[2] == 8'h23 && o[3] == 8'h28, "SYN offers the MSS register");
+
+    check(initial_window(1460) == 4380 && initial_window(1448) == 4344 && initial_window(524) == 2096 &&
+          initial_window(1095) == 4380 && initial_window(1096) == 3288 && initial_window(2190) == 6570 &&
+          initial_window(2191) == 4382, "initial window steps above 1,095 and 2,190 bytes");
+    check(loss_ssthresh(256, 1460) == 2920 && loss_ssthresh(10000, 1460) == 5000, "ssthresh after a loss");
+
+    w = new(1460);
+    w.duplicate_ack(256);
+    w.duplicate_ack(256);
+    check(w.low == 4380 && w.high == 4380, "two duplicate ACKs leave cwnd");
+    w.duplicate_ack(256);
+    check(w.low == 7300 && w.high == 7300 && w.ssthresh == 2920, "third duplicate ACK");
+    w.duplicate_ack(256);
+    check(w.low == 8760 && w.high == 8760, "fourth duplicate ACK adds one SMSS");
+    w.new_ack();
+    check(w.low == 2920 && w.high == 2920, "new ACK ends fast recovery at ssthresh");
+    w.timeout(64);
+    check(w.low == 1460 && w.high == 1460 && w.ssthresh == 2920, "loss window after a timeout");
+    w.new_ack();
+    check(w.holds(1460) && w.holds(2920) && !w.holds(2921), "slow start grows by at most one SMSS per ACK");
+  endtask
+
   // SCAPY FRAMES, ASCII AND FIX VECTORS
 
   task automatic file_vectors();
@@ -834,6 +870,7 @@ module mst_model_selftest;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     arithmetic_vectors();
     protocol_vectors();
+    congestion_vectors();
     file_vectors();
     template_properties();
     outcome_rules();
