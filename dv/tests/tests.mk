@@ -68,6 +68,12 @@ $(eval $(call dv_top_test,retx-ack-race,retx_ack_race,1,any,))
 $(eval $(call dv_top_test,retx-ack-host,retx_ack_host,1,any,))
 $(eval $(call dv_top_test,order-event-flood,order_event_flood,0,0,))
 
+# MSS OPTION AND CONGESTION WINDOW
+$(eval $(call dv_top_test,syn-mss-default,syn_mss_default,0,0,))
+$(eval $(call dv_top_test,cwnd-smss,cwnd_smss,0,0,))
+$(eval $(call dv_top_test,cwnd-rto-smss,cwnd_rto_smss,1,1,))
+$(eval $(call dv_top_test,cwnd-dupack-smss,cwnd_dupack_smss,1,1,))
+
 # INITIAL SEQUENCE NUMBERS, RECEIVE WINDOW AND DMA WRITES
 $(eval $(call dv_top_test,iss-rfc6528,iss_rfc6528,0,0,))
 $(eval $(call dv_top_test,rx-silly-window,rx_silly_window,0,0,))

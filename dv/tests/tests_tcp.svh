@@ -268,6 +268,219 @@ task automatic test_rtt_estimator();
   peer.delay_edges = 20;
 endtask
 
+// MSS OPTION AND CONGESTION WINDOW
+
+localparam [19:0] TCP_REG_CWND     = 20'h50;
+localparam [19:0] TCP_REG_SEND_MSS = 20'h64;
+
+// MSS register of the session, MSS that the peer announces, timestamps offered by both, passive open
+typedef struct {
+  int peer_mss;
+  int register_mss;
+  bit ts;
+  bit passive;
+} mss_case_t;
+
+task automatic mss_case_open(int s, mss_case_t k, bit [31:0] iss);
+  bit [3:0] state;
+  sb.cfg[s].mss = 16'(k.register_mss);
+  session_setup(s, 1'b0, k.ts, 1'b0);
+  for (int t = 0; t <= TMPL_MIN; t++) template_must_load(s, t, standard_template(t));
+  peer.conn[s].mss = 16'(k.peer_mss);
+  if (!k.passive) begin
+    session_open(s, iss);
+    return;
+  end
+
+  session_command(s, MST_CMD_LISTEN, 32'd0, 1'b0);
+  peer.conn[s].iss = iss;
+  peer.send_syn(s, edge_count);
+  wait_peer_established(s);
+  repeat (200) begin
+    session_state(s, state);
+    if (state == MST_STATE_ESTABLISHED) break;
+    wait_edges(10);
+  end
+  if (state != MST_STATE_ESTABLISHED) tb_error($sformatf("session %0d: state %0d after the passive open", s, state));
+  sb.open_session(s, peer.conn[s].irs);
+  sb.cfg[s].ts_on = peer.conn[s].ts_on;
+endtask
+
+function automatic int case_smss(int s, mss_case_t k);
+  return effective_send_mss(k.peer_mss, k.register_mss, peer.conn[s].ts_on);
+endfunction
+
+// The first SYN or SYN-ACK of session s on the wire, whole against the model and its MSS option
+// alone. The engine's ISS on a passive open, its TSval and the IP ID are taken from the wire.
+task automatic check_syn_mss(int s, mss_case_t k, bit [31:0] iss);
+  bytes_t frame, expected;
+  parsed_t p;
+  tcp_fields_t h;
+  int at;
+  bit found;
+  bit [15:0] offered;
+  string kind;
+  kind = k.passive ? "SYN-ACK" : "SYN";
+  found = 1'b0;
+  foreach (sb.kept[i]) begin
+    if (sb.kept[i].status != FRAME_GOOD) continue;
+    frame = sb.kept[i].without_fcs();
+    p = parse_frame(frame);
+    if (p.ok && sb.session_of(p) == s && p.h.flags[MST_TCP_SYN]) begin
+      found = 1'b1;
+      break;
+    end
+  end
+  if (!found) begin
+    tb_error($sformatf("session %0d: no %s on the wire", s, kind));
+    return;
+  end
+
+  offered = 16'(offered_mss(k.register_mss));
+  at = p.tcp_start + MST_TCP_HDR;
+  $display("session %0d: %s offers MSS %0d, model %0d (register %0d)", s, kind, {frame[at+2], frame[at+3]}, offered,
+           k.register_mss);
+  if (frame[at] != 8'd2 || frame[at+1] != 8'd4 || {frame[at+2], frame[at+3]} != offered)
+    tb_error($sformatf("session %0d: %s option bytes %02h %02h %02h %02h, model 02 04 %02h %02h", s, kind, frame[at],
+                       frame[at+1], frame[at+2], frame[at+3], offered[15:8], offered[7:0]));
+
+  h = p.h;
+  h.seq = k.passive ? p.h.seq : iss;
+  h.ack = k.passive ? iss + 1 : 32'd0;
+  h.flags = k.passive ? 8'h12 : 8'h02;
+  h.window = 16'hffff;
+  h.tsecr = k.passive ? peer.ts_clock : 32'd0;
+  expected = build_frame(sb.cfg[s], h, expected);
+  if (frame.size() != expected.size())
+    tb_error($sformatf("session %0d: %s of %0d bytes, model %0d", s, kind, frame.size(), expected.size()));
+  else
+    foreach (expected[i])
+      if (frame[i] != expected[i]) begin
+        tb_error($sformatf("session %0d: %s byte %0d is %02h, model %02h", s, kind, i, frame[i], expected[i]));
+        break;
+      end
+endtask
+
+task automatic check_cwnd(int s, mst_cwnd_model w, string what);
+  bit [31:0] cwnd;
+  axil.read_ok(session_reg(s, TCP_REG_CWND), cwnd);
+  $display("session %0d %s: cwnd %0d, model %0d to %0d with SMSS %0d", s, what, cwnd, w.low, w.high, w.smss);
+  if (!w.holds(cwnd)) tb_error($sformatf("session %0d %s: cwnd %0d, model %0d to %0d with SMSS %0d", s, what, cwnd, w.low,
+                                         w.high, w.smss));
+endtask
+
+// Active and passive opens offer the MSS register, or 536 when it holds 0, and the effective send
+// MSS follows from the same value
+task automatic test_syn_mss_default();
+  mss_case_t cases[4] = '{'{1460, 0, 1'b0, 1'b0}, '{1460, 0, 1'b1, 1'b1}, '{1460, 1200, 1'b1, 1'b0},
+                          '{8960, 9000, 1'b0, 1'b1}};
+  host_init();
+  host_timers(391, 1000, 100, 50, 60000);
+  sb.keep_frames = 1'b1;
+  foreach (cases[s]) begin
+    bit [31:0] iss, send_mss;
+    iss = 32'h4400_0000 + 32'(s) * 32'h0100_0000;
+    mss_case_open(s, cases[s], iss);
+    check_syn_mss(s, cases[s], iss);
+    axil.read_ok(session_reg(s, TCP_REG_SEND_MSS), send_mss);
+    if (send_mss != case_smss(s, cases[s]))
+      tb_error($sformatf("session %0d: effective send MSS %0d, model %0d", s, send_mss, case_smss(s, cases[s])));
+  end
+  conservative_orders(0, TMPL_BIN, 2);
+  conservative_orders(1, TMPL_BIN, 2);
+endtask
+
+// cwnd once ESTABLISHED is the initial window of RFC 5681 with SMSS the effective send MSS
+task automatic test_cwnd_smss();
+  mss_case_t cases[7] = '{
+      '{8960, 9000, 1'b0, 1'b0},   // limited to 1,460
+      '{1460, 1460, 1'b1, 1'b0},   // less the timestamp option
+      '{1460, 0, 1'b1, 1'b0},      // 536 for register 0, less the option
+      '{1100, 9000, 1'b1, 1'b0},   // the peer's MSS, below the step at 1,095 with the option
+      '{1000, 1460, 1'b0, 1'b0},   // the peer's MSS
+      '{8960, 9000, 1'b0, 1'b1},
+      '{1460, 0, 1'b1, 1'b1}};
+  host_init();
+  host_timers(391, 1000, 100, 50, 60000);
+  foreach (cases[s]) begin
+    mst_cwnd_model w;
+    mss_case_open(s, cases[s], 32'h4800_0000 + 32'(s) * 32'h0100_0000);
+    w = new(case_smss(s, cases[s]));
+    check_cwnd(s, w, cases[s].passive ? "after the passive open" : "after the active open");
+  end
+  for (int s = 0; s < 7; s++) conservative_orders(s, TMPL_BIN, 1);
+endtask
+
+// The loss window after a timeout is one SMSS, 1,460 bytes although both sides announce more. The
+// peer drops the only order and holds its segments back 3,000 edges, so cwnd is read between the
+// retransmission and its ACK. That ACK may then add at most one SMSS in slow start.
+task automatic test_cwnd_rto_smss();
+  localparam bit [31:0] ISS = 32'h4a00_0000;
+  mss_case_t k = '{8960, 9000, 1'b0, 1'b0};
+  mst_cwnd_model w;
+  bit [31:0] una;
+  host_init();
+  host_timers(391, 1000, 20, 20, 60000);
+  mss_case_open(0, k, ISS);
+  w = new(case_smss(0, k));
+  check_cwnd(0, w, "after the open");
+
+  peer.delay_edges = 3000;
+  peer.drop_in_count = 1;
+  conservative_orders(0, TMPL_BIN, 1);
+  wait_retransmissions(1, 40000);
+  w.timeout(sb.snd_nxt[0] - (ISS + 1));
+  check_cwnd(0, w, "after the timeout");
+
+  drain();
+  session_snd_una(0, una);
+  if (una != sb.snd_nxt[0]) tb_error($sformatf("SND.UNA %08h after the ACK of the retransmission, SND.NXT %08h", una, sb.snd_nxt[0]));
+  w.new_ack();
+  check_cwnd(0, w, "after the ACK of the retransmission");
+  peer.delay_edges = 20;
+endtask
+
+// Fast recovery with SMSS 1,460 although both sides announce more. The second of five orders is
+// lost, and the peer holds its segments back 3,000 edges. The ACK of the first order comes ahead of
+// the duplicates because the first ACK after the SYN-ACK brings the scaled window, which RFC 5681
+// does not count as a duplicate. cwnd is read after the fast retransmit, after a fourth duplicate
+// that the test sends at once, and after the ACK of the retransmission. ssthresh is 2 SMSS because
+// the flight is four short orders.
+task automatic test_cwnd_dupack_smss();
+  localparam bit [31:0] ISS = 32'h4c00_0000;
+  mss_case_t k = '{8960, 9000, 1'b0, 1'b0};
+  mst_cwnd_model w;
+  bit [31:0] una, flight;
+  host_init();
+  host_timers(391, 1000, 60000, 60000, 60000);
+  mss_case_open(0, k, ISS);
+  w = new(case_smss(0, k));
+  check_cwnd(0, w, "after the open");
+
+  peer.delay_edges = 3000;
+  peer.drop_in_seq.push_back(ISS + 1 + 64);
+  conservative_orders(0, TMPL_BIN, 5);
+  wait_retransmissions(1, 20000);
+  w.new_ack();
+  flight = sb.snd_nxt[0] - (ISS + 1 + 64);
+  repeat (3) w.duplicate_ack(flight);
+  check_cwnd(0, w, "after the third duplicate ACK");
+
+  peer.delay_edges = 20;
+  peer.send(0, peer.conn[0].snd_nxt, ISS + 1 + 64, 8'h10, peer.conn[0].window, peer.none, 1'b0, edge_count);
+  peer.delay_edges = 3000;
+  wait_edges(200);
+  w.duplicate_ack(flight);
+  check_cwnd(0, w, "after the fourth duplicate ACK");
+
+  drain();
+  session_snd_una(0, una);
+  if (una != sb.snd_nxt[0]) tb_error($sformatf("SND.UNA %08h after the ACK of the retransmission, SND.NXT %08h", una, sb.snd_nxt[0]));
+  w.new_ack();
+  check_cwnd(0, w, "after the ACK of the retransmission");
+  peer.delay_edges = 20;
+endtask
+
 // DISPATCH
 task automatic run_tcp(input string name, output bit found);
   found = 1'b1;
@@ -282,6 +495,10 @@ task automatic run_tcp(input string name, output bit found);
     "blocked_arms_stream":    fork test_blocked_arms_stream(); join
     "status_fifo":            fork test_status_fifo(); join
     "fin_after_orders":       fork test_fin_after_orders(); join
+    "syn_mss_default":        fork test_syn_mss_default(); join
+    "cwnd_smss":              fork test_cwnd_smss(); join
+    "cwnd_rto_smss":          fork test_cwnd_rto_smss(); join
+    "cwnd_dupack_smss":       fork test_cwnd_dupack_smss(); join
     default:                  found = 1'b0;
   endcase
 endtask
