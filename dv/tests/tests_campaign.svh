@@ -128,8 +128,7 @@ bit [31:0]    ack_top[64];
 window_log_t  window_log[64][$];
 longint       cw_lo[64];
 longint       cw_hi[64];
-int           mss_lo[64];
-int           mss_hi[64];
+int           smss[64];            // effective send MSS, the SMSS of RFC 5681
 bit           loss_seen[64];
 bit [31:0]    cw_counted[64];
 held_blocks_t blocks_out[$];
@@ -238,7 +237,7 @@ endfunction
 
 // Updates whose latest edge has passed. The specification leaves the growth in slow start open, so
 // the lower bound of cwnd is the initial window of RFC 5681 until an ACK may have been lost, and one
-// MSS after. Every ACK that may have advanced SND.UNA raises the upper bound by up to one MSS, the
+// SMSS after. Every ACK that may have advanced SND.UNA raises the upper bound by up to one SMSS, the
 // most that RFC 5681 allows.
 function automatic void window_settle();
   peer_update_t u;
@@ -260,14 +259,14 @@ function automatic void window_settle();
     end else begin
       if (u.window < wnd_lo[s]) wnd_lo[s] = u.window;
       if (u.window > wnd_hi[s]) wnd_hi[s] = u.window;
-      cw_lo[s] = mss_lo[s];
+      cw_lo[s] = smss[s];
     end
     if (seq_gt(u.ack, cw_counted[s])) begin
       longint advance;
       bit [31:0] step;
       step = u.ack - una_before;
       advance = seq_gt(u.ack, una_before) ? longint'(step) : 0;
-      cw_hi[s] += (advance < mss_hi[s]) ? advance : longint'(mss_hi[s]);
+      cw_hi[s] += (advance < smss[s]) ? advance : longint'(smss[s]);
       cw_counted[s] = u.ack;
     end
     if (seq_gt(u.ack, una_seen[s])) una_seen[s] = u.ack;
@@ -276,14 +275,14 @@ function automatic void window_settle();
 endfunction
 
 // A retransmission means a timeout or a fast retransmit has happened. Afterwards cwnd is at least
-// one MSS and at most ssthresh plus the duplicates, with ssthresh = max(flight / 2, 2 MSS).
+// one SMSS and at most ssthresh plus the duplicates, with ssthresh = max(flight / 2, 2 SMSS).
 function automatic void window_loss(int s);
   longint limit;
   bit [31:0] flight;
   loss_seen[s] = 1'b1;
-  cw_lo[s] = mss_lo[s];
+  cw_lo[s] = smss[s];
   flight = sb.snd_nxt[s] - una_lo[s];
-  limit = (seq_gt(sb.snd_nxt[s], una_lo[s]) ? longint'(flight) : 0) / 2 + 2048 + 8 * longint'(mss_hi[s]);
+  limit = (seq_gt(sb.snd_nxt[s], una_lo[s]) ? longint'(flight) : 0) / 2 + 2048 + 8 * longint'(smss[s]);
   if (limit > cw_hi[s]) cw_hi[s] = limit;
 endfunction
 
@@ -853,7 +852,7 @@ task automatic campaign_squeezes();
       s = $urandom_range(63);
       if (squeezed[s] || peer.conn[s].state != PEER_ESTABLISHED || !sb.sendable[s]) continue;
       squeezed[s] = 1'b1;
-      cw_lo[s] = mss_lo[s];
+      cw_lo[s] = smss[s];
       squeeze_until[s] = edge_count + $urandom_range(2000, 6000);
       squeezes++;
       peer.set_window(s, 16'($urandom_range(2) == 0 ? $urandom_range(1, 2) : 0), edge_count);
@@ -1013,16 +1012,15 @@ function automatic void window_model_open(int s);
   data_end_in[s] = peer.conn[s].iss + 1;
   seq_top[s] = peer.conn[s].iss + 1;
   ack_top[s] = base;
-  mss_hi[s] = 1460;
-  mss_lo[s] = peer.conn[s].ts_on ? 1448 : 1460;
-  cw_lo[s] = 3 * mss_lo[s];
-  cw_hi[s] = 3 * mss_hi[s];
+  smss[s] = effective_send_mss(peer.conn[s].mss, sb.cfg[s].mss, peer.conn[s].ts_on);
+  cw_lo[s] = initial_window(smss[s]);
+  cw_hi[s] = cw_lo[s];
   foreach (sb.kept[i]) begin
     parsed_t p;
     p = parse_frame(sb.kept[i].without_fcs());
     if (p.ok && sb.session_of(p) == s && p.h.flags[MST_TCP_SYN]) syns++;
   end
-  if (syns > 1) cw_lo[s] = mss_lo[s];
+  if (syns > 1) cw_lo[s] = smss[s];
   window_log[s].delete();
   window_log_note(s);
   rx_expect_seq[s] = peer.conn[s].iss + 1;
