@@ -819,8 +819,9 @@ doorbell write and the DMA's update never meet on one register.
 * Every ARM gets exactly one order record. An accepted order gets it once it
   is final and, if it started, its frame has ended. A rejected ARM gets it at
   its rejection, with its own order id, the edge of the ARM as its arm
-  timestamp and first-word and last-word timestamps of 0. A ``PROTOCOL`` beat
-  gets none. A record is dropped and counted when the event ring writes
+  timestamp and first-word and last-word timestamps of 0. An ARM that a
+  session reset ends at its check gets its record in the same way, with
+  status ``SESSION_RESET``. A ``PROTOCOL`` beat gets none. A record is dropped and counted when the event ring writes
   records more slowly than they are made (the specification gives the rate),
   and like any event record when the event ring is full or disabled, or while
   the DMA is in reset.
