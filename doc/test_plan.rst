@@ -836,6 +836,53 @@ order-reserve-full              ``ORDER_RESERVE`` 8 while the peer holds   ``REJ
                                 every host segment must leave and 24 more
                                 orders all be taken. The order record of
                                 every ARM is checked
+syn-mss-default                 Active and passive opens with the MSS      MSS option of SYN and SYN-ACK,   R3
+                                register at 0, 1,200 and 9,000. The SYN    register 0
+                                and SYN-ACK carry 536 for 0 and the
+                                register otherwise, and each frame equals
+                                the model byte for byte
+cwnd-smss                       cwnd read once ESTABLISHED in seven cases  SMSS from the peer, from the     R3
+                                of session MSS, peer MSS, timestamps and   register, with and without
+                                open side, each equal to the RFC 5681      timestamps
+                                initial window for SMSS, the effective
+                                send MSS
+cwnd-rto-smss                   Peer MSS 8,960 and a lost order. After     loss window                      R3
+                                the timeout cwnd is one SMSS (1,460), and
+                                after the next ACK it lies within RFC
+                                5681 slow-start growth
+cwnd-dupack-smss                Three duplicate ACKs after a dropped       fast retransmit and recovery     R3
+                                order. cwnd is ssthresh plus three SMSS,
+                                grows one SMSS per further duplicate, and
+                                equals ssthresh after the ACK of the
+                                retransmission
+short-window-probe              A conservative order committed on its ARM  probe after a short window       R3
+                                needs 100 bytes and the peer shows 50.
+                                The first probe is answered with 50 and
+                                the update that opens the window is lost.
+                                A second probe must come RTO_INIT ticks
+                                after the answer, one tick either side,
+                                then the order's frame equal to the
+                                model, and no probe while data is in
+                                flight or after
+short-window-spec, short-       The same with a speculative order, a       head kind of a short-window      R3
+window-late-commit, short-      commit three ticks after the ARM, a        wait
+window-uncommitted, short-      speculative order committed only after
+window-host                     the first answer, and a host segment from
+                                the transmit ring
+persist-short-window, host-     A 200-byte order and a 300-byte host       same-window answer               R3
+persist-short                   segment wait on a window of 128 bytes.
+                                The first probe is answered with the same
+                                window and the update is lost. A second
+                                probe must follow and the head leave
+reset-arm-record                A host abort with ARMs on every edge       ARM ended at its check, tag      R4
+                                around its write, and the tag of an ARM    reused
+                                ended at its check taken again two or
+                                three edges later by a committed order of
+                                another session. Every ARM must get
+                                exactly one order record equal to the
+                                model, at least one ARM must end
+                                SESSION_RESET at its check, and each such
+                                ARM counts as an abort and not as an arm
 ==============================  =========================================  ===============================  ===============
 
 Message-rate throttle
@@ -1259,8 +1306,8 @@ that arrived while the FIFO bound left room, is taken for certain 40 edges
 after its last byte. Any other frame may or may not be taken, so SND.WND is
 kept as the smallest and largest window it may hold, and SND.UNA as the last
 ACK certainly taken and the highest possibly taken. SND.NXT is the model's.
-cwnd starts at the initial window of RFC 5681 (three MSS) and is bounded below
-by one MSS once a retransmission, a closed window or a frame that may have
+cwnd starts at the initial window of RFC 5681 for SMSS, the effective send
+MSS, and is bounded below by one SMSS once a retransmission, a closed window or a frame that may have
 been lost has been seen, and above by RFC 5681 growth on every ACK that may
 have advanced SND.UNA and by ssthresh plus the duplicates after a loss. These
 checks run:
@@ -1652,6 +1699,28 @@ test-order_throttle     chk_throttled, every host_ok bit and the read-back on ev
                         first edge after it. The run fails if any kind of event, such as refills to
                         the credit or drops over the burst, is seen too rarely. The ``-random``
                         targets start from a random state
+test-mac_rx             an error character at every byte of a minimum frame, in both start lanes,
+                        must give a bad frame of the full length, and a frame without a terminate
+                        must end bad at the next idle, other control character or start
+test-tx_sched           a cancel decided while the builder was ready, whose ready the sequence hold
+                        masks in the cancel cycle, must pass the cancel property. A host segment
+                        short of a nonzero window must be reported again after every window update
+                        of its session, and never without one
+test-frame_builder      a cancel in the cycle in which an order start of the same session masks the
+                        ready, for control, retransmit and host frames in both lanes. The builder
+                        must become idle and unpin the segment on that cycle
+test-order_path         an order short of a nonzero window is reported again after every window
+                        update of its session, conservative and speculative with the commit on the
+                        ARM, committed late, and not yet committed at the update
+test-session_table      an MSS field of 0 reaches the builder and engine ports as 536, at the reset
+                        value and after a write, while the register reads 0
+test-tcp_engine         the initial cwnd for MSS 9,000 against 8,960 without timestamps (4,380),
+                        1,460 with timestamps (4,344) and 0 with timestamps on a passive open
+                        (2,096). Slow start grows by one SMSS, and fast retransmit and the timeout
+                        use SMSS
+test-instr              an ARM that a session reset ends at its check gets one order record with
+                        its own arm time, on every tag, with and without a later ARM that opens its
+                        context while the abort waits in the queue
 ======================  ===========================================================================
 
 The DMA driver of ``test-rtx_buf`` behaves as the DMA does under either
