@@ -173,16 +173,19 @@ module mst_pcs_bfm
   bytes_t  rx_queue[$];
   bit      rx_corrupt_fcs[$];
   bit      rx_error_end[$];
+  int      rx_error_at[$];    // frame byte sent as /E/, FCS bytes counted, or -1
   int      rx_sent;
   bit      rx_pad    = 1'b1;   // 0 sends frames under 60 bytes as they are (runts)
 
   bit [7:0] stream_byte[$];
   bit       stream_ctrl[$];
 
-  function automatic void send_frame(bytes_t frame, bit corrupt_fcs = 1'b0, bit error_end = 1'b0);
+  function automatic void send_frame(bytes_t frame, bit corrupt_fcs = 1'b0, bit error_end = 1'b0,
+                                     int error_at = -1);
     rx_queue.push_back(frame);
     rx_corrupt_fcs.push_back(corrupt_fcs);
     rx_error_end.push_back(error_end);
+    rx_error_at.push_back(error_at);
   endfunction
 
   function automatic void push_lane(bit c, bit [7:0] d);
@@ -195,9 +198,11 @@ module mst_pcs_bfm
     bytes_t f;
     bit [31:0] fcs;
     bit corrupt, error_end;
+    int error_at;
     f = rx_queue.pop_front();
     corrupt = rx_corrupt_fcs.pop_front();
     error_end = rx_error_end.pop_front();
+    error_at = rx_error_at.pop_front();
     while (rx_pad && f.size() < 60) f.push_back(8'h00);
     if (rx_pcap != null) rx_pcap.write(f, edge_count);
     if (wire_pcap != null) wire_pcap.write(f, edge_count);
@@ -212,7 +217,9 @@ module mst_pcs_bfm
     push_lane(1'b1, START);
     repeat (6) push_lane(1'b0, 8'h55);
     push_lane(1'b0, 8'hd5);
-    foreach (f[i]) push_lane(1'b0, f[i]);
+    foreach (f[i])
+      if (i == error_at) push_lane(1'b1, ERROR);
+      else push_lane(1'b0, f[i]);
     if (error_end) begin
       push_lane(1'b1, ERROR);
       while ((stream_byte.size() % 8) != 0) push_lane(1'b1, ERROR);

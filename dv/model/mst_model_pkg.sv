@@ -510,6 +510,18 @@ package mst_model_pkg;
     return r;
   endfunction
 
+  // RECEIVE MAC OUTCOME
+
+  typedef enum int {RX_MAC_RUNT, RX_MAC_BAD, RX_MAC_PARSED} rx_mac_outcome_t;
+
+  // Length counts every byte from the SFD to the terminate, FCS and error characters included. The
+  // runt limit of 56 bytes is applied to the frame as the MAC passes it on, without its FCS.
+  function automatic rx_mac_outcome_t rx_mac_outcome(int length, bit error_character, bit fcs_ok);
+    if (length - 4 <= 56) return RX_MAC_RUNT;
+    if (error_character || !fcs_ok || length < 64 || length > 1522) return RX_MAC_BAD;
+    return RX_MAC_PARSED;
+  endfunction
+
   // CHALLENGE ACK AND RESET REPLY LIMITS
 
   // At most 'limit' grants in each window of 'interval' timer ticks. Windows are counted from reset

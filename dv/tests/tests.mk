@@ -54,6 +54,7 @@ $(eval $(call dv_top_test,sustained-rate,sustained_rate,0,0,))
 $(eval $(call dv_top_test_random,reset-core-random,reset_core,0,0,))
 $(eval $(call dv_top_test,rx-replies,rx_replies,0,0,))
 $(eval $(call dv_top_test,rx-challenge,rx_challenge,0,0,))
+$(eval $(call dv_top_test,rx-error-char,rx_error_char,0,0,))
 
 # PROTOCOL CORNERS
 $(eval $(call dv_top_test,unmatched-rst,unmatched_rst,0,0,))

@@ -278,12 +278,140 @@ task automatic test_rx_challenge();
   peer.conn[0].frames_in.delete();
 endtask
 
+// ERROR CHARACTERS INSIDE RECEIVED FRAMES
+
+localparam int RX_COUNTS = 21;   // RX_FRAMES, RX_RUNT and the verdict counters from 0x100
+localparam int RX_COUNT_BAD = 2;
+localparam int RX_COUNT_ACCEPTED = 20;
+
+task automatic rx_frame_counts(output bit [31:0] counts[RX_COUNTS]);
+  for (int i = 0; i < RX_COUNTS; i++) rx_counter(12'h100 + 12'(4 * i), counts[i]);
+endtask
+
+// Counter moves against the model's outcome, frames and runts included
+function automatic void check_rx_moves(string what, bit [31:0] first[RX_COUNTS], bit [31:0] last[RX_COUNTS],
+                                       int expected[RX_COUNTS]);
+  string names[RX_COUNTS] = '{"RX_FRAMES", "RX_RUNT", "RX_BAD", "RX_DMAC", "RX_ARP_REPLY", "RX_ARP_REQUEST",
+      "RX_ARP_OTHER", "RX_ETYPE", "RX_IP_HDR", "RX_IP_CSUM", "RX_FRAG", "RX_PROTO", "RX_IP_DST", "RX_TCP_HDR",
+      "RX_TCP_CSUM", "RX_NO_SESSION", "RX_VLAN", "RX_CLOSED", "RX_FIFO_FULL", "RX_SUM_FULL", "RX_ACCEPTED"};
+  for (int i = 0; i < RX_COUNTS; i++)
+    if (last[i] - first[i] != 32'(expected[i]))
+      tb_error($sformatf("%s: %s moved by %0d, %0d expected", what, names[i], last[i] - first[i], expected[i]));
+endfunction
+
+// Segment of session s at the peer's SND.NXT, built but not queued, the peer's state left alone
+function automatic bytes_t peer_segment_frame(int s, bytes_t payload);
+  mst_peer_conn c;
+  peer_out_t o;
+  c = peer.conn[s];
+  peer.send(s, c.snd_nxt, c.rcv_nxt, 8'h18, c.window, payload, 1'b0, edge_count);
+  o = peer.out_queue.pop_back();
+  return o.frame;
+endfunction
+
+typedef struct {
+  int payload_len;   // -1 for a 40-byte piece of a segment, sent unpadded
+  int error_at;      // frame byte sent as /E/, counted from the destination MAC
+  bit lane4;
+} error_char_case_t;
+
+// One frame with an error character, then a good segment at the same SEQ that must be taken
+task automatic error_char_case(int s, error_char_case_t k);
+  bit [31:0] first[RX_COUNTS], last[RX_COUNTS];
+  int expected[RX_COUNTS];
+  bit [31:0] rcv_before, rcv_after, prod_before, prod_after;
+  bytes_t payload, frame, good;
+  rx_mac_outcome_t outcome;
+  int length, kept_from, taken;
+  string what;
+
+  drain(100);
+  for (int i = 0; i < ((k.payload_len < 0) ? 6 : k.payload_len); i++) payload.push_back(8'(8'he0 ^ i));
+  frame = peer_segment_frame(s, payload);
+  if (k.payload_len < 0) frame = frame[0:39];
+  length = ((k.payload_len < 0 || frame.size() >= 60) ? frame.size() : 60) + 4;
+  outcome = rx_mac_outcome(length, 1'b1, 1'b1);
+  what = $sformatf("%0d-byte frame with /E/ at byte %0d, lane %0d", length, k.error_at, k.lane4 ? 4 : 0);
+
+  rx_frame_counts(first);
+  axil.read_ok(session_reg(s, REG_S_RCV_NXT), rcv_before);
+  axil.read_ok(REG_RX_PROD, prod_before);
+  kept_from = sb.kept.size();
+  pcs.lane_mode = k.lane4 ? 1 : 0;
+  pcs.rx_pad = k.payload_len >= 0;
+  pcs.send_frame(frame, 1'b0, 1'b0, k.error_at);
+  while (!pcs.rx_idle()) @(negedge clk);
+  wait_edges(200);
+  pcs.lane_mode = 2;
+  pcs.rx_pad = 1'b1;
+
+  // counted once, and nothing reaches the engine, the wire or the receive ring
+  rx_frame_counts(last);
+  foreach (expected[i]) expected[i] = 0;
+  expected[0] = 1;
+  if (outcome == RX_MAC_RUNT) expected[1] = 1;
+  else expected[RX_COUNT_BAD] = 1;
+  check_rx_moves(what, first, last, expected);
+  axil.read_ok(session_reg(s, REG_S_RCV_NXT), rcv_after);
+  if (rcv_after != rcv_before) tb_error($sformatf("%s: RCV.NXT moved from %08h to %08h", what, rcv_before, rcv_after));
+  axil.read_ok(REG_RX_PROD, prod_after);
+  if (prod_after != prod_before) tb_error($sformatf("%s: %0d receive entries written", what, prod_after - prod_before));
+  if (good_frames_since(kept_from) != 0) tb_error($sformatf("%s: %0d frames sent in reply", what, good_frames_since(kept_from)));
+
+  // the stream goes on with a good segment at the same SEQ
+  for (int i = 0; i < 24; i++) good.push_back(8'(8'h30 + i));
+  rx_frame_counts(first);
+  peer_send(s, good);
+  wait_edges(300);
+  rx_frame_counts(last);
+  foreach (expected[i]) expected[i] = 0;
+  expected[0] = 1;
+  expected[RX_COUNT_ACCEPTED] = 1;
+  check_rx_moves({what, ", then a good segment"}, first, last, expected);
+  axil.read_ok(session_reg(s, REG_S_RCV_NXT), rcv_after);
+  if (rcv_after != rcv_before + 32'(good.size()))
+    tb_error($sformatf("%s: RCV.NXT %08h after the good segment, %08h expected", what, rcv_after, rcv_before + 32'(good.size())));
+  rx_collect(1'b1, taken);
+  if (taken != 1) tb_error($sformatf("%s: %0d receive entries for the good segment, 1 expected", what, taken));
+  wait_delayed_ack(4);
+  if (peer.conn[s].snd_una != peer.conn[s].snd_nxt)
+    tb_error($sformatf("%s: good segment not acknowledged, ACK %08h, data ends at %08h", what, peer.conn[s].snd_una,
+                       peer.conn[s].snd_nxt));
+endtask
+
+task automatic test_rx_error_char();
+  error_char_case_t cases[$];
+  host_rings_setup(4, 4, 10, DMA_RX_RING);
+  host_sessions(1, 1'b0, 32'h5400_0000, 1'b0);
+  axil.write_ok(REG_DELACK_TICKS, 32'd4);
+  sb.keep_frames = 1'b1;
+  drain(200);
+
+  // 60-byte frames, long frames with payload, then pieces of 44 bytes on the wire
+  for (int lane = 0; lane < 2; lane++) begin
+    cases.push_back('{6, 58, lane[0]});
+    cases.push_back('{6, 30, lane[0]});
+  end
+  for (int lane = 0; lane < 2; lane++) begin
+    cases.push_back('{300, 58, lane[0]});
+    cases.push_back('{300, 30, lane[0]});
+    cases.push_back('{300, 201, lane[0]});
+    cases.push_back('{300, 354, lane[0]});
+    cases.push_back('{1000, 1057, lane[0]});
+  end
+  for (int lane = 0; lane < 2; lane++) cases.push_back('{-1, 20, lane[0]});
+
+  foreach (cases[i]) error_char_case(0, cases[i]);
+  rx_final_check();
+endtask
+
 // DISPATCH
 task automatic run_rx(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "rx_replies":   fork test_rx_replies(); join
-    "rx_challenge": fork test_rx_challenge(); join
-    default:        found = 1'b0;
+    "rx_replies":    fork test_rx_replies(); join
+    "rx_challenge":  fork test_rx_challenge(); join
+    "rx_error_char": fork test_rx_error_char(); join
+    default:         found = 1'b0;
   endcase
 endtask
