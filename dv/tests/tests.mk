@@ -68,6 +68,8 @@ $(eval $(call dv_top_test,header-after-write,header_after_write,0,0,))
 $(eval $(call dv_top_test,retx-ack-race,retx_ack_race,1,any,))
 $(eval $(call dv_top_test,retx-ack-host,retx_ack_host,1,any,))
 $(eval $(call dv_top_test,order-event-flood,order_event_flood,0,0,))
+$(eval $(call dv_top_test,ack-order-race,ack_order_race,0,0,+TIMEOUT=4000000))
+$(eval $(call dv_top_test,ack-order-race-spec,ack_order_race,0,0,+SPECULATIVE +TIMEOUT=4000000))
 
 # INITIAL SEQUENCE NUMBERS, RECEIVE WINDOW AND DMA WRITES
 $(eval $(call dv_top_test,iss-rfc6528,iss_rfc6528,0,0,))

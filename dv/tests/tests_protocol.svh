@@ -1485,6 +1485,194 @@ task automatic test_order_event_flood();
   check_counters(2, "end of test");
 endtask
 
+// ACK AND ORDER OF ONE SESSION
+
+// Terminates on the receive pins, by the edge that loaded their word
+bit     rx_term_watch;
+longint rx_term_edges[$];
+
+always @(negedge clk)
+  if (rx_term_watch)
+    for (int lane = 0; lane < 8; lane++)
+      if (mii_rx_ctrl[lane] && mii_rx_data[8*lane+:8] == 8'hfd) rx_term_edges.push_back(edge_count);
+
+typedef struct {
+  int offset;   // ARM of session 1, from the last word of the second segment
+  bit host;     // a host segment of session 0 holds the link across the ACK
+  int orders;   // orders of session 1, the second armed two edges after the first
+  int abort;    // abort of the speculative order of session 0 between them, from the last word
+} ack_round_t;
+
+localparam int RACE_TMPL = 6;         // 6 bytes without late fields, commit on the ARM
+localparam int RACE_FILL_TMPL = 7;    // 64 bytes without late fields, for the order of session 0
+localparam int RACE_FIRST = -16;
+localparam int RACE_LAST = 200;
+localparam int RACE_HOST_LEN = 1400;
+localparam int RACE_NO_ABORT = -1000;
+
+// Session 1 gets two 16-byte segments back to back, the second of which asks for an immediate ACK,
+// and orders of session 1 are armed from 'offset' edges after the second one's last word on the
+// receive pins. A 1,400-byte host segment of session 0 that starts as the segments are queued keeps
+// the pure ACK prepared and waiting for the link until about 150 edges after the last word.
+// With two orders, a speculative order of session 0 armed between them keeps the link from the
+// pure ACK after the first, which carries the ACK, and where its abort cuts it sets when the second
+// starts against the withdrawal of the ACK request. The last word's edge is returned, counted from
+// the edge on which the segments were queued.
+task automatic ack_order_round(ack_round_t k, int lag, bit speculative, output int measured, output int pure_acks);
+  mst_peer_conn c;
+  bytes_t first, second;
+  bit [31:0] ack_before, ack_first, ack_second;
+  longint t0, arm_edge;
+  int from, taken, orders, carried_new;
+  mst_strat_beat b;
+  string what, line;
+
+  c = peer.conn[1];
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+  drain(100);
+  from = sb.kept.size();
+  ack_before = c.snd_nxt;
+  for (int i = 0; i < 16; i++) begin
+    first.push_back(8'(k.offset * 3 + i));
+    second.push_back(8'(k.abort * 5 + 8'h80 + i));
+  end
+  foreach (first[i]) rx_sent[1].push_back(first[i]);
+  foreach (second[i]) rx_sent[1].push_back(second[i]);
+
+  // The segments go to the PCS together, so the second follows the first at the minimum gap. With
+  // the host segment they go as its start word leaves.
+  rx_term_edges.delete();
+  if (k.host) begin
+    mst_wire_frame w;
+    pcs.tx_starts.delete();
+    host_segment_submit(0, host_payload(RACE_HOST_LEN, 0));
+    wait_start(w, 4000);
+  end else @(negedge clk);
+  rx_term_watch = 1'b1;
+  t0 = edge_count;
+  pcs.send_frame(peer_segment_frame(1, first));
+  c.snd_nxt += 16;
+  ack_first = c.snd_nxt;
+  pcs.send_frame(peer_segment_frame(1, second));
+  c.snd_nxt += 16;
+  ack_second = c.snd_nxt;
+
+  // orders on the aimed edge and the edges after it, the abort where aimed
+  if (k.orders > 0) begin
+    arm_edge = t0 + lag + k.offset;
+    b = arm(2'd0, 1, RACE_TMPL, arm_edge, !speculative);
+    if (k.abort != RACE_NO_ABORT) b = arm(2'd1, 0, RACE_FILL_TMPL, arm_edge + 1);
+    if (k.orders > 1) b = arm(2'd2, 1, RACE_TMPL, arm_edge + 2, !speculative);
+    if (speculative) b = ctrl(2'd0, 1, 1'b1, 1'b0, arm_edge + 3);
+    if (speculative && k.orders > 1) b = ctrl(2'd2, 1, 1'b1, 1'b0, arm_edge + 4);
+    if (k.abort != RACE_NO_ABORT) b = ctrl(2'd1, 0, 1'b0, 1'b1, t0 + lag + k.abort);
+  end
+  while (rx_term_edges.size() < 2 && edge_count < t0 + 400) @(negedge clk);
+  measured = (rx_term_edges.size() >= 2) ? int'(rx_term_edges[1] - t0) : -1;
+  rx_term_watch = 1'b0;
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+  drain(200);
+
+  // frames of this round, with the ACK that each frame of session 1 carries
+  what = $sformatf("offset %0d, host %0d, orders %0d, abort %0d", k.offset, k.host, k.orders, k.abort);
+  if (k.orders > 0 && measured != lag)
+    tb_error($sformatf("%s: second segment ended %0d edges after it was queued, %0d aimed at", what, measured, lag));
+  orders = 0;
+  pure_acks = 0;
+  carried_new = 0;
+  line = "";
+  for (int i = from; i < sb.kept.size(); i++) begin
+    parsed_t p;
+    if (sb.kept[i].status != FRAME_GOOD) begin
+      line = {line, $sformatf(" bad@%0d", sb.kept[i].start_edge - (t0 + measured))};
+      continue;
+    end
+    p = parse_frame(sb.kept[i].without_fcs());
+    if (!p.ok) continue;
+    line = {line, $sformatf(" s%0d:%0d@%0d", sb.session_of(p), p.payload_len, sb.kept[i].start_edge - (t0 + measured))};
+    if (sb.session_of(p) != 1) continue;
+    line = {line, (p.h.ack == ack_second) ? "/new" : (p.h.ack == ack_first) ? "/first" : "/old"};
+    if (p.payload_len == sb.tmpl[1][RACE_TMPL].length()) begin
+      orders++;
+      if (p.h.ack != ack_before && p.h.ack != ack_first && p.h.ack != ack_second)
+        tb_error($sformatf("%s: order frame carries ACK %08h, the segments end at %08h and %08h", what, p.h.ack,
+                           ack_first, ack_second));
+    end else if (p.payload_len == 0 && p.h.flags == 8'h10) begin
+      pure_acks++;
+      if (p.h.ack != ack_second)
+        tb_error($sformatf("%s: pure ACK carries %08h, the second segment ends at %08h", what, p.h.ack, ack_second));
+    end else tb_error($sformatf("%s: frame of session 1 with flags %02h and %0d bytes", what, p.h.flags, p.payload_len));
+    if (p.h.ack == ack_second) carried_new++;
+  end
+  $display("race %s: frames (session:bytes@start) from the last word on edge %0d:%s", what, t0 + measured, line);
+
+  // every order, at most one pure ACK for one raise, and the new ACK on the wire
+  if (orders != k.orders) tb_error($sformatf("%s: %0d order frames of session 1, %0d armed", what, orders, k.orders));
+  if (pure_acks > 1) tb_error($sformatf("%s: %0d pure ACKs for one ACK request", what, pure_acks));
+  if (carried_new == 0) tb_error($sformatf("%s: no frame carried ACK %08h", what, ack_second));
+  if (c.snd_una != ack_second) tb_error($sformatf("%s: peer holds ACK %08h, %08h expected", what, c.snd_una, ack_second));
+  rx_collect(1'b1, taken);
+  if (taken != 2) tb_error($sformatf("%s: %0d receive entries for two segments", what, taken));
+endtask
+
+// Session 0 is speculative, and session 1 speculative with +SPECULATIVE. One order of session 1 is
+// armed at every edge offset over a window from before the ACK request can rise to after the host
+// segment has ended, alone and behind the host segment. Two orders of session 1 follow, back to back
+// and then with the cut order of session 0 between them, whose abort is swept one edge at a time
+// over its whole frame.
+task automatic test_ack_order_race();
+  bit speculative;
+  int lag, measured, pure_acks, rounds, alone;
+  speculative = $test$plusargs("SPECULATIVE");
+  host_rings_setup(6, 5, 10, DMA_TX_RING | DMA_RX_RING);
+  setup_sessions(2, 1'b1, 32'h5c00_0000, 1'b0, {62'd0, !speculative, 1'b0});
+  for (int s = 0; s < 2; s++) expect_open_records(s);
+  sb.keep_frames = 1'b1;
+  for (int s = 0; s < 2; s++) template_must_load(s, RACE_TMPL, order_template(6));
+  template_must_load(0, RACE_FILL_TMPL, order_template(64, 8'h61));
+  axil.write_ok(REG_DELACK_TICKS, 32'd200);
+  drain(200);
+
+  // a round without an order gives the receive timing
+  ack_order_round('{0, 1'b0, 0, RACE_NO_ABORT}, 0, speculative, lag, pure_acks);
+  $display("second segment's last word %0d edges after it was queued, %0d pure ACK", lag, pure_acks);
+  if (lag < 0) begin
+    tb_error("the second segment never ended on the receive pins");
+    return;
+  end
+
+  rounds = 0;
+  alone = 0;
+  for (int host = 0; host < 2; host++)
+    for (int offset = RACE_FIRST; offset <= RACE_LAST; offset++) begin
+      ack_order_round('{offset, host[0], 1, RACE_NO_ABORT}, lag, speculative, measured, pure_acks);
+      rounds++;
+      if (pure_acks == 0) alone++;
+    end
+  for (int offset = RACE_FIRST; offset <= 48; offset++) begin
+    ack_order_round('{offset, 1'b0, 2, RACE_NO_ABORT}, lag, speculative, measured, pure_acks);
+    rounds++;
+    if (pure_acks == 0) alone++;
+  end
+  for (int offset = 14; offset <= 24; offset++)
+    for (int abort = offset + 4; abort <= offset + 44; abort++) begin
+      ack_order_round('{offset, 1'b0, 2, abort}, lag, speculative, measured, pure_acks);
+      rounds++;
+      if (pure_acks == 0) alone++;
+    end
+  for (int offset = 0; offset <= 128; offset += 64)
+    for (int abort = 140; abort <= 200; abort++) begin
+      ack_order_round('{offset, 1'b1, 2, abort}, lag, speculative, measured, pure_acks);
+      rounds++;
+      if (pure_acks == 0) alone++;
+    end
+  $display("measured: orders alone carried the ACK in %0d of %0d rounds", alone, rounds);
+  rx_final_check();
+  wait_tx_consumed();
+  host_final_check();
+  check_counters(2, "end of test");
+endtask
+
 // DISPATCH
 task automatic run_protocol(input string name, output bit found);
   found = 1'b1;
@@ -1501,6 +1689,7 @@ task automatic run_protocol(input string name, output bit found);
     "retx_ack_race":       fork test_retx_ack_race(); join
     "retx_ack_host":       fork test_retx_ack_host(); join
     "order_event_flood":   fork test_order_event_flood(); join
+    "ack_order_race":      fork test_ack_order_race(); join
     default:               found = 1'b0;
   endcase
 endtask
