@@ -458,6 +458,13 @@ signal                  dir         width  meaning
 ``bld_pay_len``         bld to rtb  11
 ======================  ==========  =====  =============================================================
 
+The scheduler decides a cancel in a cycle in which ``bld_prep_ready`` is high
+and registers it as ``sch_prep_cancel``. The sequence hold can mask
+``bld_prep_ready`` in that next cycle, when a frame of the prepared session
+started on the edge between. The builder therefore leaves its prepared state
+and raises ``bld_seg_cancel`` from its own state, not from the masked ready,
+and the bound checkers require that state in the cancel cycle.
+
 The buffer keeps two pins, one for the prepared frame and one for the frame
 being sent. A lookup that finds a segment sets the first. ``bld_seg_start``
 moves it to the second and ``bld_seg_cancel`` clears it. A transmit event of
@@ -836,6 +843,14 @@ The MAC receive output is a word stream with lane 0 holding frame byte 0:
 ``mrx_valid``, ``mrx_data``, ``mrx_keep``, ``mrx_first``, ``mrx_last``,
 ``mrx_bad`` (with last: FCS, framing or length error). The FCS bytes are not
 passed on. No backpressure.
+
+A frame ends at its terminate. An error character (``0xFE`` with its control
+bit set) inside the frame is a frame byte like any other, counted in the
+length and passed on, but it marks the frame bad. Any other control character
+ends the frame in its lane and marks it bad for the missing terminate, and a
+start also opens the next frame. A link that goes idle therefore always ends
+the frame, and a frame of 57 bytes or more still reaches the parser with
+exactly one last word.
 
 The tuple CAM holds the 4-tuple and the VLAN ID of every session with its
 match bit set, and returns the matching index and whether the VLAN ID agrees.
