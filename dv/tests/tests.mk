@@ -60,6 +60,7 @@ $(eval $(call dv_top_test,sustained-rate,sustained_rate,0,0,))
 $(eval $(call dv_top_test_random,reset-core-random,reset_core,0,0,))
 $(eval $(call dv_top_test,rx-replies,rx_replies,0,0,))
 $(eval $(call dv_top_test,rx-challenge,rx_challenge,0,0,))
+$(eval $(call dv_top_test,rx-error-char,rx_error_char,0,0,))
 
 # PROTOCOL CORNERS
 $(eval $(call dv_top_test,unmatched-rst,unmatched_rst,0,0,))
@@ -73,6 +74,8 @@ $(eval $(call dv_top_test,header-after-write,header_after_write,0,0,))
 $(eval $(call dv_top_test,retx-ack-race,retx_ack_race,1,any,))
 $(eval $(call dv_top_test,retx-ack-host,retx_ack_host,1,any,))
 $(eval $(call dv_top_test,order-event-flood,order_event_flood,0,0,))
+$(eval $(call dv_top_test,ack-order-race,ack_order_race,0,0,+TIMEOUT=4000000))
+$(eval $(call dv_top_test,ack-order-race-spec,ack_order_race,0,0,+SPECULATIVE +TIMEOUT=4000000))
 
 # MSS OPTION AND CONGESTION WINDOW
 $(eval $(call dv_top_test,syn-mss-default,syn_mss_default,0,0,))
