@@ -883,6 +883,29 @@ reset-arm-record                A host abort with ARMs on every edge       ARM e
                                 model, at least one ARM must end
                                 SESSION_RESET at its check, and each such
                                 ARM counts as an abort and not as an arm
+rx-error-char                   Frames of 60, 354 and 1,054 bytes with     error character in every part    R3
+                                one error character (byte 30, byte 58,     of a frame, both lanes
+                                payload, FCS) on lane-0 and lane-4
+                                starts, each followed by a good segment
+                                at the same SEQ, and two 40-byte pieces
+                                with one. Each frame must move RX_BAD by
+                                one and RX_RUNT by none (the pieces count
+                                as runts only), leave RCV.NXT, the
+                                receive ring and the wire alone, and the
+                                good segment must be taken and
+                                acknowledged
+ack-order-race, ack-order-      Session 1 owes an ACK for two segments.    ACK request withdrawn as an      R3, I
+race-spec                       Its orders (conservative, and speculative  order of its session starts
+                                with the commit after the ARM) are swept
+                                over ARM edges, alone, behind a
+                                1,400-byte host segment of session 0, and
+                                two at a time with a cut speculative
+                                order of session 0 between them whose
+                                abort is swept. No bound assertion may
+                                fail, the order bytes must equal the
+                                model, at most one pure ACK may leave per
+                                raise, and the new ACK must reach the
+                                peer
 ==============================  =========================================  ===============================  ===============
 
 Message-rate throttle
