@@ -131,8 +131,11 @@ Known limits and weaknesses
   run has failed on it.
 * The specification leaves cwnd growth in slow start open (it names RFC 5681
   and gives only congestion avoidance). The campaign therefore bounds cwnd
-  below by the initial window, or one MSS once an ACK may have been lost, and
-  above by RFC 5681 growth, which is a weak check.
+  below by the initial window, or one SMSS once an ACK may have been lost, and
+  above by RFC 5681 growth, which is a weak check. For the same reason
+  ``test-top-cwnd-rto-smss`` checks cwnd after the first ACK that follows a
+  timeout only within one and two SMSS (the engine gave 1,524 bytes for an
+  SMSS of 1,460).
 * The interface calls SND.WND "unscaled bytes". The campaign reads it as the
   window in bytes after the scale, and the engine agrees.
 * Order records are dropped and counted at one order per minimum frame time
@@ -199,7 +202,28 @@ Known limits and weaknesses
   force when none is staged.
 * The RX FIFO gives each segment whole 32-byte rows and one of 32 slots, so
   many small segments can fill it before 16 KiB are used.
-* Frames of 56 bytes or less are counted as runts and get no verdict.
+* Frames of 56 bytes or less are counted as runts and get no verdict. The
+  specification does not say whether the 56 bytes include the FCS. The model
+  takes them without it, and no test sends a frame of 57 to 63 bytes on the
+  wire.
+* A received frame ends at the first control character that is not an error
+  character. A run of data and error characters with no other control
+  character is one frame, whose length saturates and which ends bad when a
+  control character comes. An error character in the preamble is not
+  checked, only the SFD.
+* A window update that opens the window between the report of a waiting head
+  and the engine taking that report can start the persist timer on an open
+  window. The head then leaves at once, and its transmission stops the timer.
+* The specification does not say whether a conservative order that waits for
+  its commit counts as waiting for its window, so no persist test has one.
+  ``test-top-short-window-uncommitted`` uses a speculative order.
+* The reference model's SYN options always carry the window scale option. The
+  specification leaves it out when the session offers scale 15, and from a
+  SYN-ACK when the peer offered none. No test uses those settings.
+* When order contexts of the instrumentation have been overwritten (counter
+  0x1014 above 0), the context pointers of a tag can fall out of step with
+  its orders, and later records of that tag can then be wrong. No test
+  overwrites a context and then checks the records that follow.
 * The challenge ACK limit is shared by all sessions, as RFC 5961 section 7
   describes it. A peer that draws challenge ACKs can therefore tell from the
   ones it does not get that other sessions drew some in the same window.
