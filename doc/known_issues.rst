@@ -222,8 +222,9 @@ Known limits and weaknesses
   SYN-ACK when the peer offered none. No test uses those settings.
 * When order contexts of the instrumentation have been overwritten (counter
   0x1014 above 0), the context pointers of a tag can fall out of step with
-  its orders, and later records of that tag can then be wrong. No test
-  overwrites a context and then checks the records that follow.
+  its orders, and later records of that tag can then be wrong. The top-level
+  tests that read this counter require it to stay 0, so none checks the
+  records after an overwrite.
 * The challenge ACK limit is shared by all sessions, as RFC 5961 section 7
   describes it. A peer that draws challenge ACKs can therefore tell from the
   ones it does not get that other sessions drew some in the same window.
