@@ -46,11 +46,12 @@ synth_check = sed -n 's/^Note: \[FLOW-04[02]\] //p' $(1)/synth.log >$(1)/summary
 # LAYOUT
 PNR_THREADS ?= $(shell nproc)
 
-# $(call pnr_run,TOP,NETLIST,WORK_DIR,CONFIG): the stock OpenROAD-flow-scripts on a synthesized netlist
+# $(call pnr_run,TOP,NETLIST,WORK_DIR,CONFIG,STAGE): the stock OpenROAD-flow-scripts on a synthesized netlist,
+# up to STAGE (place, or the whole flow if none is given)
 # The flow's own Makefile runs serially, as some of its files have no rule and appear only as a stage ends.
 pnr_run = rm -rf $(3) && mkdir -p $(3) && cd $(3) && \
 	MAKEFLAGS= $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(4)) PNR_TOP=$(1) \
-	SYNTH_NETLIST_FILES=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_THREADS) \
+	SYNTH_NETLIST_FILES=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_THREADS) $(5) \
 	>pnr.log 2>&1 || { tail -30 pnr.log; exit 1; }
 
 # EQUIVALENCE

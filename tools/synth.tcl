@@ -33,3 +33,10 @@ report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate > $out_dir/estimate.txt
 report_checks -path_count 4 > $out_dir/timing.txt
+
+# PORT PATHS
+# Paths from an input to an output, and every output's latest arrival, for the port budgets
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 2000 > $out_dir/feedthrough.txt
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 2000 -format end > $out_dir/feedthrough_end.txt
+report_checks -to [all_outputs] -path_count 5000 -format end > $out_dir/outputs_end.txt
+report_checks -from [all_inputs -no_clocks] -path_count 5000 -format end > $out_dir/inputs_end.txt
