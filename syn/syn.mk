@@ -29,22 +29,13 @@ RTL_LIBRARY_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.v))))
 RTL_INCLUDE_DIRS := $(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.vh))))
 rtl_top_file = $(firstword $(wildcard rtl/$(1).v rtl/*/$(1).v))
 
-.PHONY: synth synth-nospec pnr pnr-nospec equiv equiv-nospec gate
+.PHONY: synth pnr equiv gate
 
 synth: $(addprefix synth-,$(SYNTH_BLOCKS))
-
-# Blocks whose logic depends on SPEC_EN
-NOSPEC_BLOCKS := mst_order_ctrl mst_patcher
-synth-nospec: $(addprefix synth-nospec-,$(NOSPEC_BLOCKS))
 
 synth-%:
 	$(call synth_run,$*,$(SYN_DIR)/$*,$(SYN_SDC))
 	$(call synth_check,$(SYN_DIR)/$*)
-
-# A block as the no-speculation build has it, for the cell counts of the physical design note
-synth-nospec-%:
-	$(call synth_run,$*,$(SYN_DIR)/nospec/$*,$(SYN_SDC),SPEC_EN=0)
-	$(call synth_check,$(SYN_DIR)/nospec/$*)
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 
@@ -67,16 +58,7 @@ endef
 pnr-%:
 	$(call pnr_block,$*,$(PNR_DIR)/$*,$(PNR_PARAMS_$*))
 
-# The no-speculation build of the units whose logic depends on SPEC_EN
-pnr-nospec: $(addprefix pnr-nospec-,$(NOSPEC_BLOCKS))
-
-pnr-nospec-%:
-	$(call pnr_block,$*,$(PNR_DIR)/nospec/$*,SPEC_EN=0)
-
 # The check and both proofs alone, on the layout that the target above left
-pnr-signoff-nospec-%:
-	$(call pnr_signoff,$*,$(PNR_DIR)/nospec/$*)
-
 pnr-signoff-%:
 	$(call pnr_signoff,$*,$(PNR_DIR)/$*)
 
@@ -94,11 +76,58 @@ equiv: $(addprefix equiv-,$(EQUIV_BLOCKS))
 equiv-%: synth-%
 	$(call equiv_run,$*,$(SYN_DIR)/$*/equiv,$(SYN_DIR)/$*/$*.v,$(SYN_DIR)/$*)
 
-# The reference is read with SPEC_EN=0 in the same run as the netlist.
-equiv-nospec: $(addprefix equiv-nospec-,$(NOSPEC_BLOCKS))
+# BUILD OPTIONS
+# Every build but the default (BUILDS, with its parameters in PARAMS_<build>) has synthesis, layout
+# and proof targets for the blocks whose logic depends on it, with output one folder deeper
+# (build/syn/nospec/mst_patcher). The reference of a proof is read with the same parameters in
+# the same run as the netlist. A block that takes the option under other parameter names than
+# the top gives them in PARAMS_<build>_<block>, as the top connects them.
+BUILD_OPTIONS         := $(filter-out default,$(BUILDS))
+OPTION_BLOCKS_nospec  := mst_order_ctrl mst_patcher
+OPTION_BLOCKS_noinstr := mst_order_ctrl mst_axil_regs
+PARAMS_noinstr_mst_axil_regs = INSTR_EN=0 COUNTER_PRESENT=0 TRACE_PRESENT=0
+option_params = $(or $(PARAMS_$(1)_$(2)),$(PARAMS_$(1)))
 
-equiv-nospec-%: synth-nospec-%
-	$(call equiv_run,$*,$(SYN_DIR)/nospec/$*/equiv,$(SYN_DIR)/nospec/$*/$*.v,$(SYN_DIR)/nospec/$*)
+define option_rules
+.PHONY: synth-$(1) pnr-$(1) equiv-$(1)
+
+synth-$(1): $$(addprefix synth-$(1)-,$$(OPTION_BLOCKS_$(1)))
+
+synth-$(1)-%:
+	$$(call synth_run,$$*,$$(SYN_DIR)/$(1)/$$*,$$(SYN_SDC),$$(call option_params,$(1),$$*))
+	$$(call synth_check,$$(SYN_DIR)/$(1)/$$*)
+
+pnr-$(1): $$(addprefix pnr-$(1)-,$$(OPTION_BLOCKS_$(1)))
+
+pnr-$(1)-%:
+	$$(call pnr_block,$$*,$$(PNR_DIR)/$(1)/$$*,$$(call option_params,$(1),$$*))
+
+pnr-signoff-$(1)-%:
+	$$(call pnr_signoff,$$*,$$(PNR_DIR)/$(1)/$$*)
+
+equiv-$(1): $$(addprefix equiv-$(1)-,$$(OPTION_BLOCKS_$(1)))
+
+equiv-$(1)-%: synth-$(1)-%
+	$$(call equiv_run,$$*,$$(SYN_DIR)/$(1)/$$*/equiv,$$(SYN_DIR)/$(1)/$$*/$$*.v,$$(SYN_DIR)/$(1)/$$*)
+endef
+
+$(foreach option,$(BUILD_OPTIONS),$(eval $(call option_rules,$(option))))
+
+# TIMING AFTER PLACEMENT
+# A block is synthesized, floorplanned and placed with the layout configuration, and its setup
+# slack at WC and hold slack at BC are taken with placement parasitics (syn/place_timing.tcl).
+# A missed clock in synthesis does not stop the run, because the placed figures decide.
+PLACE_DIR := $(BUILD)/place
+
+place-%:
+	$(call synth_run,$*,$(PLACE_DIR)/$*/syn,$(SYN_SDC),$(PNR_PARAMS_$*))
+	$(call synth_check,$(PLACE_DIR)/$*/syn) || echo "place-$*: synthesis missed the clock"
+	$(call pnr_run,$*,$(PLACE_DIR)/$*/syn/$*.v,$(PLACE_DIR)/$*/flow,$(PNR_CONFIG),place)
+	$(call place_check,$(PLACE_DIR)/$*/flow/reports/asap7/$*/base/place_timing.txt)
+
+# $(call place_check,FIGURES): setup slack at WC and hold slack at BC both present and not negative
+place_check = cat $(1) && awk '/^setup_slack WC |^hold_slack BC / {count++; if ($$3 < 0) bad = 1} \
+	END {exit bad || count != 2}' $(1)
 
 # SPLIT PROOFS
 # A unit that was split into modules is proved equal to the same unit at SPLIT_BASE in three steps:
