@@ -35,8 +35,26 @@ report_estimate > $out_dir/estimate.txt
 report_checks -path_count 4 > $out_dir/timing.txt
 
 # PORT PATHS
-# Paths from an input to an output, and every output's latest arrival, for the port budgets
-report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 2000 > $out_dir/feedthrough.txt
-report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 2000 -format end > $out_dir/feedthrough_end.txt
-report_checks -to [all_outputs] -path_count 5000 -format end > $out_dir/outputs_end.txt
-report_checks -from [all_inputs -no_clocks] -path_count 5000 -format end > $out_dir/inputs_end.txt
+# For the port budgets of the constraints: input by input, every output that the input reaches
+# through logic and its latest path to a register, then every output's latest path from a register
+set through $out_dir/through.txt
+set to_registers $out_dir/inputs_to_registers.txt
+close [open $through w]
+close [open $to_registers w]
+set names {}
+foreach port [all_inputs -no_clocks] {
+  regsub {\[[0-9]+\]$} [get_name $port] {} name
+  if {[lsearch -exact $names $name] < 0} {
+    lappend names $name
+  }
+}
+foreach name $names {
+  foreach file [list $through $to_registers] {
+    set channel [open $file a]
+    puts $channel "From $name"
+    close $channel
+  }
+  report_checks -from [get_ports $name] -to [all_outputs] -path_count 2000 -format end >> $through
+  report_checks -from [get_ports $name] -to [all_registers -data_pins] -path_count 1 -format end >> $to_registers
+}
+report_checks -from [all_registers -clock_pins] -to [all_outputs] -path_count 5000 -format end > $out_dir/registers_to_outputs.txt
