@@ -38,5 +38,5 @@ export HOLD_SLACK_MARGIN ?= 10
 # HOOKS
 export PRE_CTS_TCL     = $(dir $(DESIGN_CONFIG))reset_delays.tcl
 export POST_CTS_TCL    = $(dir $(DESIGN_CONFIG))hold_repair.tcl
-export POST_DETAIL_PLACE_TCL = $(dir $(DESIGN_CONFIG))place_timing.tcl
+export POST_REPAIR_TIMING_POST_PLACE_TCL = $(dir $(DESIGN_CONFIG))place_timing.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

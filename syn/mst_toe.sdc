@@ -43,12 +43,178 @@ set reference_register {
 }
 
 # FEED-THROUGH BUDGETS
-# port_budget UNIT PORT DELAY gives the maximum delay of one port (a pattern) of one unit.
-# The two ends of a boundary net always appear together, and their delays add up to the period.
+# port_budget UNIT DELAY PORTS gives the maximum delay of some ports of one unit. Each port of
+# the table has the other end of its net in the table too, with a delay that adds up to the
+# period, except where that end is glue logic of the top. A unit's delay through the path is
+# what is left of the period after the delays on both sides.
 set port_budgets {}
-proc port_budget {unit port delay} {
-  dict lappend ::port_budgets $unit $port $delay
+proc port_budget {unit delay ports} {
+  foreach port $ports {
+    dict lappend ::port_budgets $unit $port $delay
+  }
 }
+
+# Registered starts that the builder, the patcher and order control read through logic
+port_budget mst_order_ctrl     2160 {ord_start ord_start_tag ord_start_session ord_start_lane4}
+port_budget mst_session_table  2160 {stb_wscale stb_ts_offer stb_hop_match stb_vlan_on_vec stb_arp_valid}
+port_budget mst_tcp_engine     2160 {eng_snd_wscale_ok eng_ts_on_vec eng_reset_session eng_reset_stb}
+port_budget mst_tx_sched       2160 {sch_start sch_prep_cancel}
+port_budget mst_patcher        2160 {pt_rc_busy pt_rc_fail}
+port_budget mst_mac_tx         2160 {mtx_next_lane4}
+port_budget mst_frame_builder   400 {ord_start ord_start_tag ord_start_session ord_start_lane4 stb_wscale stb_ts_offer stb_hop_match
+                                     stb_vlan_on_vec stb_arp_valid eng_snd_wscale_ok eng_ts_on_vec sch_start sch_prep_cancel}
+port_budget mst_patcher         400 {ord_start ord_start_tag}
+port_budget mst_tx_sched        400 {ord_start mtx_next_lane4}
+port_budget mst_seq_acct        400 {eng_reset_session eng_reset_stb}
+port_budget mst_rtx_buf         400 {eng_reset_session eng_reset_stb}
+port_budget mst_order_ctrl      400 {stb_vlan_on_vec eng_reset_session eng_reset_stb pt_rc_busy pt_rc_fail mtx_next_lane4}
+
+# Frame lanes, formed by the builder from the start
+port_budget mst_frame_builder  1360 {bld_data bld_pay_start}
+port_budget mst_frame_builder  1510 {bld_payload_pos bld_csum_pos}
+port_budget mst_frame_builder  1660 {bld_tag bld_keep bld_lane4 bld_last bld_valid bld_order bld_first
+                                     bld_stb_session bld_eng_session}
+port_budget mst_frame_builder  1910 {bld_seg_start bld_seg_cancel}
+port_budget mst_patcher        1200 {bld_data}
+port_budget mst_patcher        1050 {bld_payload_pos bld_csum_pos}
+port_budget mst_patcher         900 {bld_tag bld_keep bld_lane4 bld_last bld_valid bld_order bld_first}
+port_budget mst_rtx_buf        1200 {bld_pay_start}
+port_budget mst_rtx_buf         650 {bld_seg_start bld_seg_cancel}
+port_budget mst_session_table   900 {bld_stb_session}
+port_budget mst_tcp_engine      900 {bld_eng_session}
+
+# Patched lanes and the done answer, behind the lanes and the start tag
+port_budget mst_patcher         630 {pt_abort pt_done_valid pt_done_good}
+port_budget mst_patcher        1060 {pt_data}
+port_budget mst_patcher        1560 {pt_valid pt_keep pt_first pt_last pt_lane4 pt_copy pt_payload_pos pt_payload_len
+                                     pt_session pt_tag pt_done_code pt_done_tag}
+port_budget mst_mac_tx         1930 {s_tx_abort}
+port_budget mst_mac_tx         1500 {s_tx_data}
+port_budget mst_mac_tx         1000 {s_tx_valid s_tx_keep s_tx_first s_tx_last s_tx_lane4}
+port_budget mst_rtx_buf        1930 {pt_abort}
+port_budget mst_rtx_buf        1500 {pt_data}
+port_budget mst_rtx_buf        1000 {pt_valid pt_keep pt_first pt_last pt_copy pt_payload_pos pt_payload_len pt_session pt_tag}
+port_budget mst_frame_builder  1930 {pt_abort}
+port_budget mst_frame_builder  1000 {pt_valid pt_last}
+port_budget mst_instr          1000 {pt_valid pt_first pt_copy pt_tag}
+port_budget mst_order_ctrl     1930 {pt_done_valid pt_done_good}
+port_budget mst_order_ctrl     1000 {pt_done_code pt_done_tag}
+
+# Builder outputs behind the patcher's abort
+port_budget mst_frame_builder   460 {bld_tpl_rd_en}
+port_budget mst_frame_builder   360 {bld_rsp_done}
+port_budget mst_tmpl_store     2100 {bld_tpl_rd_en}
+
+# SND.NXT for the builder's session
+port_budget mst_frame_builder  1760 {bld_sqa_session}
+port_budget mst_seq_acct        800 {bld_sqa_session}
+port_budget mst_seq_acct        900 {sqa_snd_nxt}
+port_budget mst_frame_builder  1660 {sqa_snd_nxt}
+
+# SND.NXT for the engine's session
+port_budget mst_tcp_engine     2160 {eng_sqa_session}
+port_budget mst_seq_acct        400 {eng_sqa_session}
+port_budget mst_seq_acct       1610 {sqa_eng_snd_nxt}
+port_budget mst_tcp_engine      950 {sqa_snd_nxt}
+
+# Order control's window, through the sequence tables and back
+port_budget mst_order_ctrl     1410 {ord_uw_session}
+port_budget mst_seq_acct       1150 {ord_uw_session}
+port_budget mst_seq_acct        680 {sqa_uw_idle sqa_uw_bytes}
+port_budget mst_order_ctrl     1880 {sqa_uw_idle sqa_uw_bytes}
+
+# The scheduler's host window, through the sequence tables and on to the throttle
+port_budget mst_tx_sched       1910 {sch_uw_session}
+port_budget mst_seq_acct        650 {sch_uw_session}
+port_budget mst_seq_acct       1110 {sqa_uw_idle_sch sqa_uw_bytes_sch}
+port_budget mst_tx_sched       1450 {sqa_uw_idle sqa_uw_bytes}
+port_budget mst_tx_sched        830 {sch_thr_spend sch_thr_return}
+port_budget mst_order_ctrl     1730 {sch_thr_spend sch_thr_return}
+
+# Scheduler grants, the same cycle as the engine's requests
+port_budget mst_tcp_engine     2160 {eng_ctrl_req eng_retx_req eng_sendable}
+port_budget mst_tx_sched        400 {eng_ctrl_req eng_retx_req}
+port_budget mst_order_ctrl      400 {eng_sendable}
+port_budget mst_tx_sched        760 {sch_order_ok}
+port_budget mst_tx_sched       1010 {sch_thr_take}
+port_budget mst_order_ctrl     1800 {sch_order_ok}
+port_budget mst_order_ctrl     1550 {sch_thr_take}
+
+# Head length of the scheduler's session
+port_budget mst_tx_sched       1960 {sch_host_session}
+port_budget mst_rtx_buf         600 {sch_host_session}
+port_budget mst_rtx_buf        1510 {rtb_host_head_len}
+port_budget mst_tx_sched       1050 {rtb_host_head_len}
+port_budget mst_tx_sched       1610 {sch_rsp_take}
+
+# Field writes, behind the window, the done answer and the strategy port
+port_budget mst_tcp_engine     2260 {eng_data_ok}
+port_budget mst_order_ctrl      300 {eng_data_ok}
+port_budget mst_order_ctrl      250 {ord_fld_wr}
+port_budget mst_order_ctrl     1460 {ord_fld_value ord_fld_index ord_fld_tag}
+port_budget mst_patcher        2310 {ord_fld_wr}
+port_budget mst_patcher        1100 {ord_fld_value ord_fld_index ord_fld_tag}
+
+# Reservations, from the template store through order control to the buffer and back
+port_budget mst_tmpl_store     1910 {tpl_meta_len tpl_meta_valid tpl_meta_fld_en tpl_meta_fld_limit}
+port_budget mst_order_ctrl      650 {tpl_meta_len tpl_meta_valid tpl_meta_fld_en}
+port_budget mst_patcher         650 {tpl_meta_len tpl_meta_fld_en tpl_meta_fld_limit}
+port_budget mst_order_ctrl     1660 {ord_rsv_count}
+port_budget mst_rtx_buf         900 {ord_rsv_count}
+port_budget mst_rtx_buf        1410 {rtb_rsv_ok}
+port_budget mst_order_ctrl     1150 {rtb_rsv_ok}
+port_budget mst_order_ctrl     1210 {ord_open_valid ord_rsv_req}
+port_budget mst_order_ctrl     1310 {ord_meta_rd_en ord_meta_rd_addr}
+port_budget mst_patcher        1350 {ord_open_valid}
+port_budget mst_instr          1350 {ord_open_valid}
+port_budget mst_rtx_buf        1350 {ord_rsv_req}
+port_budget mst_tmpl_store     1250 {ord_meta_rd_en ord_meta_rd_addr}
+
+# Outputs gated by rst or rst_bus
+port_budget mst_rtx_buf        1360 {rtb_host_pending dma_seg_ready rtb_seg_ack rtb_pay_valid dma_dat_ready}
+port_budget mst_tcp_engine     1200 {rtb_host_pending}
+port_budget mst_order_ctrl     1200 {rtb_host_pending}
+port_budget mst_tx_sched       1200 {rtb_host_pending}
+port_budget mst_dma            1200 {dma_seg_ready dma_dat_ready}
+port_budget mst_frame_builder  1200 {rtb_seg_ack rtb_pay_valid}
+port_budget mst_dma            1210 {m_axi_rready}
+port_budget mst_order_ctrl     1340 {s_strat_ready}
+port_budget mst_axil_regs      1560 {s_axil_awready s_axil_wready s_axil_arready}
+port_budget mst_dma            1560 {ins_rec_ready dma_reg_rdata dma_reg_err dma_rxf_release}
+port_budget mst_instr          1000 {ins_rec_ready}
+port_budget mst_axil_regs      1000 {dma_reg_rdata dma_reg_err}
+port_budget mst_rx_fifo        1000 {dma_rxf_release}
+port_budget mst_tcp_engine     1510 {prs_sum_ready}
+port_budget mst_rx_parser      1050 {prs_sum_ready}
+
+# The DMA's handshakes with the FIFO and the bus
+port_budget mst_rx_fifo        2160 {rxf_c2h_valid rxf_c2h_data rxf_c2h_keep}
+port_budget mst_dma             400 {rxf_c2h_valid rxf_c2h_data rxf_c2h_keep}
+port_budget mst_dma            1560 {dma_dat_valid dma_dat_data dma_dat_error}
+port_budget mst_dma            1660 {rxf_c2h_ready}
+port_budget mst_dma            1460 {dma_seg_valid}
+port_budget mst_rtx_buf        1000 {dma_dat_valid dma_dat_data dma_dat_error}
+port_budget mst_rtx_buf        1100 {dma_seg_valid}
+port_budget mst_rx_fifo         900 {rxf_c2h_ready}
+
+# Registered outputs behind long logic, and lookups passed on
+port_budget mst_tcp_engine     1660 {eng_rsp_peer_ip eng_rsp_peer_port eng_rsp_local_port}
+port_budget mst_tcp_engine     1460 {eng_mss_wr_open eng_mss_wr_session}
+port_budget mst_tcp_engine     1710 {eng_st_rto}
+port_budget mst_session_table   850 {eng_st_rto}
+port_budget mst_session_table  1560 {thr_rd_session}
+port_budget mst_order_ctrl     1000 {thr_rd_session}
+port_budget mst_order_ctrl     1710 {ord_evt_valid}
+port_budget mst_instr           850 {ord_evt_valid}
+port_budget mst_order_ctrl     1560 {thr_host_ok}
+port_budget mst_tx_sched       1000 {thr_host_ok}
+port_budget mst_dma            1710 {m_axi_araddr}
+
+# Block ports on the same paths
+port_budget mst_toe            1160 {s_strat_ready}
+port_budget mst_toe            1410 {s_axil_awready s_axil_wready s_axil_arready}
+port_budget mst_toe            1310 {m_axi_rready}
+port_budget mst_toe            1710 {m_axi_araddr}
 
 # Design name
 # current_design gives a name in OpenROAD and an object in synthesis.
@@ -98,21 +264,17 @@ set_load 2 [all_outputs]
 
 # Feed-through ports
 if {[dict exists $port_budgets $design]} {
-  foreach {pattern delay} [dict get $port_budgets $design] {
-    set ports [get_ports -quiet $pattern]
+  foreach {name delay} [dict get $port_budgets $design] {
+    set ports [get_ports -quiet $name]
     if {[llength $ports] == 0} {
-      error "port budget $pattern of $design matches no port"
+      error "port budget of $design names no port $name"
     }
-    set inputs [get_ports -quiet $pattern -filter "direction == input"]
-    set outputs [get_ports -quiet $pattern -filter "direction == output"]
-    if {$in_layout} {
-      set inputs [delete_from_list $inputs $reset_ports]
-    }
-    if {[llength $inputs] > 0} {
-      set_input_delay {*}$port_clock -max $delay $inputs
-    }
-    if {[llength $outputs] > 0} {
-      set_output_delay {*}$port_clock -max $delay $outputs
+    foreach port $ports {
+      if {[get_property $port direction] eq "input"} {
+        set_input_delay {*}$port_clock -max $delay $port
+      } else {
+        set_output_delay {*}$port_clock -max $delay $port
+      }
     }
   }
 }

@@ -76,6 +76,12 @@ equiv: $(addprefix equiv-,$(EQUIV_BLOCKS))
 equiv-%: synth-%
 	$(call equiv_run,$*,$(SYN_DIR)/$*/equiv,$(SYN_DIR)/$*/$*.v,$(SYN_DIR)/$*)
 
+# PORT BUDGETS
+# Every net between two units must split the period between the driver's output delay and the
+# reader's input delay. The timers sit inside the engine and keep the default budget.
+check-budgets:
+	python3 syn/budgets.py $(SYN_SDC) rtl/mst_toe.v $(filter-out mst_timers,$(UNITS))
+
 # BUILD OPTIONS
 # Every build but the default (BUILDS, with its parameters in PARAMS_<build>) has synthesis, layout
 # and proof targets for the blocks whose logic depends on it, with output one folder deeper
@@ -114,20 +120,22 @@ endef
 $(foreach option,$(BUILD_OPTIONS),$(eval $(call option_rules,$(option))))
 
 # TIMING AFTER PLACEMENT
-# A block is synthesized, floorplanned and placed with the layout configuration, and its setup
-# slack at WC and hold slack at BC are taken with placement parasitics (syn/place_timing.tcl).
+# A block is synthesized, floorplanned, placed and repaired for timing with the layout
+# configuration, and its setup slack at WC and hold slack at BC are taken with placement
+# parasitics (syn/place_timing.tcl), first without and then with the reset inputs timed.
 # A missed clock in synthesis does not stop the run, because the placed figures decide.
 PLACE_DIR := $(BUILD)/place
 
 place-%:
 	$(call synth_run,$*,$(PLACE_DIR)/$*/syn,$(SYN_SDC),$(PNR_PARAMS_$*))
 	$(call synth_check,$(PLACE_DIR)/$*/syn) || echo "place-$*: synthesis missed the clock"
-	$(call pnr_run,$*,$(PLACE_DIR)/$*/syn/$*.v,$(PLACE_DIR)/$*/flow,$(PNR_CONFIG),place)
+	$(call pnr_run,$*,$(PLACE_DIR)/$*/syn/$*.v,$(PLACE_DIR)/$*/flow,$(PNR_CONFIG),place_repair_timing)
 	$(call place_check,$(PLACE_DIR)/$*/flow/reports/asap7/$*/base/place_timing.txt)
 
-# $(call place_check,FIGURES): setup slack at WC and hold slack at BC both present and not negative
-place_check = cat $(1) && awk '/^setup_slack WC |^hold_slack BC / {count++; if ($$3 < 0) bad = 1} \
-	END {exit bad || count != 2}' $(1)
+# $(call place_check,FIGURES): setup slack at WC and hold slack at BC, without and with the resets,
+# all present and not negative
+place_check = cat $(1) && awk '/^(reset_)?setup_slack WC |^(reset_)?hold_slack BC / {count++; if ($$3 < 0) bad = 1} \
+	END {exit bad || count != 4}' $(1)
 
 # SPLIT PROOFS
 # A unit that was split into modules is proved equal to the same unit at SPLIT_BASE in three steps:
