@@ -58,11 +58,11 @@ proc port_budget {unit delay ports} {
 port_budget mst_order_ctrl     2160 {ord_start ord_start_tag ord_start_session ord_start_lane4}
 port_budget mst_session_table  2160 {stb_wscale stb_ts_offer stb_hop_match stb_vlan_on_vec stb_arp_valid}
 port_budget mst_tcp_engine     2160 {eng_snd_wscale_ok eng_ts_on_vec eng_reset_session eng_reset_stb}
-port_budget mst_tx_sched       2160 {sch_start sch_prep_cancel}
+port_budget mst_tx_sched       2160 {sch_start sch_start_lane4 sch_prep_cancel}
 port_budget mst_patcher        2160 {pt_rc_busy pt_rc_fail}
 port_budget mst_mac_tx         2160 {mtx_next_lane4}
 port_budget mst_frame_builder   400 {ord_start ord_start_tag ord_start_session ord_start_lane4 stb_wscale stb_ts_offer stb_hop_match
-                                     stb_vlan_on_vec stb_arp_valid eng_snd_wscale_ok eng_ts_on_vec sch_start sch_prep_cancel}
+                                     stb_vlan_on_vec stb_arp_valid eng_snd_wscale_ok eng_ts_on_vec sch_start sch_start_lane4 sch_prep_cancel}
 port_budget mst_patcher         400 {ord_start ord_start_tag}
 port_budget mst_tx_sched        400 {ord_start mtx_next_lane4}
 port_budget mst_seq_acct        400 {eng_reset_session eng_reset_stb}
@@ -84,26 +84,27 @@ port_budget mst_session_table   900 {bld_stb_session}
 port_budget mst_tcp_engine      900 {bld_eng_session}
 
 # Patched lanes and the done answer, behind the lanes and the start tag
-port_budget mst_patcher         630 {pt_abort pt_done_valid pt_done_good}
+port_budget mst_patcher         700 {pt_abort}
+port_budget mst_patcher         630 {pt_done_valid pt_done_good}
 port_budget mst_patcher        1060 {pt_data}
 port_budget mst_patcher        1560 {pt_valid pt_keep pt_first pt_last pt_lane4 pt_copy pt_payload_pos pt_payload_len
                                      pt_session pt_tag pt_done_code pt_done_tag}
-port_budget mst_mac_tx         1930 {s_tx_abort}
+port_budget mst_mac_tx         1860 {s_tx_abort}
 port_budget mst_mac_tx         1500 {s_tx_data}
 port_budget mst_mac_tx         1000 {s_tx_valid s_tx_keep s_tx_first s_tx_last s_tx_lane4}
-port_budget mst_rtx_buf        1930 {pt_abort}
+port_budget mst_rtx_buf        1860 {pt_abort}
 port_budget mst_rtx_buf        1500 {pt_data}
 port_budget mst_rtx_buf        1000 {pt_valid pt_keep pt_first pt_last pt_copy pt_payload_pos pt_payload_len pt_session pt_tag}
-port_budget mst_frame_builder  1930 {pt_abort}
+port_budget mst_frame_builder  1860 {pt_abort}
 port_budget mst_frame_builder  1000 {pt_valid pt_last}
 port_budget mst_instr          1000 {pt_valid pt_first pt_copy pt_tag}
 port_budget mst_order_ctrl     1930 {pt_done_valid pt_done_good}
 port_budget mst_order_ctrl     1000 {pt_done_code pt_done_tag}
 
 # Builder outputs behind the patcher's abort
-port_budget mst_frame_builder   460 {bld_tpl_rd_en}
+port_budget mst_frame_builder   520 {bld_tpl_rd_en}
 port_budget mst_frame_builder   360 {bld_rsp_done}
-port_budget mst_tmpl_store     2100 {bld_tpl_rd_en}
+port_budget mst_tmpl_store     2040 {bld_tpl_rd_en}
 
 # SND.NXT for the builder's session
 port_budget mst_frame_builder  1760 {bld_sqa_session}
@@ -120,8 +121,8 @@ port_budget mst_tcp_engine      950 {sqa_snd_nxt}
 # Order control's window, through the sequence tables and back
 port_budget mst_order_ctrl     1410 {ord_uw_session}
 port_budget mst_seq_acct       1150 {ord_uw_session}
-port_budget mst_seq_acct        680 {sqa_uw_idle sqa_uw_bytes}
-port_budget mst_order_ctrl     1880 {sqa_uw_idle sqa_uw_bytes}
+port_budget mst_seq_acct        650 {sqa_uw_idle sqa_uw_bytes}
+port_budget mst_order_ctrl     1910 {sqa_uw_idle sqa_uw_bytes}
 
 # The scheduler's host window, through the sequence tables and on to the throttle
 port_budget mst_tx_sched       1910 {sch_uw_session}
@@ -136,15 +137,15 @@ port_budget mst_tcp_engine     2160 {eng_ctrl_req eng_retx_req eng_sendable}
 port_budget mst_tx_sched        400 {eng_ctrl_req eng_retx_req}
 port_budget mst_order_ctrl      400 {eng_sendable}
 port_budget mst_tx_sched        760 {sch_order_ok}
-port_budget mst_tx_sched       1010 {sch_thr_take}
+port_budget mst_tx_sched        930 {sch_thr_take}
 port_budget mst_order_ctrl     1800 {sch_order_ok}
-port_budget mst_order_ctrl     1550 {sch_thr_take}
+port_budget mst_order_ctrl     1630 {sch_thr_take}
 
 # Head length of the scheduler's session
 port_budget mst_tx_sched       1960 {sch_host_session}
 port_budget mst_rtx_buf         600 {sch_host_session}
-port_budget mst_rtx_buf        1510 {rtb_host_head_len}
-port_budget mst_tx_sched       1050 {rtb_host_head_len}
+port_budget mst_rtx_buf        1490 {rtb_host_head_len}
+port_budget mst_tx_sched       1070 {rtb_host_head_len}
 port_budget mst_tx_sched       1610 {sch_rsp_take}
 
 # Field writes, behind the window, the done answer and the strategy port
@@ -156,28 +157,28 @@ port_budget mst_patcher        2310 {ord_fld_wr}
 port_budget mst_patcher        1100 {ord_fld_value ord_fld_index ord_fld_tag}
 
 # Reservations, from the template store through order control to the buffer and back
-port_budget mst_tmpl_store     1910 {tpl_meta_len tpl_meta_valid tpl_meta_fld_en tpl_meta_fld_limit}
-port_budget mst_order_ctrl      650 {tpl_meta_len tpl_meta_valid tpl_meta_fld_en}
-port_budget mst_patcher         650 {tpl_meta_len tpl_meta_fld_en tpl_meta_fld_limit}
-port_budget mst_order_ctrl     1660 {ord_rsv_count}
-port_budget mst_rtx_buf         900 {ord_rsv_count}
-port_budget mst_rtx_buf        1410 {rtb_rsv_ok}
-port_budget mst_order_ctrl     1150 {rtb_rsv_ok}
+port_budget mst_tmpl_store     1860 {tpl_meta_len tpl_meta_valid tpl_meta_fld_en tpl_meta_fld_limit}
+port_budget mst_order_ctrl      700 {tpl_meta_len tpl_meta_valid tpl_meta_fld_en}
+port_budget mst_patcher         700 {tpl_meta_len tpl_meta_fld_en tpl_meta_fld_limit}
+port_budget mst_order_ctrl     1560 {ord_rsv_count}
+port_budget mst_rtx_buf        1000 {ord_rsv_count}
+port_budget mst_rtx_buf        1310 {rtb_rsv_ok}
+port_budget mst_order_ctrl     1250 {rtb_rsv_ok}
 port_budget mst_order_ctrl     1210 {ord_open_valid ord_rsv_req}
-port_budget mst_order_ctrl     1310 {ord_meta_rd_en ord_meta_rd_addr}
+port_budget mst_order_ctrl     1210 {ord_meta_rd_en ord_meta_rd_addr}
 port_budget mst_patcher        1350 {ord_open_valid}
 port_budget mst_instr          1350 {ord_open_valid}
 port_budget mst_rtx_buf        1350 {ord_rsv_req}
-port_budget mst_tmpl_store     1250 {ord_meta_rd_en ord_meta_rd_addr}
+port_budget mst_tmpl_store     1350 {ord_meta_rd_en ord_meta_rd_addr}
 
 # Outputs gated by rst or rst_bus
-port_budget mst_rtx_buf        1360 {rtb_host_pending dma_seg_ready rtb_seg_ack rtb_pay_valid dma_dat_ready}
-port_budget mst_tcp_engine     1200 {rtb_host_pending}
-port_budget mst_order_ctrl     1200 {rtb_host_pending}
-port_budget mst_tx_sched       1200 {rtb_host_pending}
-port_budget mst_dma            1200 {dma_seg_ready dma_dat_ready}
-port_budget mst_frame_builder  1200 {rtb_seg_ack rtb_pay_valid}
-port_budget mst_dma            1210 {m_axi_rready}
+port_budget mst_rtx_buf        1340 {rtb_host_pending dma_seg_ready rtb_seg_ack rtb_pay_valid dma_dat_ready}
+port_budget mst_tcp_engine     1220 {rtb_host_pending}
+port_budget mst_order_ctrl     1220 {rtb_host_pending}
+port_budget mst_tx_sched       1220 {rtb_host_pending}
+port_budget mst_dma            1220 {dma_seg_ready dma_dat_ready}
+port_budget mst_frame_builder  1220 {rtb_seg_ack rtb_pay_valid}
+port_budget mst_dma            1140 {m_axi_rready}
 port_budget mst_order_ctrl     1340 {s_strat_ready}
 port_budget mst_axil_regs      1560 {s_axil_awready s_axil_wready s_axil_arready}
 port_budget mst_dma            1560 {ins_rec_ready dma_reg_rdata dma_reg_err dma_rxf_release}
@@ -191,14 +192,14 @@ port_budget mst_rx_parser      1050 {prs_sum_ready}
 port_budget mst_rx_fifo        2160 {rxf_c2h_valid rxf_c2h_data rxf_c2h_keep}
 port_budget mst_dma             400 {rxf_c2h_valid rxf_c2h_data rxf_c2h_keep}
 port_budget mst_dma            1560 {dma_dat_valid dma_dat_data dma_dat_error}
-port_budget mst_dma            1660 {rxf_c2h_ready}
-port_budget mst_dma            1460 {dma_seg_valid}
+port_budget mst_dma            1610 {rxf_c2h_ready}
+port_budget mst_dma            1440 {dma_seg_valid}
 port_budget mst_rtx_buf        1000 {dma_dat_valid dma_dat_data dma_dat_error}
-port_budget mst_rtx_buf        1100 {dma_seg_valid}
-port_budget mst_rx_fifo         900 {rxf_c2h_ready}
+port_budget mst_rtx_buf        1120 {dma_seg_valid}
+port_budget mst_rx_fifo         950 {rxf_c2h_ready}
 
 # Registered outputs behind long logic, and lookups passed on
-port_budget mst_tcp_engine     1660 {eng_rsp_peer_ip eng_rsp_peer_port eng_rsp_local_port}
+port_budget mst_tcp_engine     1610 {eng_rsp_peer_ip eng_rsp_peer_port eng_rsp_local_port}
 port_budget mst_tcp_engine     1460 {eng_mss_wr_open eng_mss_wr_session}
 port_budget mst_tcp_engine     1710 {eng_st_rto}
 port_budget mst_session_table   850 {eng_st_rto}
@@ -206,15 +207,15 @@ port_budget mst_session_table  1560 {thr_rd_session}
 port_budget mst_order_ctrl     1000 {thr_rd_session}
 port_budget mst_order_ctrl     1710 {ord_evt_valid}
 port_budget mst_instr           850 {ord_evt_valid}
-port_budget mst_order_ctrl     1560 {thr_host_ok}
-port_budget mst_tx_sched       1000 {thr_host_ok}
-port_budget mst_dma            1710 {m_axi_araddr}
+port_budget mst_order_ctrl     1400 {thr_host_ok}
+port_budget mst_tx_sched       1160 {thr_host_ok}
+port_budget mst_dma            1660 {m_axi_araddr}
 
 # Block ports on the same paths
 port_budget mst_toe            1160 {s_strat_ready}
 port_budget mst_toe            1410 {s_axil_awready s_axil_wready s_axil_arready}
-port_budget mst_toe            1310 {m_axi_rready}
-port_budget mst_toe            1710 {m_axi_araddr}
+port_budget mst_toe            1310 {m_axi_rready m_axi_wvalid m_axi_bready}
+port_budget mst_toe            1610 {m_axi_araddr}
 
 # Design name
 # current_design gives a name in OpenROAD and an object in synthesis.
