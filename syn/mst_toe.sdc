@@ -137,9 +137,9 @@ port_budget mst_tcp_engine     2160 {eng_ctrl_req eng_retx_req eng_sendable}
 port_budget mst_tx_sched        400 {eng_ctrl_req eng_retx_req}
 port_budget mst_order_ctrl      400 {eng_sendable}
 port_budget mst_tx_sched        760 {sch_order_ok}
-port_budget mst_tx_sched        930 {sch_thr_take}
+port_budget mst_tx_sched        910 {sch_thr_take}
 port_budget mst_order_ctrl     1800 {sch_order_ok}
-port_budget mst_order_ctrl     1630 {sch_thr_take}
+port_budget mst_order_ctrl     1650 {sch_thr_take}
 
 # Head length of the scheduler's session
 port_budget mst_tx_sched       1960 {sch_host_session}
@@ -172,10 +172,11 @@ port_budget mst_rtx_buf        1350 {ord_rsv_req}
 port_budget mst_tmpl_store     1350 {ord_meta_rd_en ord_meta_rd_addr}
 
 # Outputs gated by rst or rst_bus
-port_budget mst_rtx_buf        1340 {rtb_host_pending dma_seg_ready rtb_seg_ack rtb_pay_valid dma_dat_ready}
-port_budget mst_tcp_engine     1220 {rtb_host_pending}
-port_budget mst_order_ctrl     1220 {rtb_host_pending}
-port_budget mst_tx_sched       1220 {rtb_host_pending}
+port_budget mst_rtx_buf        1330 {rtb_host_pending}
+port_budget mst_rtx_buf        1340 {dma_seg_ready rtb_seg_ack rtb_pay_valid dma_dat_ready}
+port_budget mst_tcp_engine     1230 {rtb_host_pending}
+port_budget mst_order_ctrl     1230 {rtb_host_pending}
+port_budget mst_tx_sched       1230 {rtb_host_pending}
 port_budget mst_dma            1220 {dma_seg_ready dma_dat_ready}
 port_budget mst_frame_builder  1220 {rtb_seg_ack rtb_pay_valid}
 port_budget mst_dma            1140 {m_axi_rready}
