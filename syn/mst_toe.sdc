@@ -129,17 +129,17 @@ port_budget mst_tx_sched       1910 {sch_uw_session}
 port_budget mst_seq_acct        650 {sch_uw_session}
 port_budget mst_seq_acct       1110 {sqa_uw_idle_sch sqa_uw_bytes_sch}
 port_budget mst_tx_sched       1450 {sqa_uw_idle sqa_uw_bytes}
-port_budget mst_tx_sched        830 {sch_thr_spend sch_thr_return}
-port_budget mst_order_ctrl     1730 {sch_thr_spend sch_thr_return}
+port_budget mst_tx_sched        810 {sch_thr_spend sch_thr_return}
+port_budget mst_order_ctrl     1750 {sch_thr_spend sch_thr_return}
 
 # Scheduler grants, the same cycle as the engine's requests
 port_budget mst_tcp_engine     2160 {eng_ctrl_req eng_retx_req eng_sendable}
 port_budget mst_tx_sched        400 {eng_ctrl_req eng_retx_req}
 port_budget mst_order_ctrl      400 {eng_sendable}
 port_budget mst_tx_sched        760 {sch_order_ok}
-port_budget mst_tx_sched        910 {sch_thr_take}
+port_budget mst_tx_sched        890 {sch_thr_take}
 port_budget mst_order_ctrl     1800 {sch_order_ok}
-port_budget mst_order_ctrl     1650 {sch_thr_take}
+port_budget mst_order_ctrl     1670 {sch_thr_take}
 
 # Head length of the scheduler's session
 port_budget mst_tx_sched       1960 {sch_host_session}
