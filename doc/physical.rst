@@ -26,14 +26,21 @@ target                        what it does
                               reports and the worst slack. It fails if the clock is
                               missed, or if synthesis had to relax it.
 ``make equiv``                Proves each synthesized netlist equal to its RTL.
-``make equiv-nospec``         Synthesizes order control and the patcher with
-                              ``SPEC_EN=0`` and proves each netlist equal to its RTL
-                              read with the same parameter.
 ``make pnr``                  Synthesizes, places and routes each block, checks the
                               sign-off figures below, and proves the routed netlist
                               equal to the synthesized one and that to the RTL.
-``make pnr-nospec``           Does the same for order control and the patcher with
-                              ``SPEC_EN=0``, with the RTL read with that parameter.
+``make synth-<build>``,       The same three steps for the blocks whose logic
+``make equiv-<build>``,       depends on a build option, with the RTL read with the
+``make pnr-<build>``          build's parameters. The builds are ``nospec``
+                              (``SPEC_EN=0``) and ``noinstr`` (``INSTR_EN=0``).
+``make check-budgets``        Checks that every net between two units splits the
+                              period between the output delay of its driver and the
+                              input delay of its reader.
+``place-<block>``             Synthesizes a block, places it with the layout
+                              configuration, repairs its timing and reports setup
+                              slack at WC and hold slack at BC with placement
+                              parasitics, first without and then with the reset
+                              inputs timed. It fails on a negative or missing figure.
 ``equiv-split-<unit>``        Proves a unit that was split into modules equal to the
                               same unit at the commit ``SPLIT_BASE``. Each netlist is
                               proved against its own RTL, then the old netlist
@@ -51,8 +58,9 @@ target                        what it does
                               the whole-block netlist.
 ============================  ==========================================================
 
-Output goes to ``build/syn/<block>`` and ``build/pnr/<block>``, and the
-no-speculation layouts to ``build/pnr/nospec/<block>``. ``PNR_THREADS``
+Output goes to ``build/syn/<block>``, ``build/pnr/<block>`` and
+``build/place/<block>``, and that of a build option one folder deeper
+(``build/pnr/noinstr/mst_axil_regs``). ``PNR_THREADS``
 sets the threads of a layout run (all cores by default). A layout run of a
 small unit takes 1 to 4 minutes on 8 cores.
 
@@ -79,16 +87,122 @@ clock uncertainty, hold    20 ps                           both clocks
 port clock, unit           ``clk`` at the clock pin of     every port
                            the reference register
 port clock, whole block    ``clk_port``, ideal             every port
-input delay, maximum       768 ps after the port clock     every input but the clock
+input delay, maximum       768 ps after the port clock     every input but the clock and
+                                                           those of the budget table
 input delay, minimum       20 ps after the port clock      every input but the clock
-output delay, maximum      768 ps before the port clock    every output
-output delay, minimum      20 ps                           every output
+output delay, maximum      1,792 ps before the port clock  every output but those of the
+                                                           budget table
+output delay, minimum      0 ps                            every output
 output load                2 fF                            every output
 =========================  ==============================  ===========================
+
+The reset inputs (``rst``, ``rst_bus``) take the input delays of the data
+inputs in synthesis. In the layout they get them from clock tree synthesis
+on, as described below.
 
 Hold carries 20 ps of uncertainty, not the 50 ps of setup. A hold check
 compares two arrivals of the same edge, so the period jitter that most of
 the setup margin stands for does not enter it.
+
+Port budgets
+~~~~~~~~~~~~
+
+Every net between two units is timed twice, once as an output of the unit
+that drives it and once as an input of the unit that reads it. The two
+delays are a budget that splits the period: the output delay of the driver
+and the input delay of the reader add up to 2,560 ps on every such net, so
+two layouts that each meet their own ports also meet the path between them.
+By default an input arrives 30 % into the cycle (768 ps) and an output must
+arrive 30 % into the cycle as well, which is an output delay of 1,792 ps.
+Most outputs come straight from a register, so the driver needs little of
+the cycle and the reader gets the rest.
+
+The previous constraints gave every port 768 ps on both sides. A path that
+was combinational on both sides of a boundary could then take up to
+1,742 ps in each unit and pass both layouts, some 900 ps more than a
+cycle. A combinational path through a unit (a feed-through) cannot meet the
+default budget at all, because its input arrives at 768 ps and its output
+is needed by the same time. The ports on such paths take their maximum
+delays from a table in the constraint file (``port_budget``), which lists
+both ends of each net. Each chain of feed-throughs has the period split
+along it, and the check ``make check-budgets`` reads the table and the
+connections of ``rtl/mst_toe.v`` and fails on any net between two units
+whose two delays do not add up to the period.
+
+The minimum delays follow the same rule for hold. The reader assumes that
+an input holds for 20 ps after the edge and adds its 20 ps of hold
+uncertainty to its own check. The driver must therefore hold its outputs
+for those 20 ps, which is an output delay of 0 ps against the same hold
+uncertainty, so the uncertainty is counted exactly once across a boundary.
+The previous output delay of 20 ps let the driver's outputs change at the
+edge, and the hold uncertainty was counted on neither side.
+
+We found the feed-throughs from the synthesized units. Synthesis writes,
+for each input, every output that it reaches through logic with the
+latest path (``through.txt``), the latest path from each input to a
+register (``inputs_to_registers.txt``) and from a register to each output
+(``registers_to_outputs.txt``). These come from the path report, which
+times the netlist before repair and is pessimistic on nets of high fan-out,
+so the budgets were set from its delays through each unit and then checked
+against the layout estimate, which the synthesis target reads, one unit at
+a time.
+
+The table below gives the budgets by chain, as the time into the cycle at
+which each net must arrive at its reader (its input delay). The driver's
+output delay is the period less that time. A unit's share of a chain is the
+difference between the arrival of its output and that of its input, less
+the setup uncertainty.
+
+=================  =======================================  ============  ==============================================
+chain              nets                                     arrival (ps)  reason
+=================  =======================================  ============  ==============================================
+registered starts  ``ord_start*``, ``stb_wscale``,          400           Registered in the driver and read through
+                   ``eng_reset_*``, ``sch_start*``                        logic by the builder, the patcher or order
+                   and others that begin a chain                          control, so they must leave the driver early.
+builder lanes      ``bld_data``, ``bld_pay_start``          1,200         The builder forms its lanes from the start
+                   ``bld_payload_pos``, ``bld_csum_pos``    1,050         and the session's options in the same cycle.
+                   other lanes, session reads               900
+patcher lanes      ``pt_data``                              1,500         The patcher passes the lanes on and answers
+                   ``pt_abort``                             1,860         the start tag and the payload position in
+                   ``pt_done_valid``, ``pt_done_good``      1,930         the same cycle.
+                   other lanes                              1,000
+template read      ``bld_tpl_rd_en``                        2,040         The builder stops the template read on the
+                                                                          patcher's abort.
+order window       ``ord_uw_session``                       1,150         Order control reads the sequence tables and
+                   ``sqa_uw_idle``, ``sqa_uw_bytes``        1,910         back in one cycle.
+host window        ``sch_uw_session``                       650           The scheduler reads the sequence tables and
+                   ``sqa_uw_*`` of the scheduler            1,450         passes the bytes on to the throttle of order
+                   ``sch_thr_spend``, ``sch_thr_return``    1,730         control in one cycle.
+scheduler grants   ``eng_ctrl_req``, ``eng_retx_req``       400           The grants answer the engine's requests in
+                   ``sch_thr_take``                         1,630         the same cycle.
+                   ``sch_order_ok``                         1,800
+sequence reads     ``bld_sqa_session``                      800           The builder and the engine read SND.NXT of
+                   ``sqa_snd_nxt`` to the builder           1,660         a session and back.
+                   ``eng_sqa_session``                      400
+                   ``sqa_snd_nxt`` to the engine            950
+head length        ``sch_host_session``                     600           The buffer answers the scheduler's session.
+                   ``rtb_host_head_len``                    1,070
+field writes       ``eng_data_ok``                          300           A field write follows the window, the done
+                   ``ord_fld_wr``                           2,310         answer and the strategy port.
+                   ``ord_fld_value`` and the like           1,100
+reservations       ``tpl_meta_*``                           700           A count goes from the template store through
+                   ``ord_rsv_count``                        1,000         order control to the buffer and back.
+                   ``rtb_rsv_ok``                           1,250
+reset gates        outputs of the buffer gated by ``rst``   1,220         The resets arrive at 768 ps like any input,
+                   outputs of the DMA gated by ``rst_bus``  1,000         and these outputs are low while they are high.
+DMA handshakes     ``rxf_c2h_*``                            400           The DMA passes the FIFO's and the bus's
+                   ``dma_dat_*``                            1,000         handshakes through.
+                   ``dma_seg_valid``                        1,120
+=================  =======================================  ============  ==============================================
+
+The constraint file gives every port of these chains, and a few registered
+outputs behind long logic (``thr_host_ok``, ``tpl_meta_valid``,
+``eng_st_rto``). Where a chain ends in glue logic of the top (the reset
+reply, the AXI isolation, the MSS and host counters), only the unit's side
+is in the table. The whole block takes the same rule for its own ports: the
+bus and strategy outputs that the resets gate (``s_strat_ready``, the
+AXI4-Lite ready outputs, ``m_axi_rready``, ``m_axi_wvalid`` and
+``m_axi_bready``) and ``m_axi_araddr`` have smaller output delays.
 
 Why a reference register
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -171,12 +285,16 @@ tables below logged a constraint warning.
 Before the tree is built, the clocks are ideal in the router as well, and
 the reference register is clocked at the edge like every other register.
 The reset inputs (``rst``, ``rst_bus``) get the same delays as the data
-inputs, but only from clock tree synthesis on (``syn/reset_delays.tcl``),
+inputs in synthesis, which estimates their buffer trees. The layout gives
+them those delays only from clock tree synthesis on (``syn/reset_delays.tcl``),
 which reads the clock and the reference pin back from the constraints in
 force. Before placement a reset net is unbuffered and drives every
-register, so timing it there would show a miss that buffering removes, and
-synthesis would spend area on it. The reports ``4_port_paths.rpt`` (after
-clock tree synthesis and hold repair) and ``6_port_paths.rpt`` (final,
+register, so the floorplan's timing repair would size cells against a miss
+that buffering removes. The earlier constraints left the resets out of
+synthesis as well, so synthesis placed ``rst_bus`` at the head of long
+paths of the retransmit buffer that the layout then missed.
+
+The reports ``4_port_paths.rpt`` (after clock tree synthesis and hold repair) and ``6_port_paths.rpt`` (final,
 extracted) in the layout's report folder show the arrival at the
 reference register on the input and output paths with the least hold
 slack at each corner.
@@ -249,8 +367,123 @@ the session table must not be reduced this way. With ``SESSIONS`` below 64
 the 6-bit session index reads past the end of its arrays, which gives x in
 simulation and leaves the equivalence proof without an answer.
 
+Results under the port budgets
+------------------------------
+
+Every unit was synthesized again under the port budgets by ``make synth``
+and ``make synth-nospec`` on ``b95835d``. The retransmit buffer and the
+scheduler then took ten and twenty picoseconds from order control
+(``0d3b535`` and ``b1423e6``), and their rows are from the synthesis step of
+their layout targets on ``b1423e6``. Slack is the layout estimate that the
+target checks, and area is in square microns with macros. The session table,
+the TCP engine, order control, the scheduler and the MAC receiver are on the
+RTL of the mends merged at ``0f64d3a``.
+
+========================  ======  =========  =========  ==========  ================================  ===========
+block                     cells   registers  area       slack (ps)  target                            commit
+========================  ======  =========  =========  ==========  ================================  ===========
+mst_mac_tx                1,891   239        259.4      5           ``synth-mst_mac_tx``              ``b95835d``
+mst_mac_rx                2,211   379        311.2      24          ``synth-mst_mac_rx``              ``b95835d``
+mst_axil_regs             3,467   790        469.5      19          ``synth-mst_axil_regs``           ``b95835d``
+mst_dma                   14,189  3,613      2,033.3    0           ``synth-mst_dma``                 ``b95835d``
+mst_tx_sched              7,862   885        948.7      1           ``synth-mst_tx_sched``            ``b1423e6``
+mst_frame_builder         12,409  2,286      1,719.8    6           ``synth-mst_frame_builder``       ``b95835d``
+mst_tcp_engine            73,387  16,001     14,885.0   12          ``synth-mst_tcp_engine``          ``b95835d``
+mst_session_table         71,003  14,250     10,147.2   7           ``synth-mst_session_table``       ``b95835d``
+mst_timers                836     153        106.0      3           ``synth-mst_timers``              ``b95835d``
+mst_order_ctrl            36,914  5,802      5,090.8    -180        ``synth-mst_order_ctrl``          ``b95835d``
+mst_rx_fifo               15,682  4,007      7,772.3    46          ``synth-mst_rx_fifo``             ``b95835d``
+mst_patcher               29,505  5,384      4,147.0    -140        ``synth-mst_patcher``             ``b95835d``
+mst_seq_acct              43,457  6,144      6,230.0    2           ``synth-mst_seq_acct``            ``b95835d``
+mst_rx_parser             48,910  12,073     7,051.4    10          ``synth-mst_rx_parser``           ``b95835d``
+mst_tmpl_store            16,836  1,602      68,219.0   5           ``synth-mst_tmpl_store``          ``b95835d``
+mst_instr                 32,715  8,218      27,700.9   26          ``synth-mst_instr``               ``b95835d``
+mst_rtx_buf               60,195  12,128     123,385.5  2           ``pnr-mst_rtx_buf``               ``b1423e6``
+mst_order_ctrl (nospec)   36,628  5,766      5,031.4    -245        ``synth-nospec-mst_order_ctrl``   ``b95835d``
+mst_patcher (nospec)      30,053  5,332      4,122.2    -140        ``synth-nospec-mst_patcher``      ``b95835d``
+mst_order_ctrl (noinstr)  30,958  4,565      4,157.8    -195        ``synth-noinstr-mst_order_ctrl``  ``b95835d``
+mst_axil_regs (noinstr)   3,463   790        469.1      8           ``synth-noinstr-mst_axil_regs``   ``b95835d``
+========================  ======  =========  =========  ==========  ================================  ===========
+
+Order control and the patcher miss the clock under the budgets in every
+build. Each miss lies on a chain of combinational paths through three or
+four units, which meets when the whole block is timed flat (see the whole
+block below) but not once every boundary takes its own port margins:
+
+* The host window and the throttle. The scheduler's session
+  (``sch_uw_session``) goes through the window check of the sequence
+  accounting (``sqa_uw_bytes_sch``), then through the scheduler's spend and
+  return (``sch_thr_spend``, ``sch_thr_return``) to the throttle registers of
+  order control. Order control misses by 180 ps from ``sch_thr_return`` to
+  ``u_throttle.zero_reg[17]`` (245 ps in the no-speculation build and 195 ps
+  in the no-instrumentation build).
+* The field write. The engine's ``eng_reset_session`` goes through order
+  control's window session (``ord_uw_session``, 106 ps short on that path
+  alone), the sequence accounting and back (``sqa_uw_bytes``) to
+  ``ord_fld_wr`` and the field images of the patcher, which misses by 140 ps
+  from ``ord_fld_wr`` to ``image_reg[14][0]``.
+* The transmit start. Order control's start goes through the builder's
+  payload position (``bld_payload_pos``) and the patcher's abort and done
+  answer (``pt_abort``, ``pt_done_good``) to the MAC transmitter, the
+  retransmit buffer, order control and, through the builder's
+  ``bld_tpl_rd_en``, the payload macros of the template store. The patcher
+  misses by 129 ps from ``bld_payload_pos`` to ``pt_abort``, and the
+  template store's layout missed setup at WC on the last link of the chain
+  (below).
+
+Order control also misses by 97 ps from its slot state to
+``ord_open_valid``, a registered output behind 1.4 ns of logic, and 106 ps
+from the template length to ``ord_rsv_count`` in the no-speculation build.
+
+Synthesis refuses a missed clock, so neither unit was laid out under the
+budgets, and their rows in the layout table below are from the earlier
+constraints. Their netlists were still proved equal to their RTL in every
+build by the proof targets, run with ``make -i`` past the failed synthesis
+check (``equiv-nospec`` and ``equiv-noinstr`` on ``b95835d``).
+
+The layouts under the budgets are below, by ``pnr-<block>`` and
+``pnr-noinstr-mst_axil_regs`` on ``b95835d`` unless a note says otherwise,
+with PNR_THREADS=4 on a machine shared with other jobs. Slacks are in
+picoseconds, from the extracted final layout, and the columns are those of
+the layout results below.
+
+=======================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
+block                    synthesized  after   setup WC  setup BC  hold WC  hold BC  unrouted  DRC  equal
+=======================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
+mst_axil_regs            3,467        4,714   82.5      131.6     27.2     10.1     0         0    yes
+mst_dma                  14,189       16,057  31.0      92.9      19.2     10.3     0         0    yes
+mst_frame_builder        12,409       17,594  18.8      81.7      26.2     12.1     0         0    yes
+mst_instr                32,715       36,686  272.4     582.6     36.7     12.8     0         0    yes
+mst_mac_rx               2,211        2,419   301.1     648.2     24.0     9.9      0         0    yes
+mst_mac_tx               1,891        2,086   173.9     269.3     23.9     9.5      0         0    yes
+mst_rtx_buf              60,195       71,938  0.8       93.8      13.8     11.4     0         0    no
+mst_rx_fifo              15,682       16,973  184.5     271.0     39.5     14.4     0         0    yes
+mst_rx_parser            48,910       53,340  254.1     499.3     43.3     12.4     0         0    yes
+mst_seq_acct             no layout
+mst_timers               836          1,093   151.1     625.0     26.9     11.1     0         0    yes
+mst_tmpl_store           16,836       26,087  -128.3    105.4     45.6     17.9     0         0    no
+mst_tx_sched             8,538        9,688   24.9      78.9      28.9     11.4     0         0    yes
+mst_axil_regs (noinstr)  3,463        4,713   48.0      109.8     35.0     9.9      0         0    yes
+=======================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
+
+The routing, DRC and both proofs passed on every layout in the table. Every
+layout but the template store met every check at its first attempt. The
+template store missed setup at WC by 128.3 ps, from ``bld_tpl_rd_en`` (the
+end of the transmit start chain, due at 2,040 ps) to the enable of a payload
+macro, so its proofs were run by ``make -i pnr-signoff-mst_tmpl_store`` and
+both passed. That miss lies in the chain and is not mended in the budgets.
+The receive FIFO, the instrumentation and the receive parser were laid out
+from the tree just before ``b95835d``, whose budgets and RTL of these three
+units are the same. The smallest setup slack at WC of a passing layout is
+18.8 ps (the frame builder) and the smallest hold slack at BC 9.5 ps (the
+MAC transmitter), where repair aims at 10 ps.
+
 Synthesis results
 -----------------
+
+The tables of this section, of the builds and of the layout results were
+measured under the earlier constraints, with every port at 768 ps on both
+sides. Units laid out again under the port budgets have their new rows above.
 
 Slack is synthesis's estimate of the layout (wires, clock tree and port
 buffers), which is the figure that the check reads. Synthesis now
@@ -329,6 +562,30 @@ path, from the scan to the zero flag of a free count, 20 ps. In the
 no-speculation build the worst path runs from ``sch_thr_take_session`` to
 such a flag.
 
+Builds
+~~~~~~
+
+Each shipped build but the default has its own synthesis, proof and layout
+targets for the units whose logic depends on its parameter. The builds and
+their parameters are the ``BUILDS`` and ``PARAMS_<build>`` of the Makefile,
+which lint and elaboration use as well, and ``syn/syn.mk`` lists the units
+of each build (``OPTION_BLOCKS_<build>``). A unit that takes the option
+under other parameter names lists them in ``PARAMS_<build>_<unit>``, as the
+top connects them. One template makes ``synth-<build>-<unit>``,
+``equiv-<build>-<unit>``, ``pnr-<build>-<unit>`` and
+``pnr-signoff-<build>-<unit>`` for every build.
+
+=======  ==============  ===================  ======================
+build    parameter       units                parameters of the unit
+=======  ==============  ===================  ======================
+nospec   ``SPEC_EN=0``   ``mst_order_ctrl``,  ``SPEC_EN=0``
+                         ``mst_patcher``
+noinstr  ``INSTR_EN=0``  ``mst_order_ctrl``   ``INSTR_EN=0``
+noinstr  ``INSTR_EN=0``  ``mst_axil_regs``    ``INSTR_EN=0``,
+                                              ``COUNTER_PRESENT=0``,
+                                              ``TRACE_PRESENT=0``
+=======  ==============  ===================  ======================
+
 No-speculation build
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -336,7 +593,8 @@ With ``SPEC_EN`` = 0 order control leaves out ``mst_order_spec`` and the
 patcher leaves out its on-wire deadline and late-commit checks. Elsewhere
 ``SPEC_EN`` only sets a bit of the ``BUILD`` register. ``make synth-nospec``
 synthesizes the two units with ``SPEC_EN=0`` into ``build/syn/nospec``, and
-``make pnr-nospec`` lays them out.
+``make pnr-nospec`` lays them out. The table below was measured under the
+earlier constraints.
 
 ==============  =======  ======  =========  =======  ==========  =============================
 block           build    cells   registers  area     slack (ps)  target
@@ -357,6 +615,37 @@ images, checksum terms and patch multiplexer.
 read with ``SPEC_EN=0`` in the same synthesis run. Both proofs passed on
 ``892ef15``. The layouts of the no-speculation build are in the layout
 table below, and both of their proofs passed as well.
+
+No-instrumentation build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``INSTR_EN`` = 0 the top leaves out ``mst_instr``, order control leaves
+out the order event queue and its input stage and takes a constant for the
+strategy ready rule, and the register front end answers the counter and
+trace regions itself and reports the build in ``BUILD``. No other unit reads
+the parameter. ``make synth-noinstr`` synthesizes the two units into
+``build/syn/noinstr``, ``make equiv-noinstr`` proves them equal to their RTL
+read with the same parameters, and ``make pnr-noinstr`` lays them out.
+
+==============  =======  ======  =========  =======  ==========  ==========
+block           build    cells   registers  area     slack (ps)  proof
+==============  =======  ======  =========  =======  ==========  ==========
+mst_order_ctrl  default  36,914  5,802      5,090.8  -180        equivalent
+mst_order_ctrl  noinstr  30,958  4,565      4,157.8  -195        equivalent
+mst_axil_regs   default  3,467   790        469.5    19          equivalent
+mst_axil_regs   noinstr  3,463   790        469.1    8           equivalent
+==============  =======  ======  =========  =======  ==========  ==========
+
+The rows are from ``make synth`` and ``make -i equiv-noinstr`` on
+``b95835d``, under the port budgets, and the default rows of order control
+and the front end were proved by ``pnr-mst_axil_regs`` and by
+``make -i equiv-mst_order_ctrl``. Order control leaves out 1,237 registers in
+this build, the event queue and its input stage. The front end keeps its
+registers, because the two regions it answers itself read no state.
+Order control misses the clock in this build as in the others (see the
+results under the port budgets), so it was not laid out. The front end's
+layout (``pnr-noinstr-mst_axil_regs`` on ``b95835d``) met every check, and
+both of its proofs passed.
 
 Layout results
 --------------
@@ -686,12 +975,79 @@ values.
 What was not run
 ----------------
 
-* Layout of the whole block.
+* Clock tree synthesis and routing of the whole block. ``place-mst_toe``
+  stops after placement and its timing repair.
 * The equivalence proof of the whole-block netlist against its RTL.
 * The synthesis path reports above with the present constraints.
 
 Whole block
 -----------
+
+Timing after placement
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make place-mst_toe`` synthesizes the whole block at full size, runs the
+flow's floorplan, placement and timing repair after placement with
+``syn/config.mk``, and then times the placed block with placement
+parasitics (``syn/place_timing.tcl``). The data paths are timed first, as
+the flow times them before clock tree synthesis, and then again with the
+reset inputs at their input delays. Clocks are still ideal, so the hold
+figures do not include the skew of a tree. The target fails on any negative
+figure of the four in ``place_timing.txt``. ``place_paths.rpt`` and
+``place_reset_paths.rpt`` beside it give the worst endpoints and paths.
+
+===========================  ===========  =================
+figure                       ``a3bff4a``  target
+===========================  ===========  =================
+cells after synthesis        512,181      ``place-mst_toe``
+synthesis estimate           -132 ps      ``place-mst_toe``
+setup slack, WC              123.5 ps     ``place-mst_toe``
+setup slack, BC              403.1 ps     ``place-mst_toe``
+hold slack, WC               39.9 ps      ``place-mst_toe``
+hold slack, BC               5.0 ps       ``place-mst_toe``
+setup slack with resets, WC  -2,341.6 ps  ``place-mst_toe``
+setup slack with resets, BC  -1,243.9 ps  ``place-mst_toe``
+hold slack with resets, BC   5.0 ps       ``place-mst_toe``
+die area                     726,003 um2  ``place-mst_toe``
+===========================  ===========  =================
+
+The run on ``a3bff4a`` took the RTL before the mends of the session table,
+the TCP engine, order control, the scheduler and the MAC receiver were
+merged, with the port budgets of the block then in the tree. Those differ
+from ``b95835d`` only in the output delays of ``m_axi_wvalid``,
+``m_axi_bready`` and ``m_axi_araddr``. Before repair, six endpoints missed
+setup by up to 62 ps, and repair closed them. The worst data path after
+repair runs from the AXI isolation's beat count (``u_axi_iso.w_beats_reg[8]``)
+to the block output ``m_axi_wdata[0]``. Synthesis missed its estimate by
+132 ps on ``rst`` to ``m_axi_wvalid``, a block output that the reset gates,
+whose output delay ``b95835d`` lowered to 1,310 ps.
+
+The reset nets are the one miss. ``rst`` and ``rst_bus`` enter the block at
+768 ps and drive synchronous resets across a die of about 0.85 mm by 0.85 mm. After repair a reset reaches
+the far registers through some thirty buffers and inverters, up to 3.6 ns
+after it enters. Each
+unit meets its own reset paths, because a unit is small, so this appears
+only in the whole block. It needs a reset that is registered near the
+units it drives, or a multicycle rule for the reset that the requirements
+would have to allow, and is listed as a known issue.
+
+The three chains that order control and the patcher miss under the port
+budgets meet in the placed block. Timed flat, between registers of
+different units, the worst setup slack at WC is 249.0 ps, from the
+scheduler's ``prep_valid_reg`` to order control's throttle
+(``u_throttle.zero_reg[23]``). The next are from the TCP engine to order
+control (261.7 ps), from the patcher to order control (297.5 ps), from the
+session table to order control (312.9 ps), from the builder to order control
+(314.5 ps) and from the retransmit buffer to order control (316.2 ps). From
+order control, the worst paths into the patcher and into the retransmit
+buffer start at the start tag (``start_tag_reg[1]``) and keep 383.6 ps and
+362.8 ps. These were taken by hand from the placed and repaired database of
+the run on ``a3bff4a`` with the router's timer, one unit pair at a time, and
+are not part of the target.
+
+The reduced sizes were not tried. The whole block was placed at full size
+in about half an hour with four threads, and the session table, which every
+reduced size would shrink, must not be reduced.
 
 ``make synth-mst_toe`` synthesizes the whole top at full size with the
 libraries and constraints of the units and without any timing exception.
