@@ -331,7 +331,9 @@ clock, so an output path is repaired like a path between registers. The
 layouts of ``064ac1f`` met hold at both corners on every output without
 the margin.
 
-``syn/signoff.tcl`` runs on the final, extracted layout and writes the
+``syn/place_timing.tcl`` runs after the timing repair that follows
+placement, a stage that only ``place-<block>`` runs, and writes the figures
+of that target. ``syn/signoff.tcl`` runs on the final, extracted layout and writes the
 figures that the check reads. ``syn/figures.py`` prints them, with the cell
 and macro counts of the flow's final report and the hold buffers, for every
 block laid out. Hold repair names the buffers it inserts ``hold<N>``, and
