@@ -373,10 +373,10 @@ Results under the port budgets
 ------------------------------
 
 Every unit was synthesized again under the port budgets by ``make synth``
-and ``make synth-nospec`` on ``b95835d``. The retransmit buffer and the
-scheduler then took ten and twenty picoseconds from order control
-(``0d3b535`` and ``b1423e6``), and their rows are from the synthesis step of
-their layout targets on ``b1423e6``. Slack is the layout estimate that the
+and ``make synth-nospec`` on ``b95835d``. The retransmit buffer then took ten
+picoseconds on ``rtb_host_pending`` from its readers (``0d3b535``), and the
+scheduler twenty on its grant and throttle outputs from order control
+(``b1423e6``). Their rows are from ``b1423e6``. Slack is the layout estimate that the
 target checks, and area is in square microns with macros. The session table,
 the TCP engine, order control, the scheduler and the MAC receiver are on the
 RTL of the mends merged at ``0f64d3a``.
@@ -393,7 +393,7 @@ mst_frame_builder         12,409  2,286      1,719.8    6           ``synth-mst_
 mst_tcp_engine            73,387  16,001     14,885.0   12          ``synth-mst_tcp_engine``          ``b95835d``
 mst_session_table         71,003  14,250     10,147.2   7           ``synth-mst_session_table``       ``b95835d``
 mst_timers                836     153        106.0      3           ``synth-mst_timers``              ``b95835d``
-mst_order_ctrl            36,914  5,802      5,090.8    -180        ``synth-mst_order_ctrl``          ``b95835d``
+mst_order_ctrl            36,935  5,802      5,093.9    -203        ``synth-mst_order_ctrl``          ``b1423e6``
 mst_rx_fifo               15,682  4,007      7,772.3    46          ``synth-mst_rx_fifo``             ``b95835d``
 mst_patcher               29,505  5,384      4,147.0    -140        ``synth-mst_patcher``             ``b95835d``
 mst_seq_acct              43,457  6,144      6,230.0    2           ``synth-mst_seq_acct``            ``b95835d``
@@ -416,9 +416,10 @@ block below) but not once every boundary takes its own port margins:
   (``sch_uw_session``) goes through the window check of the sequence
   accounting (``sqa_uw_bytes_sch``), then through the scheduler's spend and
   return (``sch_thr_spend``, ``sch_thr_return``) to the throttle registers of
-  order control. Order control misses by 180 ps from ``sch_thr_return`` to
-  ``u_throttle.zero_reg[17]`` (245 ps in the no-speculation build and 195 ps
-  in the no-instrumentation build).
+  order control. Order control misses by 203 ps from ``sch_thr_return`` to
+  ``u_throttle.zero_reg[24]`` (on ``b95835d``, 180 ps in the default build,
+  245 ps in the no-speculation build and 195 ps in the no-instrumentation
+  build).
 * The field write. The engine's ``eng_reset_session`` goes through order
   control's window session (``ord_uw_session``, 106 ps short on that path
   alone), the sequence accounting and back (``sqa_uw_bytes``) to
@@ -433,9 +434,9 @@ block below) but not once every boundary takes its own port margins:
   template store's layout missed setup at WC on the last link of the chain
   (below).
 
-Order control also misses by 97 ps from its slot state to
-``ord_open_valid``, a registered output behind 1.4 ns of logic, and 106 ps
-from the template length to ``ord_rsv_count`` in the no-speculation build.
+Order control also misses by 139 ps from its slot state to
+``ord_open_valid``, a registered output behind 1.4 ns of logic, and by
+119 ps from ``sqa_uw_bytes`` to ``ord_fld_wr`` on the field write chain.
 
 Synthesis refuses a missed clock, so neither unit was laid out under the
 budgets, and their rows in the layout table below are from the earlier
@@ -639,9 +640,10 @@ mst_axil_regs   noinstr  3,463   790        469.1    8           equivalent
 ==============  =======  ======  =========  =======  ==========  ==========
 
 The rows are from ``make synth`` and ``make -i equiv-noinstr`` on
-``b95835d``, under the port budgets, and the default rows of order control
-and the front end were proved by ``pnr-mst_axil_regs`` and by
-``make -i equiv-mst_order_ctrl``. Order control leaves out 1,237 registers in
+``b95835d``, under the port budgets, and the default rows were proved by
+``pnr-mst_axil_regs`` on ``b95835d`` and by ``make -i equiv-mst_order_ctrl``
+on ``b1423e6``, whose default row of order control is in the synthesis
+table above. Order control leaves out 1,237 registers in
 this build, the event queue and its input stage. The front end keeps its
 registers, because the two regions it answers itself read no state.
 Order control misses the clock in this build as in the others (see the
