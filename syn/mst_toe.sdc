@@ -186,8 +186,8 @@ port_budget mst_dma            1560 {ins_rec_ready dma_reg_rdata dma_reg_err dma
 port_budget mst_instr          1000 {ins_rec_ready}
 port_budget mst_axil_regs      1000 {dma_reg_rdata dma_reg_err}
 port_budget mst_rx_fifo        1000 {dma_rxf_release}
-port_budget mst_tcp_engine     1510 {prs_sum_ready}
-port_budget mst_rx_parser      1050 {prs_sum_ready}
+port_budget mst_tcp_engine     1400 {prs_sum_ready}
+port_budget mst_rx_parser      1160 {prs_sum_ready}
 
 # The DMA's handshakes with the FIFO and the bus
 port_budget mst_rx_fifo        2160 {rxf_c2h_valid rxf_c2h_data rxf_c2h_keep}
