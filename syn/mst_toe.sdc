@@ -121,8 +121,8 @@ port_budget mst_tcp_engine      950 {sqa_snd_nxt}
 # Order control's window, through the sequence tables and back
 port_budget mst_order_ctrl     1410 {ord_uw_session}
 port_budget mst_seq_acct       1150 {ord_uw_session}
-port_budget mst_seq_acct        640 {sqa_uw_idle sqa_uw_bytes}
-port_budget mst_order_ctrl     1920 {sqa_uw_idle sqa_uw_bytes}
+port_budget mst_seq_acct        650 {sqa_uw_idle sqa_uw_bytes}
+port_budget mst_order_ctrl     1910 {sqa_uw_idle sqa_uw_bytes}
 
 # The scheduler's host window, through the sequence tables and on to the throttle
 port_budget mst_tx_sched       1910 {sch_uw_session}
