@@ -459,13 +459,14 @@ mst_frame_builder        12,409       17,594  18.8      81.7      26.2     12.1 
 mst_instr                32,715       36,686  272.4     582.6     36.7     12.8     0         0    yes
 mst_mac_rx               2,211        2,419   301.1     648.2     24.0     9.9      0         0    yes
 mst_mac_tx               1,891        2,086   173.9     269.3     23.9     9.5      0         0    yes
-mst_rtx_buf              60,195       71,938  0.8       93.8      13.8     11.4     0         0    no
+mst_rtx_buf              60,195       71,938  0.8       93.8      13.8     11.4     0         0    yes
 mst_rx_fifo              15,682       16,973  184.5     271.0     39.5     14.4     0         0    yes
 mst_rx_parser            48,910       53,340  254.1     499.3     43.3     12.4     0         0    yes
-mst_seq_acct             no layout
+mst_seq_acct             43,457       51,057  -0.6      246.8     74.5     30.5     0         0    no
+mst_tcp_engine           no layout
 mst_timers               836          1,093   151.1     625.0     26.9     11.1     0         0    yes
-mst_tmpl_store           16,836       26,087  -128.3    105.4     45.6     17.9     0         0    no
-mst_tx_sched             8,538        9,688   24.9      78.9      28.9     11.4     0         0    yes
+mst_tmpl_store           16,836       26,087  -128.3    105.4     45.6     17.9     0         0    yes
+mst_tx_sched             7,862        9,075   26.5      79.2      30.5     10.3     0         0    yes
 mst_axil_regs (noinstr)  3,463        4,713   48.0      109.8     35.0     9.9      0         0    yes
 =======================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
 
@@ -1000,54 +1001,56 @@ figures do not include the skew of a tree. The target fails on any negative
 figure of the four in ``place_timing.txt``. ``place_paths.rpt`` and
 ``place_reset_paths.rpt`` beside it give the worst endpoints and paths.
 
-===========================  ===========  =================
-figure                       ``a3bff4a``  target
-===========================  ===========  =================
-cells after synthesis        512,181      ``place-mst_toe``
-synthesis estimate           -132 ps      ``place-mst_toe``
-setup slack, WC              123.5 ps     ``place-mst_toe``
-setup slack, BC              403.1 ps     ``place-mst_toe``
-hold slack, WC               39.9 ps      ``place-mst_toe``
-hold slack, BC               5.0 ps       ``place-mst_toe``
-setup slack with resets, WC  -2,341.6 ps  ``place-mst_toe``
-setup slack with resets, BC  -1,243.9 ps  ``place-mst_toe``
-hold slack with resets, BC   5.0 ps       ``place-mst_toe``
-die area                     726,003 um2  ``place-mst_toe``
-===========================  ===========  =================
+===========================  ===========  ===========  =================
+figure                       ``b1423e6``  ``a3bff4a``  target
+===========================  ===========  ===========  =================
+cells after synthesis        511,837      512,181      ``place-mst_toe``
+synthesis estimate           -91 ps       -132 ps      ``place-mst_toe``
+setup slack, WC              167.9 ps     123.5 ps     ``place-mst_toe``
+setup slack, BC              401.9 ps     403.1 ps     ``place-mst_toe``
+hold slack, WC               48.0 ps      39.9 ps      ``place-mst_toe``
+hold slack, BC               9.3 ps       5.0 ps       ``place-mst_toe``
+setup slack with resets, WC  -1,505.4 ps  -2,341.6 ps  ``place-mst_toe``
+setup slack with resets, BC  -352.6 ps    -1,243.9 ps  ``place-mst_toe``
+hold slack with resets, BC   9.3 ps       5.0 ps       ``place-mst_toe``
+die area                     725,953 um2  726,003 um2  ``place-mst_toe``
+===========================  ===========  ===========  =================
 
-The run on ``a3bff4a`` took the RTL before the mends of the session table,
-the TCP engine, order control, the scheduler and the MAC receiver were
-merged, with the port budgets of the block then in the tree. Those differ
-from ``b95835d`` only in the output delays of ``m_axi_wvalid``,
-``m_axi_bready`` and ``m_axi_araddr``. Before repair, six endpoints missed
-setup by up to 62 ps, and repair closed them. The worst data path after
-repair runs from the AXI isolation's beat count (``u_axi_iso.w_beats_reg[8]``)
-to the block output ``m_axi_wdata[0]``. Synthesis missed its estimate by
-132 ps on ``rst`` to ``m_axi_wvalid``, a block output that the reset gates,
-whose output delay ``b95835d`` lowered to 1,310 ps.
+The run on ``b1423e6`` takes the RTL with the mends of the session table,
+the TCP engine, order control, the scheduler and the MAC receiver, and
+differs from the final constraints only in the budget of
+``prs_sum_ready``, a port inside the block. Before repair 983 endpoints
+missed setup at WC, by up to 422.3 ps at the enable of a payload macro of
+the template store, at the end of the transmit start chain. Repair closed
+every data path, and the worst after it runs from the AXI isolation's beat
+count (``u_axi_iso.w_beats_reg[2]``) to the block output
+``m_axi_wdata[122]``. Synthesis missed its estimate by 91 ps on ``rst_bus``
+to ``s_axil_arready``, a block output that the reset gates. The earlier run
+on ``a3bff4a`` took the RTL before the mends, with the port budgets of the
+block then in the tree.
 
 The reset nets are the one miss. ``rst`` and ``rst_bus`` enter the block at
 768 ps and drive synchronous resets across a die of about 0.85 mm by 0.85 mm. After repair a reset reaches
-the far registers through some thirty buffers and inverters, up to 3.6 ns
-after it enters. Each
+the far registers through some thirty buffers and inverters, up to 3.2 ns
+after it enters on ``b1423e6``. Each
 unit meets its own reset paths, because a unit is small, so this appears
 only in the whole block. It needs a reset that is registered near the
 units it drives, or a multicycle rule for the reset that the requirements
 would have to allow, and is listed as a known issue.
 
 The three chains that order control and the patcher miss under the port
-budgets meet in the placed block. Timed flat, between registers of
-different units, the worst setup slack at WC is 249.0 ps, from the
-scheduler's ``prep_valid_reg`` to order control's throttle
-(``u_throttle.zero_reg[23]``). The next are from the TCP engine to order
-control (261.7 ps), from the patcher to order control (297.5 ps), from the
-session table to order control (312.9 ps), from the builder to order control
-(314.5 ps) and from the retransmit buffer to order control (316.2 ps). From
-order control, the worst paths into the patcher and into the retransmit
-buffer start at the start tag (``start_tag_reg[1]``) and keep 383.6 ps and
-362.8 ps. These were taken by hand from the placed and repaired database of
-the run on ``a3bff4a`` with the router's timer, one unit pair at a time, and
-are not part of the target.
+budgets meet in the placed block of ``b1423e6``. Timed flat, between
+registers of different units, the worst setup slack at WC is 235.5 ps, from
+the scheduler's ``prep_valid_reg`` to order control's throttle
+(``u_throttle.zero_reg[50]``). The next are from the TCP engine to order
+control (275.9 ps), from the session table to the engine (297.4 ps), from
+the engine to the retransmit buffer (299.0 ps) and from the patcher to order
+control (333.0 ps). From order control, the worst paths into the patcher
+and into the retransmit buffer start at the start tag
+(``start_tag_reg[1]``) and keep 361.7 ps and 373.5 ps. These were taken by
+hand from the placed and repaired database with the router's timer, one
+pair of units at a time and only at register inputs, so paths into macros
+are not among them, and are not part of the target.
 
 The reduced sizes were not tried. The whole block was placed at full size
 in about half an hour with four threads, and the session table, which every
