@@ -376,7 +376,9 @@ Every unit was synthesized again under the port budgets by ``make synth``
 and ``make synth-nospec`` on ``b95835d``. The retransmit buffer then took ten
 picoseconds on ``rtb_host_pending`` from its readers (``0d3b535``), and the
 scheduler twenty on its grant and throttle outputs from order control
-(``b1423e6``). Their rows are from ``b1423e6``. Slack is the layout estimate that the
+(``b1423e6``), and the engine's sum ready moved 110 ps towards the receive
+parser (``e52c08a``). Their rows, and the session table's, are from the
+synthesis step of their layout targets on those commits. Slack is the layout estimate that the
 target checks, and area is in square microns with macros. The session table,
 the TCP engine, order control, the scheduler and the MAC receiver are on the
 RTL of the mends merged at ``0f64d3a``.
@@ -390,14 +392,14 @@ mst_axil_regs             3,467   790        469.5      19          ``synth-mst_
 mst_dma                   14,189  3,613      2,033.3    0           ``synth-mst_dma``                 ``b95835d``
 mst_tx_sched              7,862   885        948.7      1           ``synth-mst_tx_sched``            ``b1423e6``
 mst_frame_builder         12,409  2,286      1,719.8    6           ``synth-mst_frame_builder``       ``b95835d``
-mst_tcp_engine            73,387  16,001     14,885.0   12          ``synth-mst_tcp_engine``          ``b95835d``
-mst_session_table         71,003  14,250     10,147.2   7           ``synth-mst_session_table``       ``b95835d``
+mst_tcp_engine            73,360  16,001     14,882.4   22          ``pnr-mst_tcp_engine``            ``e52c08a``
+mst_session_table         71,003  14,250     10,147.2   7           ``pnr-mst_session_table``         ``e52c08a``
 mst_timers                836     153        106.0      3           ``synth-mst_timers``              ``b95835d``
 mst_order_ctrl            36,935  5,802      5,093.9    -203        ``synth-mst_order_ctrl``          ``b1423e6``
 mst_rx_fifo               15,682  4,007      7,772.3    46          ``synth-mst_rx_fifo``             ``b95835d``
 mst_patcher               29,505  5,384      4,147.0    -140        ``synth-mst_patcher``             ``b95835d``
 mst_seq_acct              43,457  6,144      6,230.0    2           ``synth-mst_seq_acct``            ``b95835d``
-mst_rx_parser             48,910  12,073     7,051.4    10          ``synth-mst_rx_parser``           ``b95835d``
+mst_rx_parser             48,989  12,073     7,053.5    1           ``pnr-mst_rx_parser``             ``e52c08a``
 mst_tmpl_store            16,836  1,602      68,219.0   5           ``synth-mst_tmpl_store``          ``b95835d``
 mst_instr                 32,715  8,218      27,700.9   26          ``synth-mst_instr``               ``b95835d``
 mst_rtx_buf               60,195  12,128     123,385.5  2           ``pnr-mst_rtx_buf``               ``b1423e6``
@@ -461,26 +463,46 @@ mst_mac_rx               2,211        2,419   301.1     648.2     24.0     9.9  
 mst_mac_tx               1,891        2,086   173.9     269.3     23.9     9.5      0         0    yes
 mst_rtx_buf              60,195       71,938  0.8       93.8      13.8     11.4     0         0    yes
 mst_rx_fifo              15,682       16,973  184.5     271.0     39.5     14.4     0         0    yes
-mst_rx_parser            48,910       53,340  254.1     499.3     43.3     12.4     0         0    yes
-mst_seq_acct             43,457       51,057  -0.6      246.8     74.5     30.5     0         0    no
-mst_tcp_engine           no layout
+mst_rx_parser            48,989       53,267  299.3     510.4     46.1     12.0     0         0    yes
+mst_seq_acct             43,457       51,057  -0.6      246.8     74.5     30.5     0         0    yes
+mst_session_table        71,003       80,393  98.0      140.4     31.9     10.1     0         0    yes
+mst_tcp_engine           73,360       85,102  21.1      77.5      24.4     9.1      0         0    yes
 mst_timers               836          1,093   151.1     625.0     26.9     11.1     0         0    yes
 mst_tmpl_store           16,836       26,087  -128.3    105.4     45.6     17.9     0         0    yes
 mst_tx_sched             7,862        9,075   26.5      79.2      30.5     10.3     0         0    yes
 mst_axil_regs (noinstr)  3,463        4,713   48.0      109.8     35.0     9.9      0         0    yes
 =======================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
 
-The routing, DRC and both proofs passed on every layout in the table. Every
-layout but the template store met every check at its first attempt. The
-template store missed setup at WC by 128.3 ps, from ``bld_tpl_rd_en`` (the
-end of the transmit start chain, due at 2,040 ps) to the enable of a payload
-macro, so its proofs were run by ``make -i pnr-signoff-mst_tmpl_store`` and
-both passed. That miss lies in the chain and is not mended in the budgets.
-The receive FIFO, the instrumentation and the receive parser were laid out
-from the tree just before ``b95835d``, whose budgets and RTL of these three
-units are the same. The smallest setup slack at WC of a passing layout is
-18.8 ps (the frame builder) and the smallest hold slack at BC 9.5 ps (the
-MAC transmitter), where repair aims at 10 ps.
+The routing and DRC passed on every layout in the table, and both proofs
+passed wherever the equal column says yes. The template store, the sequence
+accounting and the first run of the TCP engine missed a check, each on a
+chain of the budgets, and the others met every check at their first
+attempt:
+
+* The template store missed setup at WC by 128.3 ps, from ``bld_tpl_rd_en``
+  (the end of the transmit start chain, due at 2,040 ps) to the enable of a
+  payload macro. Its proofs were run by ``make -i pnr-signoff-mst_tmpl_store``
+  and both passed. That miss lies in the chain and was not mended.
+* The sequence accounting missed setup at WC by 0.6 ps, from
+  ``ord_uw_session`` to ``sqa_uw_idle`` on the order window. Its second
+  attempt (``2bef5f6``) gave it 10 ps of order control's share, and synthesis
+  then missed by 25 ps on the host window (``sch_uw_session`` to
+  ``sqa_uw_idle_sch``), so the split was put back (``5329c9a``) and the row
+  is the first layout. Its proofs were run by
+  ``make -i pnr-signoff-mst_seq_acct`` and both passed.
+* The TCP engine's first layout (``b1423e6``) missed setup at WC by 85.5 ps,
+  from ``rst`` to ``prs_sum_ready``, because the engine's reset tree takes
+  some 300 ps before the gate of that output. ``e52c08a`` gives the output
+  110 ps more and the receive parser 110 ps less. The engine's second
+  layout and the parser's, both on ``e52c08a``, met every check.
+
+The receive FIFO and the instrumentation were laid out from the tree just
+before ``b95835d``, whose budgets and RTL of these units are the same. The
+scheduler and the retransmit buffer were laid out on ``b1423e6``, and the
+TCP engine, the session table and the receive parser on ``e52c08a``. The
+smallest setup slack at WC of a passing layout is 0.8 ps (the retransmit
+buffer) and the smallest hold slack at BC 9.1 ps (the TCP engine), where
+repair aims at 10 ps.
 
 Synthesis results
 -----------------
