@@ -172,9 +172,9 @@ order window       ``ord_uw_session``                       1,150         Order 
                    ``sqa_uw_idle``, ``sqa_uw_bytes``        1,910         back in one cycle.
 host window        ``sch_uw_session``                       650           The scheduler reads the sequence tables and
                    ``sqa_uw_*`` of the scheduler            1,450         passes the bytes on to the throttle of order
-                   ``sch_thr_spend``, ``sch_thr_return``    1,730         control in one cycle.
+                   ``sch_thr_spend``, ``sch_thr_return``    1,750         control in one cycle.
 scheduler grants   ``eng_ctrl_req``, ``eng_retx_req``       400           The grants answer the engine's requests in
-                   ``sch_thr_take``                         1,630         the same cycle.
+                   ``sch_thr_take``                         1,670         the same cycle.
                    ``sch_order_ok``                         1,800
 sequence reads     ``bld_sqa_session``                      800           The builder and the engine read SND.NXT of
                    ``sqa_snd_nxt`` to the builder           1,660         a session and back.
@@ -188,8 +188,9 @@ field writes       ``eng_data_ok``                          300           A fiel
 reservations       ``tpl_meta_*``                           700           A count goes from the template store through
                    ``ord_rsv_count``                        1,000         order control to the buffer and back.
                    ``rtb_rsv_ok``                           1,250
-reset gates        outputs of the buffer gated by ``rst``   1,220         The resets arrive at 768 ps like any input,
+reset gates        outputs of the buffer gated by ``rst``   1,220, 1,230  The resets arrive at 768 ps like any input,
                    outputs of the DMA gated by ``rst_bus``  1,000         and these outputs are low while they are high.
+                   ``prs_sum_ready`` of the engine          1,160
 DMA handshakes     ``rxf_c2h_*``                            400           The DMA passes the FIFO's and the bus's
                    ``dma_dat_*``                            1,000         handshakes through.
                    ``dma_seg_valid``                        1,120
