@@ -371,7 +371,35 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-None at present.
+* ``make pnr`` does not pass under the port budgets (Physical design,
+  Results under the port budgets). Order control misses synthesis by 203 ps
+  (245 ps without speculation, 195 ps without instrumentation) and the
+  patcher by 140 ps in both of its builds, on chains of combinational paths
+  through three or four units (the host window and throttle, the field
+  write, the transmit start), so neither was laid out again. Their routed
+  layouts are those of the earlier constraints, and order control's is of
+  its RTL before the persist mend. The template store's layout misses setup
+  at WC by 128.3 ps at the end of the transmit start chain
+  (``bld_tpl_rd_en`` to a payload macro), and the sequence accounting's by
+  0.6 ps on the order window. Order control was synthesized on two
+  balances of the table (``b95835d``, ``b1423e6``), the patcher on one, and
+  the template store was laid out once. The sequence accounting's second
+  balance (``2bef5f6``) missed synthesis by 25 ps and was put back. The same
+  chains meet in the
+  placed whole block, where the worst path between units has 235.5 ps of
+  slack, so the budgets split those chains worse than the block needs. Each
+  chain would need a register, or a split measured on the placed block.
+* The whole block misses setup on its reset paths after placement and
+  repair (``place-mst_toe`` on ``b1423e6``): -1,505.4 ps at WC and
+  -352.6 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path
+  meets (setup 167.9 ps at WC, hold 9.3 ps at BC). Both resets cross the die
+  to every unit through some thirty buffers and arrive up to 3.2 ns after
+  they enter the block. A reset register near each unit would close this,
+  which changes the edge on which each unit leaves reset, and was not done.
+  An earlier run on ``a3bff4a`` missed by 2,341.6 ps.
+* The glue logic of the top (the reset reply, the AXI isolation, the send
+  MSS and host counters) has no unit budget, so only the whole-block run
+  times it.
 
 Unrun checks
 ------------
@@ -453,6 +481,7 @@ Unrun checks
   its sequence and session values carry 2 low bits only. Both cases are
   checked at full size in simulation only, by the unit test and its checker.
 * ``make pnr`` and the equivalence check of routed netlists were run on units
-  only, as the physical design note says. The full block has not been placed,
-  and its netlist has not been proved equal to its RTL. Each layout row of
-  the physical design note names the RTL it ran on.
+  only, as the physical design note says. The full block was placed and its
+  timing repaired (``place-mst_toe``), but not routed, and its netlist has
+  not been proved equal to its RTL. Each layout row of the physical design
+  note names the RTL it ran on.
