@@ -382,7 +382,8 @@ parser (``e52c08a``). Their rows, and the session table's, are from the
 synthesis step of their layout targets on those commits. Slack is the layout estimate that the
 target checks, and area is in square microns with macros. The session table,
 the TCP engine, order control, the scheduler and the MAC receiver are on the
-RTL of the mends merged at ``0f64d3a``.
+RTL of the mends merged at ``0f64d3a``, and the instrumentation on that of its
+order record mend (``1ec801e``).
 
 ========================  ======  =========  =========  ==========  ================================  ===========
 block                     cells   registers  area       slack (ps)  target                            commit
@@ -402,7 +403,7 @@ mst_patcher               29,505  5,384      4,147.0    -140        ``synth-mst_
 mst_seq_acct              43,457  6,144      6,230.0    2           ``synth-mst_seq_acct``            ``b95835d``
 mst_rx_parser             48,989  12,073     7,053.5    1           ``pnr-mst_rx_parser``             ``e52c08a``
 mst_tmpl_store            16,836  1,602      68,219.0   5           ``synth-mst_tmpl_store``          ``b95835d``
-mst_instr                 32,715  8,218      27,700.9   26          ``synth-mst_instr``               ``b95835d``
+mst_instr                 32,601  8,218      27,702.3   58          ``pnr-mst_instr``                 ``1ec801e``
 mst_rtx_buf               60,195  12,128     123,385.5  2           ``pnr-mst_rtx_buf``               ``b1423e6``
 mst_order_ctrl (nospec)   36,628  5,766      5,031.4    -245        ``synth-nospec-mst_order_ctrl``   ``b95835d``
 mst_patcher (nospec)      30,053  5,332      4,122.2    -140        ``synth-nospec-mst_patcher``      ``b95835d``
@@ -459,7 +460,7 @@ block                    synthesized  after   setup WC  setup BC  hold WC  hold 
 mst_axil_regs            3,467        4,714   82.5      131.6     27.2     10.1     0         0    yes
 mst_dma                  14,189       16,057  31.0      92.9      19.2     10.3     0         0    yes
 mst_frame_builder        12,409       17,594  18.8      81.7      26.2     12.1     0         0    yes
-mst_instr                32,715       36,686  272.4     582.6     36.7     12.8     0         0    yes
+mst_instr                32,601       36,585  304.2     574.4     6.2      13.6     0         0    yes
 mst_mac_rx               2,211        2,419   301.1     648.2     24.0     9.9      0         0    yes
 mst_mac_tx               1,891        2,086   173.9     269.3     23.9     9.5      0         0    yes
 mst_rtx_buf              60,195       71,938  0.8       93.8      13.8     11.4     0         0    yes
@@ -497,13 +498,14 @@ attempt:
   110 ps more and the receive parser 110 ps less. The engine's second
   layout and the parser's, both on ``e52c08a``, met every check.
 
-The receive FIFO and the instrumentation were laid out from the tree just
-before ``b95835d``, whose budgets and RTL of these units are the same. The
+The receive FIFO was laid out from the tree just before ``b95835d``, whose
+budgets and RTL of that unit are the same. The instrumentation was laid out
+again on ``1ec801e``, after its order record mend, with the final budgets. The
 scheduler and the retransmit buffer were laid out on ``b1423e6``, and the
 TCP engine, the session table and the receive parser on ``e52c08a``. The
 smallest setup slack at WC of a passing layout is 0.8 ps (the retransmit
-buffer) and the smallest hold slack at BC 9.1 ps (the TCP engine), where
-repair aims at 10 ps.
+buffer), the smallest hold slack at BC 9.1 ps (the TCP engine), where
+repair aims at 10 ps, and the smallest at WC 6.2 ps (the instrumentation).
 
 Synthesis results
 -----------------
