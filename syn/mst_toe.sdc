@@ -214,8 +214,8 @@ port_budget mst_dma            1660 {m_axi_araddr}
 
 # Block ports on the same paths
 port_budget mst_toe            1160 {s_strat_ready}
-port_budget mst_toe            1410 {s_axil_awready s_axil_wready s_axil_arready}
-port_budget mst_toe            1310 {m_axi_rready m_axi_wvalid m_axi_bready}
+port_budget mst_toe            1300 {s_axil_awready s_axil_wready s_axil_arready}
+port_budget mst_toe            1200 {m_axi_rready m_axi_wvalid m_axi_bready}
 port_budget mst_toe            1610 {m_axi_araddr}
 
 # Design name
