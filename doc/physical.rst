@@ -1043,8 +1043,9 @@ die area                     725,953 um2  726,003 um2  ``place-mst_toe``
 
 The run on ``b1423e6`` takes the RTL with the mends of the session table,
 the TCP engine, order control, the scheduler and the MAC receiver, and
-differs from the final constraints only in the budget of
-``prs_sum_ready``, a port inside the block. Before repair 983 endpoints
+differs from the final constraints in the budget of ``prs_sum_ready``, a
+port inside the block, and in those of the block outputs that the resets
+gate (``8918855``). Before repair 983 endpoints
 missed setup at WC, by up to 422.3 ps at the enable of a payload macro of
 the template store, at the end of the transmit start chain. Repair closed
 every data path, and the worst after it runs from the AXI isolation's beat
@@ -1093,18 +1094,31 @@ it meets the clock by synthesis's estimate of the layout. The column for
 ``353ff9a``, gave the same figures in every row. ``make gate`` on
 ``fa8a353`` took the RTL with the message-rate throttle.
 
-=======================================  =============  =============  =============  =============  =================
-figure                                   ``fa8a353``    ``1f829a5``    ``353ff9a``    ``e91e12b``    target
-=======================================  =============  =============  =============  =============  =================
-cells                                    509,917        482,269        482,269        481,266        ``synth-mst_toe``
-registers                                101,697        97,657         97,657         97,657         ``synth-mst_toe``
-area, macros included                    285,940.9 um2  282,612.8 um2  282,612.8 um2  282,523.7 um2  ``synth-mst_toe``
-macros                                   98             100            100            100            ``synth-mst_toe``
-slack by the layout estimate             62 ps          57 ps          57 ps          28 ps          ``synth-mst_toe``
-worst path of the path report            -444.4 ps      -389.2 ps      -389.2 ps      -460.1 ps      ``synth-mst_toe``
-total negative slack of the path report  -239,249 ps    -329,303 ps    -329,303 ps    -113,883 ps    ``synth-mst_toe``
-gate-level checks                        passed         passed         passed         passed         ``gate``
-=======================================  =============  =============  =============  =============  =================
+=======================================  =============  =============  =============  =============  =============  =================
+figure                                   ``8918855``    ``fa8a353``    ``1f829a5``    ``353ff9a``    ``e91e12b``    target
+=======================================  =============  =============  =============  =============  =============  =================
+cells                                    511,115        509,917        482,269        482,269        481,266        ``synth-mst_toe``
+registers                                101,717        101,697        97,657         97,657         97,657         ``synth-mst_toe``
+area, macros included                    285,990.0 um2  285,940.9 um2  282,612.8 um2  282,612.8 um2  282,523.7 um2  ``synth-mst_toe``
+macros                                   98             98             100            100            100            ``synth-mst_toe``
+slack by the layout estimate             20 ps          62 ps          57 ps          57 ps          28 ps          ``synth-mst_toe``
+worst path of the path report            -331.9 ps      -444.4 ps      -389.2 ps      -389.2 ps      -460.1 ps      ``synth-mst_toe``
+total negative slack of the path report  -514,408 ps    -239,249 ps    -329,303 ps    -329,303 ps    -113,883 ps    ``synth-mst_toe``
+gate-level checks                        passed         passed         passed         passed         passed         ``gate``
+=======================================  =============  =============  =============  =============  =============  =================
+
+On ``8918855`` the constraints are the port budgets, with ``rst`` and
+``rst_bus`` timed in synthesis. The estimate met by 20 ps after two changes
+to the budgets of the block outputs that the resets gate. With the
+AXI4-Lite readies at 1,410 ps it missed by 76 ps from ``rst`` to
+``s_axil_arready``, and with those at 1,300 ps and ``m_axi_rready``,
+``m_axi_wvalid`` and ``m_axi_bready`` at 1,310 ps by 12 ps from ``rst`` to
+``m_axi_wvalid``. Both are paths from a reset input through its buffer tree
+to a block output, and the final budgets give them 1,300 ps and 1,200 ps.
+The worst path of the path report lies in the receive parser's option
+parser again. The gate-level checks ran on that netlist by hand, with
+``make BUILD=build_synth -o synth-mst_toe gate-mst_toe gate-top`` after
+``synth-mst_toe`` in a build folder of its own, and both passed.
 
 On ``fa8a353`` the worst path of the path report lies in the TCP engine's
 retransmission deadline (``u_tcp_engine.p_rec_reg[29]`` to

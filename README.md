@@ -89,6 +89,8 @@ make model     # Murphi protocol models (not in CI)
 make synth     # synthesis at the ASAP7 slow corner
 make pnr       # place and route (not in CI)
 make gate      # synthesized netlist from unknown state and one top-level test
+make check-budgets   # every net between two units splits the period
+make place-mst_toe   # the whole block placed and timed (not in CI)
 ```
 
 CI runs `bash .ci/run`, which installs tshark and scapy and runs
@@ -102,8 +104,8 @@ reaches in `make coverage-full`, with one Verilator model of the top-level
 testbench per build configuration that holds only those tests
 (`doc/coverage.rst`). Synthesis
 and layout run unit by unit from one configuration and constraint file
-(`syn/config.mk`, `syn/mst_toe.sdc`), and the whole block is synthesized as
-well. `doc/physical.rst` has the details.
+(`syn/config.mk`, `syn/mst_toe.sdc`), and the whole block is synthesized and
+placed as well. `doc/physical.rst` has the details.
 
 This is release 1.0, taken on `1f829a5`. On that commit `bash .ci/run`
 passed in 21.2 minutes on 8 cores and 59.4 minutes on 2
@@ -119,16 +121,22 @@ induction with yosys-abc from one start state
 run are listed in `doc/known_issues.rst`.
 
 After release 1.0 the message-rate throttle was added, the first item of
-the later work. It is built in every build option with its unit test,
-bound checker, formal proof, mutants and top-level tests against the
-reference model. Order control, the scheduler, the session table, the
-instrumentation and the register front end were laid out again on its RTL
-with no DRC violation and no negative slack at WC and BC, each proved equal
-to its RTL, and `make synth-mst_toe` and `make gate` pass on it. The last
-CI run with the throttle passed lint, elab, mutants, every test and every
-proof, but its coverage stage was cut short when the machine's disk filled,
-so coverage and the CI time with the throttle are not measured (known
-issues). The results below give the commit of each figure.
+the later work, with its unit test, bound checker, formal proof, mutants
+and top-level tests against the reference model. Six faults were then
+mended, each with a test that failed before the mend: a SYN or SYN-ACK
+offered MSS 0 for an MSS register of 0, congestion control took the session
+MSS where RFC 5681 takes the effective send MSS, persist probing stopped
+after a probe was answered with a window still too short, a received frame
+with an error character was counted as a runt, the cancel assertion of the
+scheduler and the frame builder failed in legal traffic, and an ARM that a
+session reset ended at its check got no order record. The constraint file
+now splits the period between the driver and the reader of every net
+between two units (`make check-budgets`), and every build option has its
+own synthesis, proof and layout targets. Under these budgets the layouts
+do not all close. Order control and the patcher miss synthesis, the
+template store and the sequence accounting miss setup at WC, and the placed
+whole block misses on its reset paths, as the known issues list. The
+results below give the commit of each figure.
 
 ## Measured results
 
@@ -151,7 +159,8 @@ Every figure names the make target that measured it.
 | mutants | `mutants` | 39 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `fad4308`, with 12 rows drawn on the lines that the throttle changed (all killed); 27, 1 and 2 on `1f829a5` | none surviving |
 | line and branch coverage | `coverage`, `coverage-full` | not measured to the end with the throttle: `make coverage` in `.ci/run` on `fad4308` was cut short when the machine's disk filled, and `make coverage-full` on `cbd61ec` was stopped (known issues); the throttle unit's own test reached 98 of 98 lines and 73 of 73 branches and all 7 of its checker's cover points under Verilator. Before the throttle: 99.1 % lines (5,819 of 5,873), 98.0 % branches (2,888 of 2,947), 82 of 82 cover points hit, by `make coverage` in `.ci/run` on `1f829a5` (every unit test and the 28 chosen top-level tests, all passing), the same on 8 cores and on 2; the same figures by `make coverage-full` over all 233 tests on `1f829a5` (3,158 s with five jobs on a shared machine), every test passing under Verilator, and its check found that the chosen tests and the unit tests reach every point of that run (the list was written on `d5cfffb`) | 90 %, every cover point hit |
 | synthesis of the whole block, slow corner | `synth-mst_toe` | on `fa8a353`, with the throttle: 509,917 cells (101,697 registers), 285,940.9 um2, 98 macros, met with 62 ps to spare by the layout estimate; the path report gives -444.4 ps in the TCP engine's retransmission deadline, which the engine's own layout meets with 304.9 ps. On `1f829a5`: 482,269 cells (97,657 registers), 282,612.8 um2, met with 57 ps to spare by the layout estimate, which decides; the path report before repair gives -389.2 ps in the receive parser's option parser, which the parser's own layout meets with 338.7 ps (Physical design, Whole block) | meet 2.56 ns |
-| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-nospec-<unit>` | with the throttle, order control in both builds on `a6a9dbd` and the scheduler, session table, instrumentation and register front end on `21ab56e` (the same RTL of those units) routed with no DRC violation and no negative slack at WC or BC, each proved equal to its RTL; order control's least setup slack at WC is 97.4 ps, and the least hold slack of all units is now 18.2 ps at WC and 8.8 ps at BC (frame builder). On `1f829a5`, all 17 units and both no-speculation builds routed with no DRC violation and no negative slack at WC or BC, and each was proved equal to its RTL. The least setup slack at WC is 74.5 ps (sequence accounting), and the least hold slack 4.6 ps at WC and 7.7 ps at BC (instrumentation). Hold buffers are at most 12.1 % of a unit's cells (template store). Every figure equals that of the earlier layouts on `064ac1f` and `4482cc9` | every unit |
+| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-<build>-<unit>` | under the port budgets, on the commits that the physical design note gives: 13 units and the no-instrumentation register front end routed with no DRC violation and no negative slack at WC or BC, each proved equal to its RTL, with the least setup slack at WC 0.8 ps (retransmit buffer) and the least hold slack 6.2 ps at WC (instrumentation) and 9.1 ps at BC (TCP engine). The template store misses setup at WC by 128.3 ps and the sequence accounting by 0.6 ps (both routed, DRC clean and proved equal). Order control and the patcher miss synthesis under the budgets (-203 ps and -140 ps) and were not laid out again (known issues). Under the earlier constraints, on `1f829a5`, all 17 units and both no-speculation builds met every check | every unit |
+| whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `b1423e6`, 511,837 cells: every data path meets (setup 167.9 ps at WC and 401.9 ps at BC, hold 48.0 ps at WC and 9.3 ps at BC), and with `rst` and `rst_bus` timed setup misses by 1,505.4 ps at WC and 352.6 ps at BC (known issues) | meet 2.56 ns |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `fa8a353`, with the throttle, and of `1f829a5`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 23 jobs, all passed in `.ci/run` on `fad4308` (549 s beside the other stages on 8 cores), the throttle's proof of its level bounds and token conservation at 2 sessions among them; 21 jobs on `1f829a5`, on 8 cores and on 2; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
 | CI time | `bash .ci/run` | with the throttle, no complete run: on `fad4308` on 8 cores lint took 37 s, elab 4 s, mutants 128 s, test 284 s and formal 549 s beside, and the coverage stage was cut short when the disk filled. Before the throttle, on `1f829a5`, 1,271 s (21.2 minutes) on 8 cores: lint 38 s, elab 4 s, mutants 142 s, test 224 s, coverage 862 s, formal 537 s beside; 3,564 s (59.4 minutes) on 2 cores (`taskset -c 0,1`, the other six cores busy with layouts, synthesis and `make coverage-full`): lint 40 s, elab 4 s, mutants 235 s, test 738 s, coverage 2,547 s, formal 1,116 s beside with one job | 30 minutes on 8 cores, within 90 on 2 |
