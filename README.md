@@ -157,13 +157,13 @@ Every figure names the make target that measured it.
 | RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign, 48,316 of 49,474 predicted samples (seed 1, `6dea4d3`) and 44,462 of 45,480 (seed 2, `6c6f18b`) confirmed by SRTT and RTO reads, no read unmatched, and 6,433 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
 | tests | `test` | 272 tests (154 unit, 118 top-level), all passing in the simulator in `.ci/run` on `59a155e`, with every unit checker bound at the top level. The 15 top-level tests added with the mends each failed on the RTL before its mend, and each also passed once under Verilator. `test-top-campaign-short`, which places an abort in each phase of a frame, passes under Verilator with seeds 1, 2 and 3 on `6dea4d3`. Before the throttle, on `1f829a5`, 233 tests, and the 181 that `make coverage` ran all passed under Verilator on 8 cores and on 2 | all pass |
 | mutants | `mutants` | 39 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `59a155e`; no row's line was lost by the mends | none surviving |
-| line and branch coverage | `coverage`, `coverage-full` | not measured to the end with the throttle: `make coverage` in `.ci/run` on `fad4308` was cut short when the machine's disk filled, and `make coverage-full` on `cbd61ec` was stopped (known issues); the throttle unit's own test reached 98 of 98 lines and 73 of 73 branches and all 7 of its checker's cover points under Verilator. Before the throttle: 99.1 % lines (5,819 of 5,873), 98.0 % branches (2,888 of 2,947), 82 of 82 cover points hit, by `make coverage` in `.ci/run` on `1f829a5` (every unit test and the 28 chosen top-level tests, all passing), the same on 8 cores and on 2; the same figures by `make coverage-full` over all 233 tests on `1f829a5` (3,158 s with five jobs on a shared machine), every test passing under Verilator, and its check found that the chosen tests and the unit tests reach every point of that run (the list was written on `d5cfffb`) | 90 %, every cover point hit |
+| line and branch coverage | `coverage`, `coverage-full` | 99.1 % lines (5,985 of 6,041), 98.1 % branches (2,992 of 3,050), 90 of 90 cover points hit, by `make coverage` in `.ci/run` on `59a155e` (every unit test, the 28 chosen top-level tests and every throttle test, all passing under Verilator). `make coverage-full` was last run to its end on `1f829a5`, before the throttle (99.1 % lines, 98.0 % branches, 82 of 82), and `dv/coverage/top_tests.txt` was written on `d5cfffb` | 90 %, every cover point hit |
 | synthesis of the whole block, slow corner | `synth-mst_toe` | on `8918855`, under the port budgets with the resets timed: 511,115 cells (101,717 registers), 285,990.0 um2, 98 macros, met with 20 ps to spare by the layout estimate, which decides; the path report gives -331.9 ps in the receive parser's option parser, which the parser's own layout meets with 299.3 ps. On `1f829a5`: 482,269 cells, met with 57 ps to spare (Physical design, Whole block) | meet 2.56 ns |
 | layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-<build>-<unit>` | under the port budgets, on the commits that the physical design note gives: 13 units and the no-instrumentation register front end routed with no DRC violation and no negative slack at WC or BC, each proved equal to its RTL, with the least setup slack at WC 0.8 ps (retransmit buffer) and the least hold slack 6.2 ps at WC (instrumentation) and 9.1 ps at BC (TCP engine). The template store misses setup at WC by 128.3 ps and the sequence accounting by 0.6 ps (both routed, DRC clean and proved equal). Order control and the patcher miss synthesis under the budgets (-203 ps and -140 ps) and were not laid out again (known issues). Under the earlier constraints, on `1f829a5`, all 17 units and both no-speculation builds met every check | every unit |
 | whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `b1423e6`, 511,837 cells: every data path meets (setup 167.9 ps at WC and 401.9 ps at BC, hold 48.0 ps at WC and 9.3 ps at BC), and with `rst` and `rst_bus` timed setup misses by 1,505.4 ps at WC and 352.6 ps at BC (known issues) | meet 2.56 ns |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `8918855` and of `1f829a5`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
-| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts) | `formal` | 23 jobs, all passed in `.ci/run` on `fad4308` (549 s beside the other stages on 8 cores), the throttle's proof of its level bounds and token conservation at 2 sessions among them; 21 jobs on `1f829a5`, on 8 cores and on 2; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
-| CI time | `bash .ci/run` | with the throttle, no complete run: on `fad4308` on 8 cores lint took 37 s, elab 4 s, mutants 128 s, test 284 s and formal 549 s beside, and the coverage stage was cut short when the disk filled. Before the throttle, on `1f829a5`, 1,271 s (21.2 minutes) on 8 cores: lint 38 s, elab 4 s, mutants 142 s, test 224 s, coverage 862 s, formal 537 s beside; 3,564 s (59.4 minutes) on 2 cores (`taskset -c 0,1`, the other six cores busy with layouts, synthesis and `make coverage-full`): lint 40 s, elab 4 s, mutants 235 s, test 738 s, coverage 2,547 s, formal 1,116 s beside with one job | 30 minutes on 8 cores, within 90 on 2 |
+| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts, throttle) | `formal` | 23 jobs, all passed in `.ci/run` on `59a155e` (674 s beside the other stages on 8 cores), the throttle's proof of its level bounds and token conservation at 2 sessions among them; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
+| CI time | `bash .ci/run` | on `59a155e`, 3,263 s (54.4 minutes) on 8 cores shared with a whole-block synthesis, gate-level runs and two Verilator tests: lint 36 s, elab 3 s, mutants 109 s, test 375 s, coverage 2,735 s, formal 674 s beside. The campaign slice under Verilator took most of the coverage stage. Not run on 2 cores with the throttle. Before the throttle, on `1f829a5`, 21.2 minutes on 8 cores and 59.4 on 2 | 30 minutes on 8 cores, within 90 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
