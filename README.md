@@ -163,7 +163,7 @@ Every figure names the make target that measured it.
 | whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `b1423e6`, 511,837 cells: every data path meets (setup 167.9 ps at WC and 401.9 ps at BC, hold 48.0 ps at WC and 9.3 ps at BC), and with `rst` and `rst_bus` timed setup misses by 1,505.4 ps at WC and 352.6 ps at BC (known issues) | meet 2.56 ns |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `8918855` and of `1f829a5`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts, throttle) | `formal` | 23 jobs, all passed in `.ci/run` on `59a155e` (674 s beside the other stages on 8 cores), the throttle's proof of its level bounds and token conservation at 2 sessions among them; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
-| CI time | `bash .ci/run` | on `59a155e`, 3,263 s (54.4 minutes) on 8 cores shared with a whole-block synthesis, gate-level runs and two Verilator tests: lint 36 s, elab 3 s, mutants 109 s, test 375 s, coverage 2,735 s, formal 674 s beside. The campaign slice under Verilator took most of the coverage stage. Not run on 2 cores with the throttle. Before the throttle, on `1f829a5`, 21.2 minutes on 8 cores and 59.4 on 2 | 30 minutes on 8 cores, within 90 on 2 |
+| CI time | `bash .ci/run` | on `59a155e`, 3,263 s (54.4 minutes) on 8 cores shared with a whole-block synthesis, gate-level runs and two Verilator tests: lint 36 s, elab 3 s, mutants 109 s, test 375 s, coverage 2,735 s, formal 674 s beside. Not run on 2 cores with the throttle. Before the throttle, on `1f829a5`, 21.2 minutes on 8 cores and 59.4 on 2 | 30 minutes on 8 cores, within 90 on 2 |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
