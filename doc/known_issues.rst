@@ -448,12 +448,11 @@ Unrun checks
   testbench's throttle process are the candidates. On a machine loaded with
   two CI runs the campaign slice passed the 30 minutes that
   ``dv/coverage/sim.sh`` allowed one test, so the limit is now an hour.
-* No CI run with the throttle was completed. On ``fad4308``, on 8 cores,
-  lint, elab, mutants (39 killed, 1 proved equivalent, 2 waived), all 257
-  tests and all 23 formal jobs passed, and ``make coverage`` was cut short
-  when the machine's disk filled with the build folders of earlier runs, so
-  line, branch and cover point figures with the throttle, and the CI time,
-  were not measured.
+* ``.ci/run`` on ``59a155e``, with the throttle and the mends, passed in
+  3,263 s (54.4 minutes) on 8 cores, on a machine that also ran a
+  whole-block synthesis, gate-level runs and two Verilator tests. The
+  coverage stage took 2,735 s of it. The aim of 30 minutes on 8 cores is
+  missed there, and no run on an idle machine was made.
 * The CI run on two cores (``taskset -c 0,1``) was not completed with the
   throttle. A run on ``d53dbf0`` beside another CI run took 43 s for lint,
   4 s for elab, 185 s for the mutants and 1,151 s for the tests, and was
