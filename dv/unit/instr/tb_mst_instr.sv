@@ -337,6 +337,19 @@ module tb_mst_instr;
       emit(event_queue.pop_front());
   end
 
+  // New order on a tag, of a random session and template
+  function automatic int new_order(input int tag);
+    int id;
+    id = next_id++;
+    orders[id] = '{
+        session: $urandom_range(0, SESSIONS - 1),
+        template_id: $urandom_range(0, 7),
+        tag: tag,
+        default: 0
+    };
+    return id;
+  endfunction
+
   task automatic push_event(input logic [2:0] kind, input int tag, input int id, input int status);
     event_t e;
     e.kind = kind;
@@ -353,13 +366,7 @@ module tb_mst_instr;
   // event. Its record carries the edge of the ARM, as a rejected ARM's does.
   task automatic end_at_check(input int tag);
     int id;
-    id = next_id++;
-    orders[id] = '{
-        session: $urandom_range(0, SESSIONS - 1),
-        template_id: $urandom_range(0, 7),
-        tag: tag,
-        default: 0
-    };
+    id = new_order(tag);
     orders[id].arm_ts  = now;
     orders[id].decided = 1;
     push_event(KIND_ABORT, tag, id, ST_SESS_RESET);
@@ -463,14 +470,8 @@ module tb_mst_instr;
         older = history.pop_front();
         wait (!orders.exists(older) || orders[older].recorded);
       end
-      id = next_id++;
+      id = new_order(tag);
       history.push_back(id);
-      orders[id] = '{
-          session: $urandom_range(0, SESSIONS - 1),
-          template_id: $urandom_range(0, 7),
-          tag: tag,
-          default: 0
-      };
       if ($urandom_range(0, 3) == 0) orders[id].session = watch_session;
       open_order(tag, id);
       push_event(KIND_ARM, tag, id, 0);
@@ -516,13 +517,7 @@ module tb_mst_instr;
     events_on = 0;
     end_at_check(tag);
     if (follow) begin
-      later = next_id++;
-      orders[later] = '{
-          session: $urandom_range(0, SESSIONS - 1),
-          template_id: $urandom_range(0, 7),
-          tag: tag,
-          default: 0
-      };
+      later = new_order(tag);
       repeat (2) @(negedge clk);
       open_order(tag, later);
       push_event(KIND_ARM, tag, later, 0);

@@ -1024,6 +1024,15 @@ module tb_mst_tcp_engine;
     bld_txe_psum    <= 0;
   endtask
 
+  // Host segments on back-to-back edges, with the valid dropped once after the last
+  task automatic offer_host_segments(int s, int count, int len);
+    for (int i = 0; i < count; i++) begin
+      offer_txe(s, MST_TXE_HOST, 0, snd_nxt[s], len);
+      @(posedge clk);
+    end
+    bld_txe_valid <= 1'b0;
+  endtask
+
   task automatic drive_txe(int s, int kind, int ctrl, bit [31:0] seq, int len, bit good = 1,
                            bit [31:0] ack = CURRENT, int wnd = -1, bit [7:0] flags = 8'h10);
     offer_txe(s, kind, ctrl, seq, len, good, ack, wnd, flags);
@@ -1308,11 +1317,7 @@ module tb_mst_tcp_engine;
 
   task automatic test_fast_retransmit(int s);
     bit [31:0] una = m[s].snd_una;
-    for (int i = 0; i < 6; i++) begin
-      offer_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 500);
-      @(posedge clk);
-    end
-    bld_txe_valid <= 1'b0;
+    offer_host_segments(s, 6, 500);
     check_session(s, "six segments in flight");
     for (int i = 0; i < 3; i++) begin
       drive_seg(s, peer_seq[s], una, F_ACK, m[s].snd_wnd >> m[s].snd_ws, 0);
@@ -1370,11 +1375,7 @@ module tb_mst_tcp_engine;
 
     establish_active(s, 32'h0c00_0000, 32'h0d00_0000);
     una = snd_nxt[s];
-    for (int i = 0; i < 3; i++) begin
-      offer_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 100);
-      @(posedge clk);
-    end
-    bld_txe_valid <= 1'b0;
+    offer_host_segments(s, 3, 100);
     check_session(s, "three segments in flight");
     retx_rise[s] = -1;
     drive_seg(s, peer_seq[s], una + 100, F_ACK, 8000, 0);
@@ -1405,11 +1406,7 @@ module tb_mst_tcp_engine;
     expect_eq("cwnd at MSS 8,960", eng_st_cwnd, 3 * 1460);
     expect_eq("session MSS at MSS 8,960", eng_mss, 8960);
     una = snd_nxt[s];
-    for (int i = 0; i < 4; i++) begin
-      offer_txe(s, MST_TXE_HOST, 0, snd_nxt[s], 1000);
-      @(posedge clk);
-    end
-    bld_txe_valid <= 1'b0;
+    offer_host_segments(s, 4, 1000);
     check_session(s, "four segments in flight at MSS 8,960");
     drive_seg(s, peer_seq[s], una + 4000, F_ACK, 16'hffff, 0);
     check_session(s, "slow start at MSS 8,960");
