@@ -94,3 +94,54 @@ foreach corner $::env(CORNERS) {
 }
 report_checks -path_delay max -from [all_inputs -no_clocks] -format full_clock >> $port_paths
 report_checks -path_delay max -to [all_outputs] -format full_clock >> $port_paths
+
+# Failing setup paths
+# One line per start and end group with its count and worst slack in ps, bus bits folded, for the
+# worst path into each endpoint. A register below the top is grouped with its instance.
+proc fold_bits {name} {
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
+set failing [open $::env(REPORTS_DIR)/6_failing_paths.txt w]
+foreach corner $::env(CORNERS) {
+  array unset group_count
+  array unset group_worst
+  set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 100000 \
+    -endpoint_path_count 1 -slack_max 0]
+  foreach path $paths {
+    set start_pin [get_property $path startpoint]
+    set end_pin [get_property $path endpoint]
+    if {[get_property $start_pin is_port]} {
+      set start [fold_bits [get_full_name $start_pin]]
+    } else {
+      set start [fold_bits [get_full_name [get_cells -of_objects $start_pin]]]
+      regsub {\$.*$} $start {} start
+    }
+    if {[get_property $end_pin is_port]} {
+      set end [fold_bits [get_full_name $end_pin]]
+    } else {
+      set end [get_full_name [get_cells -of_objects $end_pin]]
+      regsub {\$.*$} $end {} end
+      set end [fold_bits $end]
+      if {[regexp {^(.*)\.[^.]+$} $end -> above]} {
+        set end "$above.*"
+      }
+    }
+    set key "$start -> $end"
+    set slack [expr {[$path slack] * 1e12}]
+    if {![info exists group_count($key)]} {
+      set group_count($key) 0
+      set group_worst($key) $slack
+    }
+    incr group_count($key)
+    if {$slack < $group_worst($key)} {
+      set group_worst($key) $slack
+    }
+  }
+  puts $failing "corner $corner endpoints [llength $paths]"
+  foreach key [lsort [array names group_count]] {
+    puts $failing [format "%s %9.1f %6d %s" $corner $group_worst($key) $group_count($key) $key]
+  }
+}
+close $failing
