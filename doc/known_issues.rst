@@ -88,12 +88,12 @@ Known limits and weaknesses
 
 * A single-session order stream gives the slot after each order to a waiting
   host segment, because the next order of the session is held until its
-  predecessor has been decided. ``test-top-host-sustained`` measured 46.2
-  edges per order beside host segments with ``STARVE_LIMIT`` 16 and 45.5
-  with 0. Counting such an order as waiting for the starvation guard was
-  tried and left out. With it the test saw 19 order frames in a row at
-  ``STARVE_LIMIT`` 16, because the guard holds orders back only once the host
-  frame is prepared, and a lookup takes several cycles.
+  predecessor has been decided. ``test-top-host-sustained`` measures 46.77
+  edges per order beside host segments with ``STARVE_LIMIT`` 16 and 48.71
+  with 0 (seed 1 on ``9fe9cc8``). Such an order does not count as waiting
+  for the starvation guard. If it did, 19 order frames could leave in a row
+  at ``STARVE_LIMIT`` 16, because the guard holds orders back only once the
+  host frame is prepared, and a lookup takes several cycles.
 * The campaign's RTT check cannot see the engine's own sample edges. It takes
   each sample as a window of five tick values and keeps every timing
   hypothesis that the observed edges allow, so a sample is checked exactly
@@ -308,8 +308,8 @@ Known limits and weaknesses
   it the unit port delays on a virtual clock and gives the reference pin to
   the router alone, telling the two apart by the router's design database.
   A constraint line that synthesis cannot run is only a warning there, and
-  ``make synth`` does not fail on it. No run of ``pnr-<unit>`` on
-  ``064ac1f`` or ``1f829a5`` logged one.
+  ``make synth`` does not fail on it. No layout target on ``13abd71``
+  logged one.
 * ``syn/signoff.tcl`` records the earliest register clock arrival at BC and
   the latest at WC, not the spread of each corner, so the physical design
   note cannot show where each reference register lies within one corner.
@@ -372,31 +372,41 @@ Unmet targets
 -------------
 
 * ``make pnr`` does not pass under the port budgets (Physical design,
-  Results under the port budgets). Order control misses synthesis by 203 ps
-  (245 ps without speculation, 195 ps without instrumentation) and the
-  patcher by 140 ps in both of its builds, on chains of combinational paths
-  through three or four units (the host window and throttle, the field
-  write, the transmit start), so neither was laid out again. Their routed
-  layouts are those of the earlier constraints, and order control's is of
-  its RTL before the persist mend. The template store's layout misses setup
-  at WC by 128.3 ps at the end of the transmit start chain
-  (``bld_tpl_rd_en`` to a payload macro), and the sequence accounting's by
-  0.6 ps on the order window. Order control was synthesized on two
-  balances of the table (``b95835d``, ``b1423e6``), the patcher on one, and
-  the template store was laid out once. The sequence accounting's second
-  balance (``2bef5f6``) missed synthesis by 25 ps and was put back. The same
-  chains meet in the
-  placed whole block, where the worst path between units has 235.5 ps of
-  slack, so the budgets split those chains worse than the block needs. Each
-  chain would need a register, or a split measured on the placed block.
+  Layout results, all on ``13abd71``). Order control misses the clock in
+  synthesis by 203 ps (293 ps without speculation, 236 ps without
+  instrumentation), and its layouts miss setup by 120.3 ps at WC and
+  23.3 ps at BC (252.8 ps and 27.7 ps without speculation, 154.5 ps and
+  2.2 ps without instrumentation). The patcher misses synthesis by 140 ps in
+  both builds, and its layouts miss setup by 162.9 ps at WC and 132.7 ps at
+  BC (163.7 ps and 133.3 ps without speculation). The template store's
+  layout misses setup at WC by 128.3 ps and the sequence accounting's by
+  0.6 ps. Every routed layout has every net routed and no DRC violation,
+  and both of its proofs pass.
+* Nearly every failing path lies on a chain of combinational paths through
+  three or four units: the host window into order control's throttle, the
+  order window into its status queue and field write and on into the
+  patcher's field images, and the transmit start through the patcher to
+  the template store's payload macros. The same chains meet in the placed
+  whole block (``place-mst_toe`` on ``13abd71``), where every data path
+  keeps 120.8 ps or more at WC, so the budgets split those chains worse
+  than the block needs. Closing them needs a register on each chain, which
+  moves an edge of the start, the window check or the token accounting at
+  the ports, or a split of the period measured on the placed block.
+* Three feed-throughs have budgets that leave less than their logic, so
+  they fail at BC as well: ``ins_evt_hold`` to ``ord_evt_valid`` (32 ps
+  after the setup uncertainty) and ``rtb_rsv_ok`` to ``ord_open_valid``
+  (50 ps) in order control, and ``bld_payload_pos`` to ``pt_payload_pos``
+  in the patcher, a wire that the table makes due at the retransmit buffer
+  (1,000 ps) before it reaches the patcher (1,050 ps). ``make
+  check-budgets`` checks the two ends of each net only, so it does not see
+  this.
 * The whole block misses setup on its reset paths after placement and
-  repair (``place-mst_toe`` on ``b1423e6``): -1,505.4 ps at WC and
-  -352.6 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path
-  meets (setup 167.9 ps at WC, hold 9.3 ps at BC). Both resets cross the die
-  to every unit through some thirty buffers and arrive up to 3.2 ns after
-  they enter the block. A reset register near each unit would close this,
-  which changes the edge on which each unit leaves reset, and was not done.
-  An earlier run on ``a3bff4a`` missed by 2,341.6 ps.
+  repair (``place-mst_toe`` on ``13abd71``): -1,583.6 ps at WC and
+  -447.4 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path
+  meets (setup 120.8 ps at WC, hold 2.5 ps at BC with ideal clocks). Both
+  resets cross the die to every unit and arrive up to 3.3 ns after they
+  enter the block. A reset register near each unit would close this, but it
+  changes the edge on which each unit leaves reset.
 * The glue logic of the top (the reset reply, the AXI isolation, the send
   MSS and host counters) has no unit budget, so only the whole-block run
   times it.
@@ -482,5 +492,4 @@ Unrun checks
 * ``make pnr`` and the equivalence check of routed netlists were run on units
   only, as the physical design note says. The full block was placed and its
   timing repaired (``place-mst_toe``), but not routed, and its netlist has
-  not been proved equal to its RTL. Each layout row of the physical design
-  note names the RTL it ran on.
+  not been proved equal to its RTL.

@@ -1805,10 +1805,11 @@ token always free                                                       (latency
                                                                         10.50 edges per order over 200
                                                                         orders, no arm lost
                                                                         (sustained-rate-throttled)
-the same beside queued host segments        no arm lost. The rate       no arm lost. 49.37 edges per
-                                            target is for an idle link  order and 15.68 Gb/s of host
+the same beside queued host segments        no arm lost. The rate       no arm lost. 46.77 edges per
+                                            target is for an idle link  order and 15.22 Gb/s of host
                                                                         payload with STARVE_LIMIT 16,
-                                                                        45.77 and 15.20 Gb/s with 0
+                                                                        48.71 and 15.59 Gb/s with 0,
+                                                                        seed 1 on 9fe9cc8
                                                                         (host-sustained)
 checksum, length and decimal errors         0 in 100,000 frames         0 in 100,004 order frames with
                                                                         seed 1 and with seed 2

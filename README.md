@@ -98,72 +98,62 @@ CI runs `bash .ci/run`, which installs tshark and scapy and runs
 with `make formal` beside them on one core in four, and prints the time of
 each stage. The simulator keeps each compiled testbench in `build/sim_cache`,
 so the tests of one testbench compile it once. `make coverage` runs every
-unit test and the top-level tests listed in `dv/coverage/top_tests.txt`, which
-together reach every line, branch and cover point that the whole suite
-reaches in `make coverage-full`, with one Verilator model of the top-level
+unit test, every throttle test and the top-level tests listed in
+`dv/coverage/top_tests.txt`, with one Verilator model of the top-level
 testbench per build configuration that holds only those tests
-(`doc/coverage.rst`). Synthesis
+(`doc/coverage.rst`). `make coverage-full` chooses that list so that it
+reaches every line, branch and cover point that the whole suite reaches,
+and last chose it on `d5cfffb`, before the throttle and the tests added
+with it. Synthesis
 and layout run unit by unit from one configuration and constraint file
 (`syn/config.mk`, `syn/mst_toe.sdc`), and the whole block is synthesized and
 placed as well. `doc/physical.rst` has the details.
 
-This is release 1.0, taken on `1f829a5`. On that commit `bash .ci/run`
-passed in 21.2 minutes on 8 cores and 59.4 minutes on 2
-(`taskset -c 0,1`), `make pnr` and `make pnr-nospec` laid out every unit
-and both no-speculation builds with every net routed, no DRC violation and
-no negative slack at WC and BC, each proved equal to its RTL,
-`make synth-mst_toe` met the clock and `make gate` passed. Every feature is
-built, every test passes in the simulator, and every test that
+Release 1.0 is commit `1f829a5`. The message-rate throttle, the first item
+of the later work, is built on it with its unit test, bound checker, formal
+proof, mutants and top-level tests against the reference model. Every
+feature is built, every test passes in the simulator, and every test that
 `make coverage` runs passes under Verilator. The TCP engine's split into
-modules, on which the equivalence checker gave no answer, is proved by
-induction with yosys-abc from one start state
-(`equiv-split-dsec-mst_tcp_engine`). The known limits and the checks not
-run are listed in `doc/known_issues.rst`.
+modules is proved by induction with yosys-abc from one start state
+(`equiv-split-dsec-mst_tcp_engine`), because the equivalence checker gives
+no answer on it.
 
-After release 1.0 the message-rate throttle was added, the first item of
-the later work, with its unit test, bound checker, formal proof, mutants
-and top-level tests against the reference model. Six faults were then
-mended, each with a test that failed before the mend: a SYN or SYN-ACK
-offered MSS 0 for an MSS register of 0, congestion control took the session
-MSS where RFC 5681 takes the effective send MSS, persist probing stopped
-after a probe was answered with a window still too short, a received frame
-with an error character was counted as a runt, the cancel assertion of the
-scheduler and the frame builder failed in legal traffic, and an ARM that a
-session reset ended at its check got no order record. The constraint file
-now splits the period between the driver and the reader of every net
-between two units (`make check-budgets`), and every build option has its
-own synthesis, proof and layout targets. Under these budgets the layouts
-do not all close. Order control and the patcher miss synthesis, the
-template store and the sequence accounting miss setup at WC, and the placed
-whole block misses on its reset paths, as the known issues list. The
-results below give the commit of each figure.
+The constraint file splits the period between the driver and the reader of
+every net between two units (`make check-budgets`), and every build option
+has its own synthesis, proof and layout targets. Under these budgets not
+every layout closes. Order control and the patcher miss the clock in
+synthesis and in layout, the template store and the sequence accounting
+miss setup at WC in layout, and the placed whole block misses on its reset
+paths. Every routed layout has every net routed and no DRC violation, and
+is proved equal to its RTL. The known limits, the unmet targets and the
+checks not run are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-Every figure names the make target that measured it.
+Every figure names the make target that measured it and the commit it ran on.
 
 | figure | make target | measured | required |
 |---|---|---|---|
-| arm to start word, speculative, idle link | `test-top-latency-targets` | 3 edges | 3 or fewer |
-| commit to start word, conservative, idle link | `test-top-latency-targets` | 2 edges | 8 or fewer |
-| late field accepted before its word leaves | `test-top-field-deadline`, `test-top-lane4-deadline` | binary 2 edges, ASCII 6 edges: a field of every kind on its last edge is sent, one edge later ends `LATE_MISS` | binary 2 cycles, ASCII 6 |
-| sustained 64-byte orders on one session | `test-top-sustained-rate` | 10.50 edges per order, no arm lost | one per minimum frame time (10.5) |
-| arm to start and sustained rate with the throttle on, a token always free | `test-top-latency-targets-throttled`, `test-top-sustained-rate-throttled` | 3 edges arm to start word, 2 edges commit to start word, 10.50 edges per order over 200 orders, every ARM checked and none refused, seeds 1 to 3 on `54bd2c4` | unchanged from the throttle off (3 edges, 10.5) |
-| throttled stream at twice the refill rate, against the model | `test-top-throttle-stream` | 4,000 ARMs on four sessions (bursts 1, 4, 12 and 2): `SENT` 592, 361, 723, 238 and `REJ_THROTTLED` 701, 279, 542, 189, each equal to the model, every ARM's status equal to the model's, with seed 1 on `cbd61ec`; seeds 2 and 3 pass as well | bit-exact to the model |
-| the same beside queued host segments | `test-top-host-sustained` | 46.2 edges per order with `STARVE_LIMIT` 16 (45.5 with 0), 15.2 Gb/s of host payload, no arm lost | not specified |
-| order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700 | up to 625 cycles (specification) |
-| back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame | 10.5 |
-| checksum, length, decimal and stream errors | `campaign` | measured with seed 1 on `6dea4d3`: 0 in 100,004 order frames, and 0 stream errors, in both directions: 17,481,537 committed bytes compared with the peer's stream, and 10,264,305 bytes from the peer reached host memory exactly once. Statuses: `SENT` 99,708, `ABORTED` 7,990, `LATE_MISS` 392, `RANGE` 7,308, `REJ_WAITING` 7,208, `PROTOCOL` 7,483, none of the others. The engine's retransmit counters, 2,325, equal the data segments that tshark flags as retransmitted. With seed 2 on `6c6f18b`, before aborts were placed in each phase: 0 in 100,004 order frames, 0 stream errors, 17,706,446 bytes compared and 10,010,534 bytes to host memory, 2,161 retransmissions. CI runs the 3,000-frame slice `test-top-campaign-short`, which places an abort in each phase of a frame on purpose and passes with seeds 1, 2 and 3 on `6dea4d3`, both in the simulator and under Verilator (`COVERAGE=1`, in the model of all top-level groups) | 0 in 100,000 |
-| RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level; in the campaign, 48,316 of 49,474 predicted samples (seed 1, `6dea4d3`) and 44,462 of 45,480 (seed 2, `6c6f18b`) confirmed by SRTT and RTO reads, no read unmatched, and 6,433 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
+| arm to start word, speculative, idle link | `test-top-latency-targets` | 3 edges on `9fe9cc8` | 3 or fewer |
+| commit to start word, conservative, idle link | `test-top-latency-targets` | 2 edges on `9fe9cc8` | 8 or fewer |
+| late field accepted before its word leaves | `test-top-field-deadline`, `test-top-lane4-deadline` | binary 2 edges, ASCII 6 edges: a field of every kind on its last edge is sent, one edge later ends `LATE_MISS`, on `9fe9cc8` | binary 2 cycles, ASCII 6 |
+| sustained 64-byte orders on one session | `test-top-sustained-rate` | 10.50 edges per order, no arm lost, on `9fe9cc8` | one per minimum frame time (10.5) |
+| arm to start and sustained rate with the throttle on, a token always free | `test-top-latency-targets-throttled`, `test-top-sustained-rate-throttled` | 3 edges arm to start word, 2 edges commit to start word, 10.50 edges per order over 200 orders, every ARM checked and none refused, seeds 1 to 3 on `9fe9cc8` | unchanged from the throttle off (3 edges, 10.5) |
+| throttled stream at twice the refill rate, against the model | `test-top-throttle-stream` | 4,000 ARMs on four sessions (bursts 1, 4, 12 and 2): `SENT` 571, 356, 723, 238 and `REJ_THROTTLED` 670, 267, 494, 234, each equal to the model, every ARM's status equal to the model's, with seed 1 on `9fe9cc8`, and seeds 2 and 3 equal to the model as well | bit-exact to the model |
+| the same beside queued host segments | `test-top-host-sustained` | with seed 1 on `9fe9cc8`, 46.77 edges per order with `STARVE_LIMIT` 16 (48.71 with 0) and 15.22 Gb/s of host payload, no arm lost. Seeds 2 and 3 give 44.89 to 48.05 edges per order | not specified |
+| order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700, on `9fe9cc8` | up to 625 cycles (specification) |
+| back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame on `9fe9cc8` | 10.5 |
+| checksum, length, decimal and stream errors | `campaign` | measured with seed 1 on `6dea4d3`: 0 in 100,004 order frames, and 0 stream errors, in both directions: 17,481,537 committed bytes compared with the peer's stream, and 10,264,305 bytes from the peer reached host memory exactly once. Statuses: `SENT` 99,708, `ABORTED` 7,990, `LATE_MISS` 392, `RANGE` 7,308, `REJ_WAITING` 7,208, `PROTOCOL` 7,483, none of the others. The engine's retransmit counters, 2,325, equal the data segments that tshark flags as retransmitted. With seed 2 on `6c6f18b`: 0 in 100,004 order frames, 0 stream errors, 17,706,446 bytes compared and 10,010,534 bytes to host memory, 2,161 retransmissions. CI runs the 3,000-frame slice `test-top-campaign-short`, which places an abort in each phase of a frame on purpose and passes with seeds 1, 2 and 3 on `6dea4d3`, both in the simulator and under Verilator (`COVERAGE=1`, in the model of all top-level groups) | 0 in 100,000 |
+| RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level and 40,002 checks of the unit test on `9fe9cc8`; in the campaign, 48,316 of 49,474 predicted samples (seed 1, `6dea4d3`) and 44,462 of 45,480 (seed 2, `6c6f18b`) confirmed by SRTT and RTO reads, no read unmatched, and 6,433 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
 | tests | `test` | 272 tests (154 unit, 118 top-level), all passing in the simulator in `.ci/run` on `59a155e`, with every unit checker bound at the top level. The 15 top-level tests added with the mends each failed on the RTL before its mend, and each also passed once under Verilator. `test-top-campaign-short`, which places an abort in each phase of a frame, passes under Verilator with seeds 1, 2 and 3 on `6dea4d3`. Before the throttle, on `1f829a5`, 233 tests, and the 181 that `make coverage` ran all passed under Verilator on 8 cores and on 2 | all pass |
-| mutants | `mutants` | 39 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `59a155e`; no row's line was lost by the mends | none surviving |
+| mutants | `mutants` | 39 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `59a155e` | none surviving |
 | line and branch coverage | `coverage`, `coverage-full` | 99.1 % lines (5,985 of 6,041), 98.1 % branches (2,992 of 3,050), 90 of 90 cover points hit, by `make coverage` in `.ci/run` on `59a155e` (every unit test, the 28 chosen top-level tests and every throttle test, all passing under Verilator). `make coverage-full` was last run to its end on `1f829a5`, before the throttle (99.1 % lines, 98.0 % branches, 82 of 82), and `dv/coverage/top_tests.txt` was written on `d5cfffb` | 90 %, every cover point hit |
-| synthesis of the whole block, slow corner | `synth-mst_toe` | on `8918855`, under the port budgets with the resets timed: 511,115 cells (101,717 registers), 285,990.0 um2, 98 macros, met with 20 ps to spare by the layout estimate, which decides; the path report gives -331.9 ps in the receive parser's option parser, which the parser's own layout meets with 299.3 ps. On `1f829a5`: 482,269 cells, met with 57 ps to spare (Physical design, Whole block) | meet 2.56 ns |
-| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-<build>-<unit>` | under the port budgets, on the commits that the physical design note gives: 13 units and the no-instrumentation register front end routed with no DRC violation and no negative slack at WC or BC, each proved equal to its RTL, with the least setup slack at WC 0.8 ps (retransmit buffer) and the least hold slack 6.2 ps at WC (instrumentation) and 9.1 ps at BC (TCP engine). The template store misses setup at WC by 128.3 ps and the sequence accounting by 0.6 ps (both routed, DRC clean and proved equal). Order control and the patcher miss synthesis under the budgets (-203 ps and -140 ps) and were not laid out again (known issues). Under the earlier constraints, on `1f829a5`, all 17 units and both no-speculation builds met every check | every unit |
-| whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `b1423e6`, 511,837 cells: every data path meets (setup 167.9 ps at WC and 401.9 ps at BC, hold 48.0 ps at WC and 9.3 ps at BC), and with `rst` and `rst_bus` timed setup misses by 1,505.4 ps at WC and 352.6 ps at BC (known issues) | meet 2.56 ns |
-| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `8918855` and of `1f829a5`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
+| synthesis of the whole block, slow corner | `synth-mst_toe` | on `13abd71`, under the port budgets with the resets timed: 511,115 cells (101,717 registers), 285,990.0 um2, 98 macros, met with 20 ps to spare by the layout estimate, which decides; the path report gives -331.9 ps in the receive parser's option parser, which the parser's own layout (`pnr-mst_rx_parser` on `13abd71`) meets with 299.3 ps | meet 2.56 ns |
+| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-<build>-<unit>` | on `13abd71`, the 17 units and 4 option builds (order control without speculation and without instrumentation, the patcher without speculation, the register front end without instrumentation), every net routed with no DRC violation and each proved equal to its RTL. 13 units and the front end without instrumentation meet every check, with the least setup slack 0.8 ps at WC (retransmit buffer) and the least hold slack 6.2 ps at WC (instrumentation) and 9.1 ps at BC (TCP engine). Setup misses at WC: order control -120.3 ps (-252.8 ps without speculation, -154.5 ps without instrumentation), the patcher -162.9 ps (-163.7 ps), the template store -128.3 ps and the sequence accounting -0.6 ps; at BC order control -23.3 ps (-27.7 ps, -2.2 ps) and the patcher -132.7 ps (-133.3 ps). Synthesis misses the clock for order control (-203 ps, -293 ps, -236 ps) and the patcher (-140 ps in both builds) | every unit |
+| whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `13abd71`, 511,115 cells: every data path meets (setup 120.8 ps at WC and 388.2 ps at BC, hold 37.8 ps at WC and 2.5 ps at BC), and with `rst` and `rst_bus` timed setup misses by 1,583.6 ps at WC and 447.4 ps at BC (known issues) | meet 2.56 ns |
+| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `13abd71`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts, throttle) | `formal` | 23 jobs, all passed in `.ci/run` on `59a155e` (674 s beside the other stages on 8 cores), the throttle's proof of its level bounds and token conservation at 2 sessions among them; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
 | CI time | `bash .ci/run` | on `59a155e`, 3,263 s (54.4 minutes) on 8 cores shared with a whole-block synthesis, gate-level runs and two Verilator tests: lint 36 s, elab 3 s, mutants 109 s, test 375 s, coverage 2,735 s, formal 674 s beside. Not run on 2 cores with the throttle. Before the throttle, on `1f829a5`, 21.2 minutes on 8 cores and 59.4 on 2 | 30 minutes on 8 cores, within 90 on 2 |
-| Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) | pass |
+| Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) on `9fe9cc8` | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
