@@ -403,9 +403,10 @@ Unmet targets
 * The whole block misses setup on its reset paths after placement and
   repair (``place-mst_toe`` on ``13abd71``): -1,583.6 ps at WC and
   -447.4 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path
-  meets (setup 120.8 ps at WC, hold 2.5 ps at BC with ideal clocks). Both
-  resets cross the die to every unit and arrive up to 3.3 ns after they
-  enter the block. A reset register near each unit would close this, but it
+  meets (setup 120.8 ps at WC, hold 2.5 ps at BC with ideal clocks).
+  ``rst`` crosses the die to every unit and ``rst_bus`` to the five that
+  take it, and the latest reset path reaches its register 3.3 ns after the
+  reset enters the block. A reset register near each unit would close this, but it
   changes the edge on which each unit leaves reset.
 * The glue logic of the top (the reset reply, the AXI isolation, the send
   MSS and host counters) has no unit budget, so only the whole-block run

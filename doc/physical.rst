@@ -251,12 +251,12 @@ mst_tx_sched              ``prep_session_reg[0]``                50       51    
 mst_frame_builder         ``out_tcp_sum_reg[0]``                 73       77         147      143
 mst_tcp_engine            ``u_results.eng_rsp_seq[0]``           140      147        281      270
 mst_session_table         ``stb_peer_ip[0]``                     118      129        251      231
-mst_timers                ``tmr_now[0]``                         33       34         71       70
+mst_timers                ``tmr_now[0]``                         33       34         71       71
 mst_order_ctrl            ``u_report.u_status.out_data_reg[0]``  90       92         180      172
-mst_rx_fifo               ``out_data_reg[0]``                    134      139        271      260
+mst_rx_fifo               ``out_data_reg[0]``                    135      139        271      260
 mst_patcher               ``payload_sum_reg[0]``                 77       80         156      149
 mst_seq_acct              ``snd_nxt_reg[0][0]``                  92       99         185      178
-mst_rx_parser             ``u_verdict.v_ack_reg[0]``             100      106        199      198
+mst_rx_parser             ``u_verdict.v_ack_reg[0]``             100      106        199      197
 mst_tmpl_store            ``bld_row_reg[0]``                     296      317        583      573
 mst_instr                 ``rec_out_reg[0]``                     187      189        367      352
 mst_rtx_buf               ``u_lookup.rtb_seg_seq[0]``            239      255        489      456
@@ -267,8 +267,8 @@ mst_axil_regs (noinstr)   ``rdata_reg[0]``                       44       44    
 ========================  =====================================  =======  =========  =======  =========
 
 The arrivals are in picoseconds, from the extracted final layouts of the
-layout results below. Every reference lies within 21 ps of the earliest
-arrival at BC (the template store) and within 33 ps of the latest at WC
+layout results below. Every reference lies within 21.3 ps of the earliest
+arrival at BC (the template store) and within 33.3 ps of the latest at WC
 (the retransmit buffer). ``signoff.txt``
 does not give the latest arrival at BC or the earliest at WC, so the table
 does not show where the reference lies within the spread of one corner.
@@ -443,7 +443,7 @@ not once every boundary takes its own port budget:
 
 Order control also misses by 139 ps from its slot state to
 ``ord_open_valid``, an output behind 1.4 ns of logic whose budget leaves it
-1,350 ps, and the estimate gives 86 ps short inside its event queue
+1,350 ps before the setup uncertainty, and the estimate gives 86 ps short inside its event queue
 (``u_report.g_events.u_events``), a path that the layout meets. These
 figures are from synthesis's layout estimate (``estimate.txt`` in the
 synthesis folder). The latest path of order control runs from
@@ -494,7 +494,8 @@ Layout results
 
 Every unit and build in the table was laid out whole, at full size, by its
 layout target on ``13abd71`` (``make -i`` for the units that miss), with
-``PNR_THREADS=3`` and two layouts at a time on 8 cores. Slacks are in
+``PNR_THREADS=3`` (4 for order control in the default and no-speculation
+builds) and two layouts at a time on 8 cores. Slacks are in
 picoseconds, from the extracted final layout. Cells after layout count
 standard cells without fill and taps, as ``syn/figures.py`` prints them.
 The equal column says whether both proofs of the target passed, the routed
@@ -530,10 +531,11 @@ mst_axil_regs (noinstr)   3,463        4,713   48.0      109.8     35.0     9.9 
 Every net is routed, the router reports no DRC violation, and both proofs
 pass on every layout. Order control in every build, the patcher in both
 builds, the template store and the sequence accounting miss setup, and
-every other unit meets every check. The least setup slack at WC of a
-passing layout is 0.8 ps (the retransmit buffer), and the least hold slack
-is 6.2 ps at WC (the instrumentation) and 9.1 ps at BC (the TCP engine),
-where repair aims at 10 ps.
+every other unit meets every check. Among the passing layouts the least
+setup slack at WC is 0.8 ps (the retransmit buffer), and the least hold
+slack is 6.2 ps at WC (the instrumentation) and 9.1 ps at BC (the TCP
+engine), where repair aims at 10 ps. Over every layout the least hold slack
+at BC is 8.2 ps (the patcher without speculation).
 
 Every failing path starts at an input or ends at an output of its unit,
 and every path between two registers meets. The misses, from
@@ -712,8 +714,8 @@ Every data path meets. The latest runs to the TCP engine's ISS choice
 (``u_tcp_engine.u_compare.iss_choice[31]``) with 120.8 ps at WC. The three
 chains that order control and the patcher miss under the port budgets meet
 as well: the latest endpoints in order control's status queue and throttle
-keep 160.5 ps and 162.1 ps at WC, and those of the patcher's range check
-161.1 ps. The least hold slack at BC, 2.5 ps with ideal clocks, is below
+keep 160.5 ps and 162.1 ps at WC, and the patcher's latest (its decimal
+formatter) 160.3 ps. The least hold slack at BC, 2.5 ps with ideal clocks, is below
 the 10 ps that the layouts' hold repair aims at, which runs only after
 clock tree synthesis.
 
@@ -721,9 +723,10 @@ The reset nets are the one miss. ``rst`` and ``rst_bus`` enter the block at
 768 ps and drive synchronous resets across a die of 852 um by 852 um.
 After repair a reset reaches the far registers up to 3.3 ns after it
 enters, and the latest reset path ends at the retransmit buffer's DMA
-input registers (``u_rtx_buf.u_dma_in.pend_data_reg``). Each unit meets
-its own reset paths, because a unit is small, so this appears only in the
-whole block. It needs a reset that is registered near the units it drives,
+input registers (``u_rtx_buf.u_dma_in.pend_data_reg``). A unit is small,
+so its own reset paths are short, and in the unit layouts only one reset
+path fails, ``rst`` to ``s_strat_ready`` in order control without
+speculation, by 4.8 ps. It needs a reset that is registered near the units it drives,
 or a multicycle rule for the reset that the requirements would have to
 allow, and is listed as a known issue.
 

@@ -102,9 +102,9 @@ unit test, every throttle test and the top-level tests listed in
 `dv/coverage/top_tests.txt`, with one Verilator model of the top-level
 testbench per build configuration that holds only those tests
 (`doc/coverage.rst`). `make coverage-full` chooses that list so that it
-reaches every line, branch and cover point that the whole suite reaches,
-and last chose it on `d5cfffb`, before the throttle and the tests added
-with it. Synthesis
+reaches every line, branch and cover point that the whole suite reaches.
+The list was chosen on `d5cfffb` and holds none of the tests added since.
+Synthesis
 and layout run unit by unit from one configuration and constraint file
 (`syn/config.mk`, `syn/mst_toe.sdc`), and the whole block is synthesized and
 placed as well. `doc/physical.rst` has the details.
