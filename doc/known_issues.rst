@@ -459,17 +459,12 @@ Unrun checks
   testbench's throttle process are the candidates. On a machine loaded with
   two CI runs the campaign slice passed the 30 minutes that
   ``dv/coverage/sim.sh`` allowed one test, so the limit is now an hour.
-* ``.ci/run`` on ``59a155e``, with the throttle and the mends, passed in
-  3,263 s (54.4 minutes) on 8 cores, on a machine that also ran a
-  whole-block synthesis, gate-level runs and two Verilator tests. The
-  coverage stage took 2,735 s of it. The aim of 30 minutes on 8 cores is
-  missed there, and no run on an idle machine was made.
-* The CI run on two cores (``taskset -c 0,1``) was not completed with the
-  throttle. A run on ``d53dbf0`` beside another CI run took 43 s for lint,
-  4 s for elab, 185 s for the mutants and 1,151 s for the tests, and was
-  stopped in ``make coverage`` when the campaign slice neared the old limit.
-  With the top-level tests at about twice their earlier time under
-  Verilator, the two-core run may exceed 120 minutes.
+* ``.ci/run`` misses its aim of 30 minutes on 8 cores. On ``695115b`` it
+  passed in 3,201 s (53.4 minutes) on 6 cores (``taskset -c 2-7``), beside a
+  run on the other two, and the coverage stage took 2,613 s of it. On
+  ``13abd71`` it passed in 6,012 s (100.2 minutes) on 2 cores
+  (``taskset -c 0,1``), inside the limit of 120 minutes, with 4,964 s of
+  coverage. No run on 8 idle cores was made.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.
