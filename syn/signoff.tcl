@@ -103,6 +103,13 @@ proc fold_bits {name} {
   return $name
 }
 
+# A register's instance name without the suffix that synthesis appends ($_DFF_P_ and the like)
+proc register_name {pin} {
+  set name [get_full_name [get_cells -of_objects $pin]]
+  regsub {\$.*$} $name {} name
+  return [fold_bits $name]
+}
+
 set failing [open $::env(REPORTS_DIR)/6_failing_paths.txt w]
 foreach corner $::env(CORNERS) {
   array unset group_count
@@ -115,15 +122,12 @@ foreach corner $::env(CORNERS) {
     if {[get_property $start_pin is_port]} {
       set start [fold_bits [get_full_name $start_pin]]
     } else {
-      set start [fold_bits [get_full_name [get_cells -of_objects $start_pin]]]
-      regsub {\$.*$} $start {} start
+      set start [register_name $start_pin]
     }
     if {[get_property $end_pin is_port]} {
       set end [fold_bits [get_full_name $end_pin]]
     } else {
-      set end [get_full_name [get_cells -of_objects $end_pin]]
-      regsub {\$.*$} $end {} end
-      set end [fold_bits $end]
+      set end [register_name $end_pin]
       if {[regexp {^(.*)\.[^.]+$} $end -> above]} {
         set end "$above.*"
       }
