@@ -5,6 +5,10 @@ build=${1:?build folder}
 commit=${2:?commit the runs took}
 gate_output=${3:-}
 
+result_note() {
+  grep -h '^Note: \[FLOW-04[02]\]' "$1" || echo "(no result note)"
+}
+
 echo "Runs on commit $commit, excerpted from their logs by tools/excerpts.sh."
 
 # LAYOUTS
@@ -18,7 +22,7 @@ for flow in $(find "$build/pnr" -mindepth 2 -maxdepth 3 -type d -name flow 2>/de
   echo
   echo "== pnr-${option:+$option-}$block"
   echo "-- synthesis"
-  grep -h '^Note: \[FLOW-04[02]\]' "$block_dir/syn/synth.log" || echo "(no result note)"
+  result_note "$block_dir/syn/synth.log"
   echo "-- sign-off figures"
   cat "$reports/signoff.txt" 2>/dev/null || echo "(no sign-off figures)"
   echo "-- failing setup paths (corner, worst slack in ps, endpoints, start -> end)"
@@ -36,7 +40,7 @@ for log in $(find "$build/syn" -name synth.log 2>/dev/null | sort); do
   label=${block_dir#"$build/syn/"}
   echo
   echo "== synth-${label//\//-}"
-  grep -h '^Note: \[FLOW-04[02]\]' "$log" || echo "(no result note)"
+  result_note "$log"
 done
 
 # PLACEMENT
@@ -45,7 +49,7 @@ for figures in $(find "$build/place" -name place_timing.txt 2>/dev/null | sort);
   block=${label%%/*}
   echo
   echo "== place-$block"
-  grep -h '^Note: \[FLOW-04[02]\]' "$build/place/$block/syn/synth.log" || echo "(no result note)"
+  result_note "$build/place/$block/syn/synth.log"
   cat "$figures"
 done
 
