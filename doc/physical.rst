@@ -7,11 +7,12 @@ the stock OpenROAD-flow-scripts on the synthesized netlist and must close
 setup and hold at both the slow (WC) and the fast (BC) corner. The tools
 behind each step are listed in the README of the ``tools`` folder.
 
-Synthesis, the equivalence proof and layout run unit by unit over the
-units listed in ``SYNTH_BLOCKS`` and ``PNR_BLOCKS`` of ``syn/syn.mk``, and
-``make synth-mst_toe`` synthesizes the whole top. Setting ``SYNTH_BLOCKS``
-to ``mst_toe`` makes the plain targets take the whole top (``EQUIV_BLOCKS``
-follows it).
+``make synth`` synthesizes every unit, the whole block at full size and
+the units of each build option. ``make pnr`` lays out and proves every unit
+and the units of each build option one by one, because the whole block is
+far past 40,000 cells, and then runs the gate-level checks of ``make gate``.
+The lists are ``SYNTH_BLOCKS``, ``PNR_BLOCKS`` and ``EQUIV_BLOCKS`` in
+``syn/syn.mk``.
 
 Targets
 -------
@@ -23,12 +24,15 @@ form runs the blocks of its list.
 target                        what it does
 ============================  ==========================================================
 ``make synth``                Synthesizes each block at full size, with cell and area
-                              reports and the worst slack. It fails if the clock is
-                              missed, or if synthesis had to relax it.
+                              reports and the worst slack, then the blocks of each
+                              build option. It fails if the clock is missed, or if
+                              synthesis had to relax it.
 ``make equiv``                Proves each synthesized netlist equal to its RTL.
-``make pnr``                  Synthesizes, places and routes each block, checks the
-                              sign-off figures below, and proves the routed netlist
-                              equal to the synthesized one and that to the RTL.
+``make pnr``                  Synthesizes, places and routes each unit and the units
+                              of each build option, checks the sign-off figures
+                              below, proves the routed netlist equal to the
+                              synthesized one and that to the RTL, and then runs
+                              ``make gate``.
 ``make synth-<build>``,       The same three steps for the blocks whose logic
 ``make equiv-<build>``,       depends on a build option, with the RTL read with the
 ``make pnr-<build>``          build's parameters. The builds are ``nospec``

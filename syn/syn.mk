@@ -2,14 +2,16 @@ SYN_DIR := $(BUILD)/syn
 PNR_DIR := $(BUILD)/pnr
 
 # BLOCKS
-# Synthesis takes the units one by one until the top is complete, then mst_toe. Layout stays unit by unit.
+# Synthesis takes every unit and then the whole block at full size. Layout goes unit by unit, because
+# the whole block is far past 40,000 cells, and each build option adds the units whose logic it changes.
 UNITS        := mst_mac_tx mst_mac_rx mst_axil_regs mst_dma mst_tx_sched mst_frame_builder \
 	mst_tcp_engine mst_session_table mst_timers mst_order_ctrl mst_rx_fifo mst_patcher \
 	mst_seq_acct mst_rx_parser mst_tmpl_store mst_instr mst_rtx_buf
-SYNTH_BLOCKS ?= $(UNITS)
+SYNTH_BLOCKS ?= $(UNITS) mst_toe
 PNR_BLOCKS   ?= $(UNITS)
 # A block can be laid out at a reduced size with PNR_PARAMS_<block> := NAME=VALUE ..
-EQUIV_BLOCKS ?= $(SYNTH_BLOCKS)
+EQUIV_BLOCKS ?= $(UNITS)
+BUILD_OPTIONS := $(filter-out default,$(BUILDS))
 SYN_SDC      := syn/mst_toe.sdc
 PNR_CONFIG   := syn/config.mk
 
@@ -31,13 +33,14 @@ rtl_top_file = $(firstword $(wildcard rtl/$(1).v rtl/*/$(1).v))
 
 .PHONY: synth pnr equiv gate
 
-synth: $(addprefix synth-,$(SYNTH_BLOCKS))
+synth: $(addprefix synth-,$(SYNTH_BLOCKS) $(BUILD_OPTIONS))
 
 synth-%:
 	$(call synth_run,$*,$(SYN_DIR)/$*,$(SYN_SDC))
 	$(call synth_check,$(SYN_DIR)/$*)
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+# A release also runs the gate-level checks, which the requirements count as part of the layout flow.
+pnr: $(addprefix pnr-,$(PNR_BLOCKS) $(BUILD_OPTIONS)) gate
 
 # $(call pnr_block,TOP,OUT_DIR,PARAMETERS): synthesis, layout, sign-off figures and both proofs
 define pnr_block
@@ -88,7 +91,6 @@ check-budgets:
 # (build/syn/nospec/mst_patcher). The reference of a proof is read with the same parameters in
 # the same run as the netlist. A block that takes the option under other parameter names than
 # the top gives them in PARAMS_<build>_<block>, as the top connects them.
-BUILD_OPTIONS         := $(filter-out default,$(BUILDS))
 OPTION_BLOCKS_nospec  := mst_order_ctrl mst_patcher
 OPTION_BLOCKS_noinstr := mst_order_ctrl mst_axil_regs
 PARAMS_noinstr_mst_axil_regs = INSTR_EN=0 COUNTER_PRESENT=0 TRACE_PRESENT=0
