@@ -613,7 +613,10 @@ signal                     width  meaning
 =========================  =====  ============================================
 
 The usable-window ports also give ``sqa_uw_idle`` (SND.NXT equals SND.UNA)
-for their session. Every read port shows every event presented up to the
+for their session. The idle flag and the clipped window of every session are
+formed from its registers alone, and the session of a usable-window port only
+selects among them, because order control and the scheduler present their
+sessions late in the cycle. Every read port shows every event presented up to the
 previous cycle. No frame may sample SND.NXT or the usable window in the cycle
 in which its session's previous transmit event is presented. The builder
 holds a frame of a session for two cycles after that session's event, which

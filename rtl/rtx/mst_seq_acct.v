@@ -168,10 +168,22 @@ module mst_seq_acct #(
     end
   endfunction
 
-  assign sqa_uw_bytes     = clip_usable(usable_reg[ord_uw_session]);
-  assign sqa_uw_bytes_sch = clip_usable(usable_reg[sch_uw_session]);
-  assign sqa_uw_idle      = snd_nxt_reg[ord_uw_session] == snd_una_reg[ord_uw_session];
-  assign sqa_uw_idle_sch  = snd_nxt_reg[sch_uw_session] == snd_una_reg[sch_uw_session];
+  // The window reads are formed for every session from the registers alone, because the
+  // sessions of order control and the scheduler arrive late and may only drive the select.
+  wire [SESSIONS-1:0] session_idle;
+  wire [    UW_W-1:0] session_uw_bytes[0:SESSIONS-1];
+
+  generate
+    for (s = 0; s < SESSIONS; s = s + 1) begin : g_window
+      assign session_idle[s]     = snd_nxt_reg[s] == snd_una_reg[s];
+      assign session_uw_bytes[s] = clip_usable(usable_reg[s]);
+    end
+  endgenerate
+
+  assign sqa_uw_bytes     = session_uw_bytes[ord_uw_session];
+  assign sqa_uw_bytes_sch = session_uw_bytes[sch_uw_session];
+  assign sqa_uw_idle      = session_idle[ord_uw_session];
+  assign sqa_uw_idle_sch  = session_idle[sch_uw_session];
   assign sqa_snd_nxt      = snd_nxt_reg[bld_sqa_session];
   assign sqa_eng_snd_nxt  = snd_nxt_reg[eng_sqa_session];
 
