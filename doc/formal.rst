@@ -107,7 +107,8 @@ properties are:
   no block and opens nothing,
 * the slots holding a token are exactly the OPEN and ACTIVE slots, and only
   they report an end to the throttle, a ``SENT`` end being one of them,
-* no order event is presented while ``ins_evt_hold`` is high.
+* an order event presented while ``ins_evt_hold`` is high is presented
+  again, unchanged, in the next cycle.
 
 A tracked order, chosen freely at its ARM, adds the order id: its final beat
 is the first final beat on its tag after the older ones, it carries the id the

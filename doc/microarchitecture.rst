@@ -317,7 +317,8 @@ signal                  dir         width  meaning
 ``ord_busy``            ord to eng  64     registered: the session has an order armed and not yet final.
                                            The engine holds a FIN while this bit or the session's pending
                                            host segments are set
-``ord_evt_valid``       ord to ins  1      pulse per order event
+``ord_evt_valid``       ord to ins  1      registered: the event queue presents its head, which the
+                                           instrumentation takes where ``ins_evt_hold`` is low
 ``ord_evt_kind``        ord to ins  3      0 arm accepted, 1 commit, 2 abort, 3 late-field miss,
                                            4 sent, 5 rejected
 ``ord_evt_tag``         ord to ins  2
@@ -325,8 +326,9 @@ signal                  dir         width  meaning
 ``ord_evt_order_id``    ord to ins  16
 ``ord_evt_status``      ord to ins  4      final status code where the event is final
 ``ord_evt_arm_time``    ord to ins  24     low bits of the edge of the ARM, from ``cycle_count``
-``ins_evt_hold``        ins to ord  1      registered: present no order event in this cycle, so that a
-                                           counter read takes the counter RAM's read port
+``ins_evt_hold``        ins to ord  1      registered: the presented event is not taken in this cycle
+                                           and stays for the next, so that a counter read takes the
+                                           counter RAM's read port
 ``ins_rec_ready``       dma to ins  1      comb: the DMA takes the order record shown in this cycle
 ======================  ==========  =====  =============================================================
 
@@ -435,11 +437,12 @@ that took no token (the session is not throttled for host segments) still
 gives the pulses, and the unit ignores them.
 
 Order events can be held back by the instrumentation. While ``ins_evt_hold``
-is high the event queue presents nothing, and the entry in its output
-register stays there for the next cycle. The ready rule of the strategy port
-counts only the queue and its input stage, and at most eight events can enter
-between two accepted beats, so the queue never overflows whatever the drain
-rate.
+is high the instrumentation does not take the event on ``ord_evt_valid``,
+and the entry stays in the queue's output register for the next cycle. The
+hold stops only the queue's read, so it reaches registers and no output of
+order control. The ready rule of the strategy port counts only the queue
+and its input stage, and at most eight events can enter between two
+accepted beats, so the queue never overflows whatever the drain rate.
 
 Segment lookup and pins
 -----------------------
@@ -1276,9 +1279,10 @@ its read port with the updates.
   edge after the read. A register read takes the port in the first cycle
   without an update read.
 * An order counter read whose first cycle finds an update on the port raises
-  ``ins_evt_hold`` (a register) in that cycle. Order control presents no
-  event while it is high, so the port is free for the read two cycles later
-  at the latest.
+  ``ins_evt_hold`` (a register) in that cycle. The unit takes no order
+  event while it is high, and order control keeps the event at the head of
+  its queue, so the port is free for the read two cycles later at the
+  latest.
 * The hold is raised once per read, and reads are register requests with one
   outstanding, so it is never high on two cycles in a row.
 * A retransmit counter read waits at most one cycle, because the builder

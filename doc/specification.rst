@@ -1015,11 +1015,13 @@ holds ``s_strat_ready`` low while the queue and its input stage hold more
 than 8 events, and the bound checker asserts that the queue never overflows. In a build without
 instrumentation the queue is left out and does not hold the port.
 
-The instrumentation takes every event on arrival, and the queue drains one
-event per cycle except around host reads of the order counters. A read that
-finds the counter RAM's read port taken by an update in its first cycle
-raises ``ins_evt_hold`` for that cycle. The queue presents no event in it,
-and the port is free for the read two cycles later at the latest. The hold is
+The instrumentation takes the event at the head of the queue in every cycle
+in which one is presented, and the queue drains one event per cycle except
+around host reads of the order counters. A read that finds the counter RAM's
+read port taken by an update in its first cycle raises ``ins_evt_hold`` for
+that cycle. The instrumentation takes no event in it, the queue keeps its
+head on ``ord_evt_valid`` for the next cycle, and the port is free for the
+read two cycles later at the latest. The hold is
 never raised on two cycles in a row and at most once per counter read, so the
 queue loses at most one cycle to each read. The ready rule above still keeps
 the queue from overflowing. Counter reads can therefore hold

@@ -1627,11 +1627,13 @@ test-session_table      the same staging for the ARP entries, a reply that keeps
                         edge after its answer, with the session's host counts 0 after that edge
 test-instr              records, counters and trace captures under four tags of orders. The
                         throttled ARMs (status 14) count in counter 5 and other refusals in none.
-                        300 counter reads run while an order event comes on every cycle that
+                        300 counter reads run while an order event is taken on every cycle that
                         ``ins_evt_hold`` leaves free. Each must be answered within 4 edges of
-                        the edge that samples its request, and count every event presented six
-                        edges before it and none presented after its answer. The hold must
-                        follow a counter read request by one edge and never last two cycles
+                        the edge that samples its request, and count every event taken six
+                        edges before it and none taken after its answer. The hold must follow
+                        a counter read request by one edge and never last two cycles, and at
+                        least one hold must find an event presented, which the unit must take
+                        on the next cycle only
 test-rx_fifo            a bus reset of the empty FIFO and, three times each, in four phases of
                         an entry: four or more entries awaiting their header answers between
                         entries, beats of an entry taken with two or more awaiting, on the edge

@@ -30,6 +30,9 @@ module mst_order_ctrl_chk (
     input wire [1:0] m_strat_status_tag,
     input wire [15:0] m_strat_status_order_id,
     input wire       ord_evt_valid,
+    input wire [2:0] ord_evt_kind,
+    input wire [1:0] ord_evt_tag,
+    input wire [15:0] ord_evt_order_id,
     input wire       ins_evt_hold,
     input wire [3:0] slot_arming,
     input wire [3:0] slot_live,
@@ -76,8 +79,9 @@ module mst_order_ctrl_chk (
 
   // EVENT QUEUE
   // The ready rule leaves room for every event still owed after an accepted beat.
-  a_no_event_while_held :
-  assert property (@(posedge clk) disable iff (rst) ins_evt_hold |-> !ord_evt_valid);
+  a_held_event_kept :
+  assert property (@(posedge clk) disable iff (rst) ins_evt_hold && ord_evt_valid |=>
+      ord_evt_valid && $stable(ord_evt_kind) && $stable(ord_evt_tag) && $stable(ord_evt_order_id));
   a_no_event_overflow :
   assert property (@(posedge clk) disable iff (rst) !evt_overflow);
   a_event_count :
@@ -312,6 +316,9 @@ bind mst_order_ctrl mst_order_ctrl_chk u_chk (
     .m_strat_status_tag   (m_strat_status_tag),
     .m_strat_status_order_id(m_strat_status_order_id),
     .ord_evt_valid        (ord_evt_valid),
+    .ord_evt_kind         (ord_evt_kind),
+    .ord_evt_tag          (ord_evt_tag),
+    .ord_evt_order_id     (ord_evt_order_id),
     .ins_evt_hold         (ins_evt_hold),
     .slot_arming          (slot_arming),
     .slot_live            (slot_live),

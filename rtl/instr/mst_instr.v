@@ -17,7 +17,7 @@ module mst_instr (
     input  wire [ 1:0] ord_open_tag,
     input  wire [ 5:0] ord_open_session,
     input  wire [15:0] ord_open_order_id,
-    output wire        ins_evt_hold,       // the order event queue presents no event in this cycle
+    output wire        ins_evt_hold,       // the presented order event is not taken in this cycle
 
     // PATCH POINT AND MAC
     input wire       pt_valid,
@@ -95,7 +95,8 @@ module mst_instr (
   // INPUT REGISTERS
   // Every input is registered once. An event pulse marks the edge before it, so its time is
   // cycle_prev_reg here. The patch-point word is loaded into the MAC on the edge after it is
-  // seen, so first-word times use cycle_count.
+  // seen, so first-word times use cycle_count. The event queue keeps its head on ord_evt_valid
+  // under the hold, so the valid is qualified here, in front of its register.
   reg                      ord_valid_reg;
   reg [               2:0] ord_kind_reg;
   reg [     MST_TAG_W-1:0] ord_tag_reg;
@@ -124,7 +125,7 @@ module mst_instr (
       eof_valid_reg   <= 1'b0;
       retx_valid_reg  <= 1'b0;
     end else begin
-      ord_valid_reg   <= ord_evt_valid;
+      ord_valid_reg   <= ord_evt_valid & ~ins_evt_hold;
       open_valid_reg  <= ord_open_valid;
       first_valid_reg <= pt_valid & pt_first;
       eof_valid_reg   <= mtx_eof_stb;

@@ -126,7 +126,7 @@ module mst_order_ctrl #(
     input  wire        sch_thr_spend,
 
     // INSTRUMENTATION
-    input wire ins_evt_hold  // the event queue presents no event in this cycle
+    input wire ins_evt_hold  // the presented event is not taken in this cycle
 );
 
   `include "mst_defs.vh"

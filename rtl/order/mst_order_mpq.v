@@ -8,7 +8,7 @@ module mst_order_mpq #(
     input  wire                       rst,
     input  wire [           PUSH-1:0] push_valid,
     input  wire [     PUSH*WIDTH-1:0] push_data,
-    input  wire                       hold,        // keep the presented entry for another cycle
+    input  wire                       hold,        // the presented entry is not taken in this cycle
     output wire                       m_valid,
     output wire [          WIDTH-1:0] m_data,
     output wire [$clog2(DEPTH+1)-1:0] count,
@@ -81,7 +81,7 @@ module mst_order_mpq #(
     end
   end
 
-  assign m_valid  = out_valid_reg && !hold;
+  assign m_valid  = out_valid_reg;
   assign m_data   = out_data_reg;
   assign count    = count_reg;
   assign overflow = overflow_reg;

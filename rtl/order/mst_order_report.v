@@ -30,7 +30,7 @@ module mst_order_report #(
     input wire [3:0] arm_abort,
 
     input wire [23:0] cycle_count_low,
-    input wire        evt_hold,         // the event queue presents nothing in this cycle
+    input wire        evt_hold,         // the presented event is not taken in this cycle
 
     // STATUS QUEUE
     output wire                              m_strat_status_valid,

@@ -331,7 +331,10 @@ module mst_order_ctrl_formal #(
       assert (took_reg == (ord_tmpl_busy & ~dut.slot_arming));
       assert ((dut.thr_slot_end & ~took_reg) == 4'd0);
       assert ((dut.thr_slot_end_sent & ~dut.thr_slot_end) == 4'd0);
-      if (ins_evt_hold) assert (!ord_evt_valid);
+      if ($past(!rst && ins_evt_hold && ord_evt_valid)) begin
+        assert (ord_evt_valid && ord_evt_kind == $past(ord_evt_kind));
+        assert (ord_evt_tag == $past(ord_evt_tag) && ord_evt_order_id == $past(ord_evt_order_id));
+      end
     end
   end
 

@@ -246,8 +246,11 @@ module tb_mst_instr;
   counted_t flood_log[$];  // counted events of the flood with their times
   int stall_left = 0;
   bit events_on = 1;
+  event_t held_event;  // presented under the hold, taken on the next cycle
+  bit held_on = 0;
 
-  task automatic emit(input event_t e);
+  // Drives the event on the port without taking it
+  task automatic present(input event_t e);
     ord_evt_valid = 1'b1;
     ord_evt_kind = e.kind;
     ord_evt_tag = e.tag;
@@ -256,6 +259,11 @@ module tb_mst_instr;
     ord_evt_status = e.status;
     ord_evt_template = e.template_id;
     ord_evt_arm_time = e.arm_time[23:0];
+  endtask
+
+  // Presents the event in a cycle without the hold, so the unit takes it
+  task automatic emit(input event_t e);
+    present(e);
     trace_events[trace_entry(now, {1'b0, e.kind}, e.tag, e.session, e.id, e.status, 0)] = 1;
     if (e.kind <= KIND_LATE_MISS) begin
       counts[e.session][e.kind]++;
@@ -330,11 +338,25 @@ module tb_mst_instr;
     // Now and then the queue stalls, as order control's own event queue does behind a burst.
     if (stall_left > 0) stall_left--;
     else if ($urandom_range(0, 199) == 0) stall_left = $urandom_range(4, 24);
-    // order control pops no event while the instrumentation holds the queue
-    if (!rst && flood_on && !ins_evt_hold) emit(flood_event());
-    else if (!rst && events_on && !ins_evt_hold && stall_left == 0 && event_queue.size() > 0 &&
-             $urandom_range(0, 9) < 6)
-      emit(event_queue.pop_front());
+    // Order control keeps its head on the port under the hold, and the unit takes it on the
+    // next cycle, which the hold always leaves free.
+    if (rst) begin
+      held_on = 0;
+    end else if (held_on) begin
+      held_on = 0;
+      emit(held_event);
+    end else if (flood_on || (events_on && stall_left == 0 && event_queue.size() > 0 &&
+                              $urandom_range(0, 9) < 6)) begin
+      event_t e;
+      e = flood_on ? flood_event() : event_queue.pop_front();
+      if (ins_evt_hold) begin
+        present(e);
+        held_event = e;
+        held_on = 1;
+      end else begin
+        emit(e);
+      end
+    end
   end
 
   // New order on a tag, of a random session and template
@@ -717,9 +739,10 @@ module tb_mst_instr;
   endtask
 
   // EVENT HOLD
-  // The hold follows a counter read request by one edge, lasts one cycle, and order control
-  // presents no event under it.
+  // The hold follows a counter read request by one edge and lasts one cycle. An event that
+  // order control presents under it is taken on the next cycle.
   int holds_seen = 0;
+  int held_presented = 0;
   bit hold_before = 0;
   bit counter_read_before = 0;
 
@@ -728,7 +751,7 @@ module tb_mst_instr;
       holds_seen++;
       check(!hold_before, "event hold on two cycles in a row");
       check(counter_read_before, "event hold with no counter read requested on the edge before");
-      check(!ord_evt_valid, "order event presented under the hold");
+      if (ord_evt_valid) held_presented++;
     end
     hold_before = !rst && ins_evt_hold;
     counter_read_before = reg_req && reg_sel_counter && !reg_we;
@@ -741,10 +764,12 @@ module tb_mst_instr;
     longint start_counts[4][COUNTERS];
     longint last_value[4][COUNTERS];
     int holds_before;
+    int presented_before;
     int order_reads;
     int waited_reads;
     int max_wait;
     holds_before = holds_seen;
+    presented_before = held_presented;
     order_reads  = 0;
     waited_reads = 0;
     max_wait     = 0;
@@ -808,6 +833,7 @@ module tb_mst_instr;
     check(waited_reads > 0, "no counter read in the flood waited for the port");
     check(holds_seen - holds_before > 0 && holds_seen - holds_before <= order_reads, $sformatf(
           "%0d event holds for %0d order counter reads", holds_seen - holds_before, order_reads));
+    check(held_presented - presented_before > 0, "no event hold found an event presented");
     $display("flood: %0d reads, %0d counted events, %0d holds, longest answer %0d edges", reads,
              flood_log.size(), holds_seen - holds_before, max_wait);
   endtask

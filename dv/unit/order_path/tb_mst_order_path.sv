@@ -199,6 +199,7 @@ module tb_mst_order_path #(
   logic sch_thr_return;
   logic sch_thr_spend;
   logic ins_evt_hold;
+  wire evt_taken = ord_evt_valid && !ins_evt_hold;  // the instrumentation takes the head
 
   always #1.28 clk = ~clk;
 
@@ -916,7 +917,7 @@ module tb_mst_order_path #(
   // Final events must repeat the status beats in the same order, and a rejected ARM's event carries
   // the edge of its ARM.
   always @(posedge clk) begin
-    if (!rst && ord_evt_valid && ord_evt_kind == 3'd5 && (ord_evt_status >= ST_REJ_TAG &&
+    if (!rst && evt_taken && ord_evt_kind == 3'd5 && (ord_evt_status >= ST_REJ_TAG &&
         ord_evt_status <= ST_REJ_WAITING || ord_evt_status == ST_REJ_THROTTLED)) begin
       reject_times_checked++;
       if (!arm_edge_of_id.exists(int'(ord_evt_order_id))) begin
@@ -930,7 +931,7 @@ module tb_mst_order_path #(
   end
 
   always @(posedge clk) begin
-    if (!rst && ord_evt_valid) begin
+    if (!rst && evt_taken) begin
       status_t ev;
       ev.tag = ord_evt_tag;
       ev.order_id = ord_evt_order_id;
@@ -1696,7 +1697,7 @@ module tb_mst_order_path #(
     ins_evt_hold = evt_hold_on && !ins_evt_hold && $urandom_range(1) == 1;
   end
   always @(posedge clk) begin
-    if (ins_evt_hold && u_ord.u_report.g_events.u_events.out_valid_reg) evt_holds_met++;
+    if (ins_evt_hold && ord_evt_valid) evt_holds_met++;
   end
 
   // EVENT FLOOD
