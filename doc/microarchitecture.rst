@@ -353,6 +353,28 @@ returned with ``ord_rsv_release`` and ``ord_rsv_release_count``. A credit is
 consumed when the copied payload becomes a descriptor and comes back when the
 peer acknowledges the segment.
 
+The arm decision opens the slot in the patcher and the instrumentation on
+the same edge. Order control sends the open request before the buffer has
+answered, and each reader takes ``rtb_rsv_ok`` from the buffer itself and
+opens the slot only where both are high. The answer therefore reaches only
+registers in the patcher and the instrumentation, and it no longer passes
+through order control on its way to them.
+
+=======================  ===================  =====  ==========================================
+signal                   dir                  width  meaning
+=======================  ===================  =====  ==========================================
+``ord_rsv_req``          ord to rtb           1      comb: the arming slot passes every ARM check
+                                                     but the blocks
+``ord_rsv_count``        ord to rtb           2      blocks of the arming slot's template
+``rtb_rsv_ok``           rtb to ord, pt, ins  1      comb: the buffer has the blocks that
+                                                     ``ord_rsv_count`` asks for
+``ord_open_req``         ord to pt, ins       1      comb: equal to ``ord_rsv_req``. The slot
+                                                     opens where ``rtb_rsv_ok`` is high as well
+``ord_open_tag``         ord to pt, ins       2      the arming slot
+``ord_open_session``     ord to pt, ins       6
+``ord_open_order_id``    ord to ins           16
+=======================  ===================  =====  ==========================================
+
 Message-rate throttle
 ---------------------
 
@@ -1295,8 +1317,9 @@ reference counts.
 Order records are built in order contexts, two per tag, because order events
 can reach the unit several cycles after the frame has left.
 
-* The arm decision (``ord_open_valid``) opens a context, which takes the arm
-  edge at once and the first-word and last-word edges as they happen.
+* The arm decision (``ord_open_req`` with ``rtb_rsv_ok``) opens a context,
+  which takes the arm edge at once and the first-word and last-word edges
+  as they happen.
 * The order's final event closes the context when the order never started
   or its frame has ended. Otherwise the terminate word closes it.
 * Each tag has an open, an arm and a final pointer over its two contexts.

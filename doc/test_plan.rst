@@ -1633,7 +1633,8 @@ test-instr              records, counters and trace captures under four tags of 
                         edges before it and none taken after its answer. The hold must follow
                         a counter read request by one edge and never last two cycles, and at
                         least one hold must find an event presented, which the unit must take
-                        on the next cycle only
+                        on the next cycle only. Between opens, ``ord_open_req`` or
+                        ``rtb_rsv_ok`` is high alone, which must open no context
 test-rx_fifo            a bus reset of the empty FIFO and, three times each, in four phases of
                         an entry: four or more entries awaiting their header answers between
                         entries, beats of an entry taken with two or more awaiting, on the edge

@@ -355,7 +355,7 @@ module mst_toe #(
   wire [           1:0] ord_fld_tag;
   wire [           1:0] ord_fld_index;
   wire [          63:0] ord_fld_value;
-  wire                  ord_open_valid;
+  wire                  ord_open_req;
   wire [           1:0] ord_open_tag;
   wire [           5:0] ord_open_session;
   wire [          15:0] ord_open_order_id;
@@ -1307,7 +1307,7 @@ module mst_toe #(
       .ord_fld_tag            (ord_fld_tag),
       .ord_fld_index          (ord_fld_index),
       .ord_fld_value          (ord_fld_value),
-      .ord_open_valid         (ord_open_valid),
+      .ord_open_req           (ord_open_req),
       .ord_open_tag           (ord_open_tag),
       .ord_open_session       (ord_open_session),
       .ord_open_order_id      (ord_open_order_id),
@@ -1352,7 +1352,8 @@ module mst_toe #(
       .ord_fld_tag        (ord_fld_tag),
       .ord_fld_index      (ord_fld_index),
       .ord_fld_value      (ord_fld_value),
-      .ord_open_valid     (ord_open_valid),
+      .ord_open_req       (ord_open_req),
+      .rtb_rsv_ok         (rtb_rsv_ok),
       .ord_open_tag       (ord_open_tag),
       .ord_open_session   (ord_open_session),
       .tpl_meta_len       (tpl_meta_len),
@@ -1900,7 +1901,8 @@ module mst_toe #(
           .ord_evt_status   (ord_evt_status),
           .ord_evt_template (ord_evt_template),
           .ord_evt_arm_time (ord_evt_arm_time),
-          .ord_open_valid   (ord_open_valid),
+          .ord_open_req     (ord_open_req),
+          .rtb_rsv_ok       (rtb_rsv_ok),
           .ord_open_tag     (ord_open_tag),
           .ord_open_session (ord_open_session),
           .ord_open_order_id(ord_open_order_id),

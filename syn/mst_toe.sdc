@@ -164,10 +164,12 @@ port_budget mst_order_ctrl     1560 {ord_rsv_count}
 port_budget mst_rtx_buf        1000 {ord_rsv_count}
 port_budget mst_rtx_buf        1310 {rtb_rsv_ok}
 port_budget mst_order_ctrl     1250 {rtb_rsv_ok}
-port_budget mst_order_ctrl     1210 {ord_open_valid ord_rsv_req}
+port_budget mst_patcher        1250 {rtb_rsv_ok}
+port_budget mst_instr          1250 {rtb_rsv_ok}
+port_budget mst_order_ctrl     1210 {ord_open_req ord_rsv_req}
 port_budget mst_order_ctrl     1210 {ord_meta_rd_en ord_meta_rd_addr}
-port_budget mst_patcher        1350 {ord_open_valid}
-port_budget mst_instr          1350 {ord_open_valid}
+port_budget mst_patcher        1350 {ord_open_req}
+port_budget mst_instr          1350 {ord_open_req}
 port_budget mst_rtx_buf        1350 {ord_rsv_req}
 port_budget mst_tmpl_store     1350 {ord_meta_rd_en ord_meta_rd_addr}
 

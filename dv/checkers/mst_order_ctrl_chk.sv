@@ -18,7 +18,8 @@ module mst_order_ctrl_chk (
     input wire [1:0] ord_start_tag,
     input wire       ord_fld_wr,
     input wire [1:0] ord_fld_tag,
-    input wire       ord_open_valid,
+    input wire       ord_open_req,
+    input wire       rtb_rsv_ok,
     input wire [1:0] ord_open_tag,
     input wire       pt_done_valid,
     input wire [1:0] pt_done_tag,
@@ -88,6 +89,12 @@ module mst_order_ctrl_chk (
   assert property (@(posedge clk) disable iff (rst) evt_count <= 5'd16);
 
   // METADATA AND BLOCKS
+  // Every reader opens the slot on the request and the buffer's answer together.
+  wire ord_open_valid = ord_open_req && rtb_rsv_ok;
+  a_open_as_decided :
+  assert property (@(posedge clk) disable iff (rst) ord_open_valid == (arming_any && arm_ok));
+  a_open_request_reserves :
+  assert property (@(posedge clk) disable iff (rst) ord_open_req == ord_rsv_req);
   a_meta_read_on_arm :
   assert property (@(posedge clk) disable iff (rst)
       ord_meta_rd_en |-> s_strat_valid && s_strat_ready && s_strat_op == OP_ARM);
@@ -304,7 +311,8 @@ bind mst_order_ctrl mst_order_ctrl_chk u_chk (
     .ord_start_tag        (ord_start_tag),
     .ord_fld_wr           (ord_fld_wr),
     .ord_fld_tag          (ord_fld_tag),
-    .ord_open_valid       (ord_open_valid),
+    .ord_open_req         (ord_open_req),
+    .rtb_rsv_ok           (rtb_rsv_ok),
     .ord_open_tag         (ord_open_tag),
     .pt_done_valid        (pt_done_valid),
     .pt_done_tag          (pt_done_tag),

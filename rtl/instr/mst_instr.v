@@ -13,7 +13,8 @@ module mst_instr (
     input  wire [ 3:0] ord_evt_status,
     input  wire [ 2:0] ord_evt_template,
     input  wire [23:0] ord_evt_arm_time,   // low bits of the edge of the ARM
-    input  wire        ord_open_valid,
+    input  wire        ord_open_req,
+    input  wire        rtb_rsv_ok,
     input  wire [ 1:0] ord_open_tag,
     input  wire [ 5:0] ord_open_session,
     input  wire [15:0] ord_open_order_id,
@@ -96,7 +97,8 @@ module mst_instr (
   // Every input is registered once. An event pulse marks the edge before it, so its time is
   // cycle_prev_reg here. The patch-point word is loaded into the MAC on the edge after it is
   // seen, so first-word times use cycle_count. The event queue keeps its head on ord_evt_valid
-  // under the hold, so the valid is qualified here, in front of its register.
+  // under the hold, and an open needs the buffer's rtb_rsv_ok as well, so both valids are
+  // qualified here, in front of their registers.
   reg                      ord_valid_reg;
   reg [               2:0] ord_kind_reg;
   reg [     MST_TAG_W-1:0] ord_tag_reg;
@@ -126,7 +128,7 @@ module mst_instr (
       retx_valid_reg  <= 1'b0;
     end else begin
       ord_valid_reg   <= ord_evt_valid & ~ins_evt_hold;
-      open_valid_reg  <= ord_open_valid;
+      open_valid_reg  <= ord_open_req & rtb_rsv_ok;
       first_valid_reg <= pt_valid & pt_first;
       eof_valid_reg   <= mtx_eof_stb;
       retx_valid_reg  <= bld_txe_valid & (bld_txe_kind == MST_TXE_RETX);

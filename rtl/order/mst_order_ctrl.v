@@ -90,7 +90,7 @@ module mst_order_ctrl #(
     output wire [ 1:0] ord_fld_tag,
     output wire [ 1:0] ord_fld_index,
     output wire [63:0] ord_fld_value,
-    output wire        ord_open_valid,
+    output wire        ord_open_req,        // opens the slot with rtb_rsv_ok
     output wire [ 1:0] ord_open_tag,
     output wire [ 5:0] ord_open_session,
     output wire [15:0] ord_open_order_id,
@@ -744,7 +744,9 @@ module mst_order_ctrl #(
   assign ord_blocked_valid = blocked_valid_reg;
   assign ord_blocked_session = blocked_session_reg;
 
-  assign ord_open_valid = arming_any && arm_ok;
+  // The open leaves without rtb_rsv_ok, which every reader takes from the buffer itself, because
+  // the buffer's answer comes too late to pass through order control in the same cycle.
+  assign ord_open_req = arming_any && ord_rsv_req;
   assign ord_open_tag = arming_tag;
   assign ord_open_session = arming_session;
   assign ord_open_order_id = order_id_reg[arming_tag];

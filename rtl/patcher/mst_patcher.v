@@ -12,7 +12,8 @@ module mst_patcher #(
     input wire [63:0] ord_fld_value,
 
     // SLOT OPEN WITH TEMPLATE METADATA
-    input wire         ord_open_valid,
+    input wire         ord_open_req,
+    input wire         rtb_rsv_ok,
     input wire [  1:0] ord_open_tag,
     input wire [  5:0] ord_open_session,
     input wire [  8:0] tpl_meta_len,
@@ -86,6 +87,9 @@ module mst_patcher #(
   localparam integer ITEM_TRAILER = FIELDS + 2;
   localparam integer POS_W = 11;
   localparam integer DEC_LATENCY = 4;
+
+  // SLOT OPEN
+  wire ord_open_valid = ord_open_req && rtb_rsv_ok;
 
   // SLOT DESCRIPTORS
   reg [8:0] len_reg[0:SLOTS-1];

@@ -104,7 +104,7 @@ module mst_order_ctrl_formal #(
   wire [ 1:0] ord_fld_tag;
   wire [ 1:0] ord_fld_index;
   wire [63:0] ord_fld_value;
-  wire        ord_open_valid;
+  wire        ord_open_req;
   wire [ 1:0] ord_open_tag;
   wire [ 5:0] ord_open_session;
   wire [15:0] ord_open_order_id;
@@ -327,7 +327,7 @@ module mst_order_ctrl_formal #(
   always @(posedge clk) begin
     if (past_valid && !rst && BASE_CHECKS != 0) begin
       if (dut.thr_chk_take) assert (dut.arming_any && dut.arm_ok && !dut.thr_throttled);
-      if (dut.arming_any && dut.thr_throttled) assert (!ord_rsv_req && !ord_open_valid);
+      if (dut.arming_any && dut.thr_throttled) assert (!ord_rsv_req && !ord_open_req);
       assert (took_reg == (ord_tmpl_busy & ~dut.slot_arming));
       assert ((dut.thr_slot_end & ~took_reg) == 4'd0);
       assert ((dut.thr_slot_end_sent & ~dut.thr_slot_end) == 4'd0);

@@ -62,7 +62,8 @@ module tb_mst_instr;
   logic [ 2:0] ord_evt_template;
   logic [23:0] ord_evt_arm_time;
   logic        ins_rec_ready = 1'b1;
-  logic        ord_open_valid;
+  logic        ord_open_req;
+  logic        rtb_rsv_ok;
   logic [ 1:0] ord_open_tag;
   logic [ 5:0] ord_open_session;
   logic [15:0] ord_open_order_id;
@@ -431,16 +432,36 @@ module tb_mst_instr;
   // Opens an order as order control does on its arm decision, ahead of the queued ARM event.
   semaphore open_bus = new(1);
 
+  // Between opens the request and the buffer's answer are never high together, but either can
+  // be, as for an ARM refused for want of blocks.
+  task automatic idle_open();
+    case ($urandom_range(0, 2))
+      0: begin
+        ord_open_req = 1'b0;
+        rtb_rsv_ok   = 1'b0;
+      end
+      1: begin
+        ord_open_req = 1'b1;
+        rtb_rsv_ok   = 1'b0;
+      end
+      default: begin
+        ord_open_req = 1'b0;
+        rtb_rsv_ok   = 1'b1;
+      end
+    endcase
+  endtask
+
   task automatic open_order(input int tag, input int id);
     open_bus.get(1);
     @(negedge clk);
-    ord_open_valid   = 1'b1;
+    ord_open_req     = 1'b1;
+    rtb_rsv_ok       = 1'b1;
     ord_open_tag     = tag;
     ord_open_session = orders[id].session;
     ord_open_order_id = id;
     orders[id].arm_ts = now;
     @(negedge clk);
-    ord_open_valid   = 1'b0;
+    idle_open();
     ord_open_tag     = $urandom();
     ord_open_session = $urandom();
     ord_open_order_id = $urandom();
@@ -960,7 +981,7 @@ module tb_mst_instr;
     pt_first = 1'b0;
     link = new(1);
     open_bus = new(1);
-    ord_open_valid = 1'b0;
+    idle_open();
     repeat (3) @(negedge clk);
     rst = 1'b0;
   endtask
@@ -974,7 +995,7 @@ module tb_mst_instr;
     bit err;
 
     rst             = 1'b1;
-    ord_open_valid  = 1'b0;
+    idle_open();
     ord_open_tag    = 2'd0;
     ord_open_session = 6'd0;
     ord_open_order_id = 16'd0;

@@ -143,7 +143,7 @@ module tb_mst_order_path #(
   wire [1:0] ord_fld_tag;
   wire [1:0] ord_fld_index;
   wire [63:0] ord_fld_value;
-  wire ord_open_valid;
+  wire ord_open_req;
   wire [1:0] ord_open_tag;
   wire [5:0] ord_open_session;
   wire [15:0] ord_open_order_id;
@@ -313,7 +313,7 @@ module tb_mst_order_path #(
       .ord_fld_tag            (ord_fld_tag),
       .ord_fld_index          (ord_fld_index),
       .ord_fld_value          (ord_fld_value),
-      .ord_open_valid         (ord_open_valid),
+      .ord_open_req           (ord_open_req),
       .ord_open_tag           (ord_open_tag),
       .ord_open_session       (ord_open_session),
       .ord_open_order_id      (ord_open_order_id),
@@ -357,7 +357,8 @@ module tb_mst_order_path #(
       .ord_fld_tag        (ord_fld_tag),
       .ord_fld_index      (ord_fld_index),
       .ord_fld_value      (ord_fld_value),
-      .ord_open_valid     (ord_open_valid),
+      .ord_open_req       (ord_open_req),
+      .rtb_rsv_ok         (rtb_rsv_ok),
       .ord_open_tag       (ord_open_tag),
       .ord_open_session   (ord_open_session),
       .tpl_meta_len       (tpl_meta_len),
@@ -973,7 +974,7 @@ module tb_mst_order_path #(
       open_pulses = 0;
     end else begin
       if (s_strat_valid && s_strat_ready && s_strat_op == 2'(OP_ARM)) arm_beats++;
-      if (ord_open_valid) open_pulses++;
+      if (ord_open_req && rtb_rsv_ok) open_pulses++;
       if (m_strat_status_valid && (m_strat_status_code >= ST_REJ_TAG &&
           m_strat_status_code <= ST_REJ_WAITING || m_strat_status_code == ST_REJ_THROTTLED))
         arm_rejects++;
