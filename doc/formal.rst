@@ -526,7 +526,7 @@ reset to 1 and on one whose ``PROTOCOL`` beat carries the ARM count, the
 second at step 4, which is why its depth is 6 and not the 3 that the
 induction needs. ``order_ctrl.prove`` failed on a copy whose ARM takes a
 token even when its order ends on the check edge, and on one whose event
-queue presents its entry while ``ins_evt_hold`` is high. We also inverted
+queue reads past its head while ``ins_evt_hold`` is high. We also inverted
 several of the new concurrent assertions in their unit tests, and each one
 fired.
 

@@ -392,14 +392,27 @@ Unmet targets
   than the block needs. Closing them needs a register on each chain, which
   moves an edge of the start, the window check or the token accounting at
   the ports, or a split of the period measured on the placed block.
-* Three feed-throughs have budgets that leave less than their logic, so
-  they fail at BC as well: ``ins_evt_hold`` to ``ord_evt_valid`` (32 ps
-  after the setup uncertainty) and ``rtb_rsv_ok`` to ``ord_open_valid``
-  (50 ps) in order control, and ``bld_payload_pos`` to ``pt_payload_pos``
-  in the patcher, a wire that the table makes due at the retransmit buffer
+* One feed-through has a budget that leaves less than its logic, so it
+  fails at BC as well: ``bld_payload_pos`` to ``pt_payload_pos`` in the
+  patcher, a wire that the table makes due at the retransmit buffer
   (1,000 ps) before it reaches the patcher (1,050 ps). ``make
   check-budgets`` checks the two ends of each net only, so it does not see
   this.
+* Order control's two feed-throughs of ``13abd71`` are gone. The
+  instrumentation qualifies ``ord_evt_valid`` with its own
+  ``ins_evt_hold``, and the patcher and the instrumentation open a slot
+  with ``rtb_rsv_ok`` from the buffer themselves. In the layouts of order
+  control on ``93892d3`` no path from ``ins_evt_hold`` or ``rtb_rsv_ok``
+  fails, and every build meets setup at BC (136.2 ps, 137.6 ps without
+  speculation, 130.2 ps without instrumentation). At WC they still miss by
+  170.7 ps (240.6 ps without speculation, 142.4 ps without
+  instrumentation) on the window and throttle chains above. The layout
+  without speculation also misses by 15.9 ps from ``session_reg`` to
+  ``ord_start_session``, and the one without instrumentation by 6.7 ps
+  from ``tpl_meta_len`` to ``ord_rsv_count``, paths whose logic did not
+  change. Synthesis misses by 248 ps (282 ps and 213 ps). Both proofs pass
+  on every one of these layouts, and the instrumentation's layout meets
+  every check (setup 247.6 ps at WC, hold 11.0 ps at BC).
 * The whole block misses setup on its reset paths after placement and
   repair (``place-mst_toe`` on ``13abd71``): -1,583.6 ps at WC and
   -447.4 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path

@@ -85,7 +85,7 @@ are waived, each with a one-sentence reason in the table.
 Survivors and their checks
 --------------------------
 
-* M01 made ``ord_open_valid`` follow every ARM in its decision cycle, rejected
+* M01 made ``ord_open_req`` follow every ARM in its decision cycle, rejected
   or not. The order path testbench now counts open pulses and requires one per
   accepted ARM, that is, per ARM beat less the ARMs rejected with codes 8 to 12.
 * M02 kept template rows being read after an abort and past the payload. The

@@ -188,8 +188,9 @@ field writes       ``eng_data_ok``                          300           A fiel
                    ``ord_fld_wr``                           2,310         answer and the strategy port.
                    ``ord_fld_value`` and the like           1,100
 reservations       ``tpl_meta_*``                           700           A count goes from the template store through
-                   ``ord_rsv_count``                        1,000         order control to the buffer and back.
-                   ``rtb_rsv_ok``                           1,250
+                   ``ord_rsv_count``                        1,000         order control to the buffer, whose answer
+                   ``rtb_rsv_ok``                           1,250         order control, the patcher and the
+                                                                          instrumentation read.
 reset gates        outputs of the buffer gated by ``rst``   1,220, 1,230  The resets arrive at 768 ps like any input,
                    outputs of the DMA gated by ``rst_bus``  1,000         and these outputs are low while they are high.
                    ``prs_sum_ready`` of the engine          1,160
