@@ -107,7 +107,8 @@ properties are:
   no block and opens nothing,
 * the slots holding a token are exactly the OPEN and ACTIVE slots, and only
   they report an end to the throttle, a ``SENT`` end being one of them,
-* no order event is presented while ``ins_evt_hold`` is high.
+* an order event presented while ``ins_evt_hold`` is high is presented
+  again, unchanged, in the next cycle.
 
 A tracked order, chosen freely at its ARM, adds the order id: its final beat
 is the first final beat on its tag after the older ones, it carries the id the
@@ -525,7 +526,7 @@ reset to 1 and on one whose ``PROTOCOL`` beat carries the ARM count, the
 second at step 4, which is why its depth is 6 and not the 3 that the
 induction needs. ``order_ctrl.prove`` failed on a copy whose ARM takes a
 token even when its order ends on the check edge, and on one whose event
-queue presents its entry while ``ins_evt_hold`` is high. We also inverted
+queue reads past its head while ``ins_evt_hold`` is high. We also inverted
 several of the new concurrent assertions in their unit tests, and each one
 fired.
 

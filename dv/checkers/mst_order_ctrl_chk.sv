@@ -18,7 +18,8 @@ module mst_order_ctrl_chk (
     input wire [1:0] ord_start_tag,
     input wire       ord_fld_wr,
     input wire [1:0] ord_fld_tag,
-    input wire       ord_open_valid,
+    input wire       ord_open_req,
+    input wire       rtb_rsv_ok,
     input wire [1:0] ord_open_tag,
     input wire       pt_done_valid,
     input wire [1:0] pt_done_tag,
@@ -30,6 +31,9 @@ module mst_order_ctrl_chk (
     input wire [1:0] m_strat_status_tag,
     input wire [15:0] m_strat_status_order_id,
     input wire       ord_evt_valid,
+    input wire [2:0] ord_evt_kind,
+    input wire [1:0] ord_evt_tag,
+    input wire [15:0] ord_evt_order_id,
     input wire       ins_evt_hold,
     input wire [3:0] slot_arming,
     input wire [3:0] slot_live,
@@ -76,14 +80,21 @@ module mst_order_ctrl_chk (
 
   // EVENT QUEUE
   // The ready rule leaves room for every event still owed after an accepted beat.
-  a_no_event_while_held :
-  assert property (@(posedge clk) disable iff (rst) ins_evt_hold |-> !ord_evt_valid);
+  a_held_event_kept :
+  assert property (@(posedge clk) disable iff (rst) ins_evt_hold && ord_evt_valid |=>
+      ord_evt_valid && $stable(ord_evt_kind) && $stable(ord_evt_tag) && $stable(ord_evt_order_id));
   a_no_event_overflow :
   assert property (@(posedge clk) disable iff (rst) !evt_overflow);
   a_event_count :
   assert property (@(posedge clk) disable iff (rst) evt_count <= 5'd16);
 
   // METADATA AND BLOCKS
+  // Every reader opens the slot on the request and the buffer's answer together.
+  wire ord_open_valid = ord_open_req && rtb_rsv_ok;
+  a_open_as_decided :
+  assert property (@(posedge clk) disable iff (rst) ord_open_valid == (arming_any && arm_ok));
+  a_open_request_reserves :
+  assert property (@(posedge clk) disable iff (rst) ord_open_req == ord_rsv_req);
   a_meta_read_on_arm :
   assert property (@(posedge clk) disable iff (rst)
       ord_meta_rd_en |-> s_strat_valid && s_strat_ready && s_strat_op == OP_ARM);
@@ -300,7 +311,8 @@ bind mst_order_ctrl mst_order_ctrl_chk u_chk (
     .ord_start_tag        (ord_start_tag),
     .ord_fld_wr           (ord_fld_wr),
     .ord_fld_tag          (ord_fld_tag),
-    .ord_open_valid       (ord_open_valid),
+    .ord_open_req         (ord_open_req),
+    .rtb_rsv_ok           (rtb_rsv_ok),
     .ord_open_tag         (ord_open_tag),
     .pt_done_valid        (pt_done_valid),
     .pt_done_tag          (pt_done_tag),
@@ -312,6 +324,9 @@ bind mst_order_ctrl mst_order_ctrl_chk u_chk (
     .m_strat_status_tag   (m_strat_status_tag),
     .m_strat_status_order_id(m_strat_status_order_id),
     .ord_evt_valid        (ord_evt_valid),
+    .ord_evt_kind         (ord_evt_kind),
+    .ord_evt_tag          (ord_evt_tag),
+    .ord_evt_order_id     (ord_evt_order_id),
     .ins_evt_hold         (ins_evt_hold),
     .slot_arming          (slot_arming),
     .slot_live            (slot_live),

@@ -143,7 +143,7 @@ module tb_mst_order_path #(
   wire [1:0] ord_fld_tag;
   wire [1:0] ord_fld_index;
   wire [63:0] ord_fld_value;
-  wire ord_open_valid;
+  wire ord_open_req;
   wire [1:0] ord_open_tag;
   wire [5:0] ord_open_session;
   wire [15:0] ord_open_order_id;
@@ -199,6 +199,7 @@ module tb_mst_order_path #(
   logic sch_thr_return;
   logic sch_thr_spend;
   logic ins_evt_hold;
+  wire evt_taken = ord_evt_valid && !ins_evt_hold;  // the instrumentation takes the head
 
   always #1.28 clk = ~clk;
 
@@ -312,7 +313,7 @@ module tb_mst_order_path #(
       .ord_fld_tag            (ord_fld_tag),
       .ord_fld_index          (ord_fld_index),
       .ord_fld_value          (ord_fld_value),
-      .ord_open_valid         (ord_open_valid),
+      .ord_open_req           (ord_open_req),
       .ord_open_tag           (ord_open_tag),
       .ord_open_session       (ord_open_session),
       .ord_open_order_id      (ord_open_order_id),
@@ -356,7 +357,8 @@ module tb_mst_order_path #(
       .ord_fld_tag        (ord_fld_tag),
       .ord_fld_index      (ord_fld_index),
       .ord_fld_value      (ord_fld_value),
-      .ord_open_valid     (ord_open_valid),
+      .ord_open_req       (ord_open_req),
+      .rtb_rsv_ok         (rtb_rsv_ok),
       .ord_open_tag       (ord_open_tag),
       .ord_open_session   (ord_open_session),
       .tpl_meta_len       (tpl_meta_len),
@@ -916,7 +918,7 @@ module tb_mst_order_path #(
   // Final events must repeat the status beats in the same order, and a rejected ARM's event carries
   // the edge of its ARM.
   always @(posedge clk) begin
-    if (!rst && ord_evt_valid && ord_evt_kind == 3'd5 && (ord_evt_status >= ST_REJ_TAG &&
+    if (!rst && evt_taken && ord_evt_kind == 3'd5 && (ord_evt_status >= ST_REJ_TAG &&
         ord_evt_status <= ST_REJ_WAITING || ord_evt_status == ST_REJ_THROTTLED)) begin
       reject_times_checked++;
       if (!arm_edge_of_id.exists(int'(ord_evt_order_id))) begin
@@ -930,7 +932,7 @@ module tb_mst_order_path #(
   end
 
   always @(posedge clk) begin
-    if (!rst && ord_evt_valid) begin
+    if (!rst && evt_taken) begin
       status_t ev;
       ev.tag = ord_evt_tag;
       ev.order_id = ord_evt_order_id;
@@ -972,7 +974,7 @@ module tb_mst_order_path #(
       open_pulses = 0;
     end else begin
       if (s_strat_valid && s_strat_ready && s_strat_op == 2'(OP_ARM)) arm_beats++;
-      if (ord_open_valid) open_pulses++;
+      if (ord_open_req && rtb_rsv_ok) open_pulses++;
       if (m_strat_status_valid && (m_strat_status_code >= ST_REJ_TAG &&
           m_strat_status_code <= ST_REJ_WAITING || m_strat_status_code == ST_REJ_THROTTLED))
         arm_rejects++;
@@ -1696,7 +1698,7 @@ module tb_mst_order_path #(
     ins_evt_hold = evt_hold_on && !ins_evt_hold && $urandom_range(1) == 1;
   end
   always @(posedge clk) begin
-    if (ins_evt_hold && u_ord.u_report.g_events.u_events.out_valid_reg) evt_holds_met++;
+    if (ins_evt_hold && ord_evt_valid) evt_holds_met++;
   end
 
   // EVENT FLOOD
