@@ -589,37 +589,49 @@ module mst_patcher #(
   end
 
   // PATCH MUX
+  // Where items overlap on a lane the last one wins. The winner is picked from the registered
+  // hits alone and its byte is ORed in, so the images, which follow the start tag, pass no
+  // chain of selects, and the builder's word passes a single AND-OR per lane.
   reg [255:0] frame_image[0:FIELDS-1];  // padded to the reach of a 5-bit byte select
   reg [4:0] sel;
+  reg [7:0] item_byte[0:ITEMS-1];
+  reg item_pick;
+  reg [63:0] patch_data;
+  reg [7:0] patch_lanes;
   reg miss;
   always @(*) begin
     for (f = 0; f < FIELDS; f = f + 1) frame_image[f] = {96'd0, image_reg[{ftag, f[1:0]}]};
-    pt_data = bld_data;
+    patch_data = 64'd0;
+    patch_lanes = 8'd0;
     miss = 1'b0;
     for (lane = 0; lane < 8; lane = lane + 1) begin
       for (f = 0; f < FIELDS; f = f + 1) begin
         sel = sel_reg[(f*8+lane)*5+:5];
-        if (hit_reg[f*8+lane]) begin
-          pt_data[lane*8+:8] = frame_image[f][sel*8+:8];
-          if (!frame_image_valid[f]) miss = 1'b1;
-        end
+        item_byte[f] = frame_image[f][sel*8+:8];
+        if (hit_reg[f*8+lane] && !frame_image_valid[f]) miss = 1'b1;
       end
       sel = sel_reg[(ITEM_CSUM*8+lane)*5+:5];
-      if (hit_reg[ITEM_CSUM*8+lane]) begin
-        pt_data[lane*8+:8] = sel[0] ? csum_reg[7:0] : csum_reg[15:8];
-        if (!csum_complete_reg) miss = 1'b1;
-      end
+      item_byte[ITEM_CSUM] = sel[0] ? csum_reg[7:0] : csum_reg[15:8];
+      if (hit_reg[ITEM_CSUM*8+lane] && !csum_complete_reg) miss = 1'b1;
       sel = sel_reg[(ITEM_SLOT*8+lane)*5+:5];
-      if (hit_reg[ITEM_SLOT*8+lane]) begin
-        pt_data[lane*8+:8] = sel[0] ? slot_reg[7:0] : slot_reg[15:8];
-        if (!slot_complete_reg) miss = 1'b1;
-      end
+      item_byte[ITEM_SLOT] = sel[0] ? slot_reg[7:0] : slot_reg[15:8];
+      if (hit_reg[ITEM_SLOT*8+lane] && !slot_complete_reg) miss = 1'b1;
       sel = sel_reg[(ITEM_TRAILER*8+lane)*5+:5];
-      if (hit_reg[ITEM_TRAILER*8+lane]) begin
-        pt_data[lane*8+:8] = (sel[1:0] == 2'd0) ? trl_digits_reg[7:0] :
-            (sel[1:0] == 2'd1) ? trl_digits_reg[15:8] : trl_digits_reg[23:16];
-        if (!trl_complete_reg) miss = 1'b1;
+      item_byte[ITEM_TRAILER] = (sel[1:0] == 2'd0) ? trl_digits_reg[7:0] :
+          (sel[1:0] == 2'd1) ? trl_digits_reg[15:8] : trl_digits_reg[23:16];
+      if (hit_reg[ITEM_TRAILER*8+lane] && !trl_complete_reg) miss = 1'b1;
+
+      for (item = ITEMS - 1; item >= 0; item = item - 1) begin
+        item_pick = hit_reg[item*8+lane] && !patch_lanes[lane];
+        patch_data[lane*8+:8] = patch_data[lane*8+:8] | (item_byte[item] & {8{item_pick}});
+        patch_lanes[lane] = patch_lanes[lane] || hit_reg[item*8+lane];
       end
+    end
+  end
+
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      pt_data[lane*8+:8] = (bld_data[lane*8+:8] & {8{!patch_lanes[lane]}}) | patch_data[lane*8+:8];
     end
   end
 
@@ -638,7 +650,6 @@ module mst_patcher #(
       reg [7:0] frame_edge_reg;
       reg [7:0] deadline_reg[0:FIELDS-1];
       reg [7:0] deadline_first[0:FIELDS-1];
-      reg [7:0] deadline_now[0:FIELDS-1];
       /* verilator lint_off UNUSEDSIGNAL */  // only the word of the position counts
       reg [8:0] field_pos;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -646,12 +657,10 @@ module mst_patcher #(
       reg [7:0] csum_word;
       reg [7:0] csum_margin;
       reg [7:0] csum_limit;
-      reg deadline_miss;
       integer field;
       wire [7:0] frame_edge = bld_first ? 8'd0 : frame_edge_reg;
 
       always @(*) begin
-        deadline_miss = 1'b0;
         csum_word = {4'd0, bld_csum_pos[6:3]};
         for (field = 0; field < FIELDS; field = field + 1) begin
           field_pos = {2'b00, bld_payload_pos} + {1'b0, fld_off_reg[ftag][field*8+:8]};
@@ -665,13 +674,40 @@ module mst_patcher #(
           csum_limit = (csum_word > csum_margin) ? csum_word - csum_margin : 8'd0;
           deadline_first[field] = (!frame_slot_en && csum_limit < own_limit) ? csum_limit :
               own_limit;
-          deadline_now[field] = bld_first ? deadline_first[field] : deadline_reg[field];
-          if (frame_fld_en[field] && frame_edge >= deadline_now[field] &&
-              !accepted_reg[{ftag, field[1:0]}]) begin
-            deadline_miss = 1'b1;
-          end
         end
       end
+
+      // FIRST WORD DEADLINES
+      // The count is 0 on the first word, so a field is due there when its own limit or the
+      // checksum limit is 0. The positions arrive late, so both tests are compares of them
+      // against values formed from the slot registers. The own limit is 0 when the field starts
+      // in word 0 (word 4 for ASCII), and the lane carry of the offset selects which of two word
+      // compares applies.
+      reg [5:0] word_target;
+      reg [5:0] word_target_carry;
+      reg lane_carry;
+      reg own_due;
+      reg csum_due;
+      reg [FIELDS-1:0] due_first;
+      reg [FIELDS-1:0] due_later;
+      always @(*) begin
+        for (field = 0; field < FIELDS; field = field + 1) begin
+          word_target = ((fld_kind_reg[ftag][field*2+:2] == MST_FK_ASCII) ? 6'd4 : 6'd0) -
+              {1'b0, fld_off_reg[ftag][field*8+3+:5]};
+          word_target_carry = word_target - 6'd1;
+          lane_carry = bld_payload_pos[2:0] > ~fld_off_reg[ftag][field*8+:3];
+          own_due = lane_carry ? {2'b00, bld_payload_pos[6:3]} == word_target_carry :
+              {2'b00, bld_payload_pos[6:3]} == word_target;
+          csum_due = bld_csum_pos[6:3] <= ((fld_kind_reg[ftag][field*2+:2] == MST_FK_ASCII) ?
+              (frame_trl_en ? 4'd7 : 4'd6) : (frame_trl_en ? 4'd3 : 4'd2));
+          due_first[field] = frame_fld_en[field] && !accepted_reg[{ftag, field[1:0]}] &&
+              (own_due || (!frame_slot_en && csum_due));
+          due_later[field] = frame_fld_en[field] && !accepted_reg[{ftag, field[1:0]}] &&
+              frame_edge_reg >= deadline_reg[field];
+        end
+      end
+
+      wire deadline_miss = bld_first ? |due_first : |due_later;
 
       always @(posedge clk) begin
         if (bld_valid && bld_order && bld_first) begin
