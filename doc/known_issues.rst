@@ -392,14 +392,20 @@ Unmet targets
   than the block needs. Closing them needs a register on each chain, which
   moves an edge of the start, the window check or the token accounting at
   the ports, or a split of the period measured on the placed block.
-* Three feed-throughs have budgets that leave less than their logic, so
-  they fail at BC as well: ``ins_evt_hold`` to ``ord_evt_valid`` (32 ps
-  after the setup uncertainty) and ``rtb_rsv_ok`` to ``ord_open_valid``
-  (50 ps) in order control, and ``bld_payload_pos`` to ``pt_payload_pos``
-  in the patcher, a wire that the table makes due at the retransmit buffer
-  (1,000 ps) before it reaches the patcher (1,050 ps). ``make
-  check-budgets`` checks the two ends of each net only, so it does not see
-  this.
+* Two feed-throughs of order control have budgets that leave less than
+  their logic, so they fail at BC as well: ``ins_evt_hold`` to
+  ``ord_evt_valid`` (32 ps after the setup uncertainty) and ``rtb_rsv_ok``
+  to ``ord_open_valid`` (50 ps). ``make check-budgets`` checks the two ends
+  of each net only, so it does not see this.
+* The retransmit buffer met every check on ``13abd71`` with 0.8 ps of
+  setup slack at WC. Since it reads the lanes that the patcher does not
+  change from the builder, under their budgets, its layout misses setup at
+  WC by 30.0 ps from ``sch_host_session`` to ``rtb_host_head_len`` and by
+  16.4 ps from ``ord_rsv_count`` to ``rtb_rsv_ok``. Neither path nor its
+  budget changed. The new netlist got a clock tree of 18 levels instead of
+  12, and a port path is launched at the late and captured at the early
+  arrival of the clock at the reference register, which the deeper tree
+  puts 46 ps apart instead of 24 ps.
 * The whole block misses setup on its reset paths after placement and
   repair (``place-mst_toe`` on ``13abd71``): -1,583.6 ps at WC and
   -447.4 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path

@@ -163,11 +163,18 @@ Transmit word stream
 --------------------
 
 Three buses carry frames as 64-bit words already placed in wire lanes: the
-builder output (``bld_*``), the patch point (``pt_*``, comb from the
-patcher's registers) and the MAC output pins. Frame byte 0 sits in lane 0 of
-the first data word after a lane-0 start, or in lane 4 of the first data word
-after a lane-4 start (lanes 0 to 3 of that word then carry the last preamble
-bytes, which the MAC fills in). The start word itself is made by the MAC.
+builder output (``bld_*``), the patch point and the MAC output pins. The
+patch point is the builder output of the same cycle with two signals of the
+patcher, the patched word ``pt_data`` in place of ``bld_data`` and the
+abort ``pt_abort``. The patcher passes no lane on unchanged, so the MAC,
+the retransmit buffer, the instrumentation and the builder itself read the
+other lanes and the sideband (``bld_valid``, ``bld_keep``, ``bld_first``,
+``bld_last``, ``bld_lane4``, ``bld_order``, ``bld_tag`` and
+``bld_payload_pos``) straight from the builder. Frame byte 0 sits in lane 0
+of the first data word after a lane-0 start, or in lane 4 of the first data
+word after a lane-4 start (lanes 0 to 3 of that word then carry the last
+preamble bytes, which the MAC fills in). The start word itself is made by
+the MAC.
 
 =================  =====  ============================================================
 signal             width  meaning
@@ -178,7 +185,7 @@ signal             width  meaning
 ``*_first``        1      first data word of a frame
 ``*_last``         1      last data word of a frame (before padding and FCS)
 ``*_lane4``        1      start lane of this frame, valid with first
-``*_abort``        1      end the frame now with an error (pt only)
+``*_abort``        1      end the frame now with an error (patch point only)
 =================  =====  ============================================================
 
 Sideband on ``bld_*``, valid with ``bld_first`` and held for the frame:
@@ -225,7 +232,7 @@ cycles away, so ready is never withdrawn once raised. The slot is 3 or 4
 cycles after the last data word was at the patch point. A missed slot resets
 the deficit count.
 
-An abort (``pt_abort`` with or without ``pt_valid``) inside a frame, or in the
+An abort (``pt_abort`` with or without ``bld_valid``) inside a frame, or in the
 cycle after its last data word, makes the MAC load a word of /E/ characters
 into its first register in place of the word at the patch point, then a /T/
 word. No word of the aborted frame after that is sent and its FCS is never
@@ -279,19 +286,19 @@ first MAC register with its commit taken on or before that edge, or on the
 edge of its abort. At the good decision the sequence accounting advances
 SND.NXT by the payload length and pushes the descriptor. Until then every
 abort is honoured and nothing has to be undone. The patcher reports to the
-builder and to the retransmit buffer through the patch-point bus and:
+builder and to the retransmit buffer through the patch point and:
 
 ======================  =====  ==================================================================
 signal                  width  meaning
 ======================  =====  ==================================================================
-``pt_payload_sum``      16     valid with ``pt_last``: modulo 2^16-1 sum of the payload as sent
-``pt_copy``             1      with ``pt_first``: the payload of this frame is copied to the
-                               retransmit buffer (order frames)
-``pt_payload_pos``      7      with ``pt_first``: copy of ``bld_payload_pos``
-``pt_payload_len``      9      with ``pt_first``: payload length
-``pt_tag``              2      with ``pt_first``: order slot
-``pt_session``          6      with ``pt_first``
+``pt_payload_sum``      16     valid with ``bld_last``: modulo 2^16-1 sum of the payload as sent
+``pt_payload_len``      9      with ``bld_first``: payload length
+``pt_session``          6      with ``bld_first``
 ======================  =====  ==================================================================
+
+The buffer copies the payload of a frame with ``bld_order`` set (order
+frames), from the position ``bld_payload_pos`` of the first word, and
+takes the order slot from ``bld_tag``.
 
 Order control and the session
 -----------------------------

@@ -163,11 +163,11 @@ registered starts  ``ord_start*``, ``stb_wscale``,          400           Regist
                    and others that begin a chain                          control, so they must leave the driver early.
 builder lanes      ``bld_data``, ``bld_pay_start``          1,200         The builder forms its lanes from the start
                    ``bld_payload_pos``, ``bld_csum_pos``    1,050         and the session's options in the same cycle.
-                   other lanes, session reads               900
-patcher lanes      ``pt_data``                              1,500         The patcher passes the lanes on and answers
+                   other lanes, session reads               900           Every reader takes them from the builder.
+patcher lanes      ``pt_data``                              1,500         The patcher patches the word and answers
                    ``pt_abort``                             1,860         the start tag and the payload position in
                    ``pt_done_valid``, ``pt_done_good``      1,930         the same cycle.
-                   other lanes                              1,000
+                   other outputs                            1,000
 template read      ``bld_tpl_rd_en``                        2,040         The builder stops the template read on the
                                                                           patcher's abort.
 order window       ``ord_uw_session``                       1,150         Order control reads the sequence tables and
@@ -872,4 +872,4 @@ What was not run
 * The equivalence proof of the whole-block netlist against its RTL.
 * A check that every feed-through of a unit is due later at its reader than
   its input arrives. ``make check-budgets`` checks the two ends of each net
-  only, which let the budget of ``pt_payload_pos`` through.
+  only.

@@ -391,16 +391,9 @@ module mst_toe #(
   wire [           1:0] pt_done_tag;
   wire                  pt_done_good;
   wire [           3:0] pt_done_code;
-  wire                  pt_valid;
   wire [          63:0] pt_data;
-  wire [           7:0] pt_keep;
-  wire                  pt_first;
-  wire                  pt_last;
-  wire                  pt_lane4;
   wire                  pt_abort;
   wire [          15:0] pt_payload_sum;
-  wire                  pt_copy;
-  wire [           1:0] pt_tag;
 
   // SCHEDULER
   wire                  sch_order_ok;
@@ -494,7 +487,6 @@ module mst_toe #(
   wire [           1:0] ord_rsv_count;
   wire                  ord_rsv_release;
   wire [           3:0] ord_rsv_release_count;
-  wire [           6:0] pt_payload_pos;
   wire [           8:0] pt_payload_len;
   wire [           5:0] pt_session;
   wire [           5:0] sch_host_session;
@@ -679,12 +671,12 @@ module mst_toe #(
   mst_mac_tx u_mac_tx (
       .clk           (clk),
       .rst           (rst),
-      .s_tx_valid    (pt_valid),
+      .s_tx_valid    (bld_valid),
       .s_tx_data     (pt_data),
-      .s_tx_keep     (pt_keep),
-      .s_tx_first    (pt_first),
-      .s_tx_last     (pt_last),
-      .s_tx_lane4    (pt_lane4),
+      .s_tx_keep     (bld_keep),
+      .s_tx_first    (bld_first),
+      .s_tx_last     (bld_last),
+      .s_tx_lane4    (bld_lane4),
       .s_tx_abort    (pt_abort),
       .m_mii_tx_data (m_mii_tx_data),
       .m_mii_tx_ctrl (m_mii_tx_ctrl),
@@ -1383,27 +1375,17 @@ module mst_toe #(
       .pt_done_code       (pt_done_code),
       .bld_valid          (bld_valid),
       .bld_data           (bld_data),
-      .bld_keep           (bld_keep),
       .bld_first          (bld_first),
       .bld_last           (bld_last),
-      .bld_lane4          (bld_lane4),
       .bld_order          (bld_order),
       .bld_tag            (bld_tag),
       .bld_payload_pos    (bld_payload_pos),
       .bld_csum_pos       (bld_csum_pos),
       .bld_tcp_sum        (bld_tcp_sum),
-      .pt_valid           (pt_valid),
       .pt_data            (pt_data),
-      .pt_keep            (pt_keep),
-      .pt_first           (pt_first),
-      .pt_last            (pt_last),
-      .pt_lane4           (pt_lane4),
       .pt_abort           (pt_abort),
       .pt_payload_sum     (pt_payload_sum),
-      .pt_copy            (pt_copy),
-      .pt_payload_pos     (pt_payload_pos),
       .pt_payload_len     (pt_payload_len),
-      .pt_tag             (pt_tag),
       .pt_session         (pt_session)
   );
 
@@ -1570,8 +1552,9 @@ module mst_toe #(
       .bld_payload_pos      (bld_payload_pos),
       .bld_csum_pos         (bld_csum_pos),
       .bld_tcp_sum          (bld_tcp_sum),
-      .pt_valid             (pt_valid),
-      .pt_last              (pt_last),
+      // The patch point adds no register, so the builder sees its own valid and last there.
+      .pt_valid             (bld_valid),
+      .pt_last              (bld_last),
       .pt_abort             (pt_abort),
       .pt_payload_sum       (pt_payload_sum),
       .bld_txe_valid        (bld_txe_valid),
@@ -1634,16 +1617,16 @@ module mst_toe #(
       .rtb_rsv_ok(rtb_rsv_ok),
       .ord_rsv_release(ord_rsv_release),
       .ord_rsv_release_count(ord_rsv_release_count),
-      .pt_valid(pt_valid),
+      .pt_valid(bld_valid),
       .pt_data(pt_data),
-      .pt_keep(pt_keep),
-      .pt_first(pt_first),
-      .pt_last(pt_last),
+      .pt_keep(bld_keep),
+      .pt_first(bld_first),
+      .pt_last(bld_last),
       .pt_abort(pt_abort),
-      .pt_copy(pt_copy),
-      .pt_payload_pos(pt_payload_pos),
+      .pt_copy(bld_order),
+      .pt_payload_pos(bld_payload_pos),
       .pt_payload_len(pt_payload_len),
-      .pt_tag(pt_tag),
+      .pt_tag(bld_tag),
       .pt_session(pt_session),
       .pt_payload_sum(pt_payload_sum),
       .bld_txe_valid(bld_txe_valid),
@@ -1905,10 +1888,10 @@ module mst_toe #(
           .ord_open_session (ord_open_session),
           .ord_open_order_id(ord_open_order_id),
           .ins_evt_hold     (ins_evt_hold),
-          .pt_valid         (pt_valid),
-          .pt_first         (pt_first),
-          .pt_copy          (pt_copy),
-          .pt_tag           (pt_tag),
+          .pt_valid         (bld_valid),
+          .pt_first         (bld_first),
+          .pt_copy          (bld_order),
+          .pt_tag           (bld_tag),
           .mtx_eof_stb      (mtx_eof_stb),
           .mtx_eof_good     (mtx_eof_good),
           .bld_txe_valid    (bld_txe_valid),
@@ -1956,8 +1939,6 @@ module mst_toe #(
         ord_evt_template,
         ord_evt_arm_time,
         ord_open_order_id,
-        pt_copy,
-        pt_tag,
         ins_rec_ready
       };
       /* verilator lint_on UNUSEDSIGNAL */

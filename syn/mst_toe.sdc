@@ -77,27 +77,30 @@ port_budget mst_frame_builder  1660 {bld_tag bld_keep bld_lane4 bld_last bld_val
 port_budget mst_frame_builder  1910 {bld_seg_start bld_seg_cancel}
 port_budget mst_patcher        1200 {bld_data}
 port_budget mst_patcher        1050 {bld_payload_pos bld_csum_pos}
-port_budget mst_patcher         900 {bld_tag bld_keep bld_lane4 bld_last bld_valid bld_order bld_first}
+port_budget mst_patcher         900 {bld_tag bld_last bld_valid bld_order bld_first}
 port_budget mst_rtx_buf        1200 {bld_pay_start}
 port_budget mst_rtx_buf         650 {bld_seg_start bld_seg_cancel}
 port_budget mst_session_table   900 {bld_stb_session}
 port_budget mst_tcp_engine      900 {bld_eng_session}
 
+# Lanes that the patcher passes unchanged, read straight from the builder
+port_budget mst_mac_tx          900 {s_tx_valid s_tx_keep s_tx_first s_tx_last s_tx_lane4}
+port_budget mst_rtx_buf        1050 {pt_payload_pos}
+port_budget mst_rtx_buf         900 {pt_valid pt_keep pt_first pt_last pt_copy pt_tag}
+port_budget mst_frame_builder   900 {pt_valid pt_last}
+port_budget mst_instr           900 {pt_valid pt_first pt_copy pt_tag}
+
 # Patched lanes and the done answer, behind the lanes and the start tag
 port_budget mst_patcher         700 {pt_abort}
 port_budget mst_patcher         630 {pt_done_valid pt_done_good}
 port_budget mst_patcher        1060 {pt_data}
-port_budget mst_patcher        1560 {pt_valid pt_keep pt_first pt_last pt_lane4 pt_copy pt_payload_pos pt_payload_len
-                                     pt_session pt_tag pt_done_code pt_done_tag}
+port_budget mst_patcher        1560 {pt_payload_len pt_session pt_done_code pt_done_tag}
 port_budget mst_mac_tx         1860 {s_tx_abort}
 port_budget mst_mac_tx         1500 {s_tx_data}
-port_budget mst_mac_tx         1000 {s_tx_valid s_tx_keep s_tx_first s_tx_last s_tx_lane4}
 port_budget mst_rtx_buf        1860 {pt_abort}
 port_budget mst_rtx_buf        1500 {pt_data}
-port_budget mst_rtx_buf        1000 {pt_valid pt_keep pt_first pt_last pt_copy pt_payload_pos pt_payload_len pt_session pt_tag}
+port_budget mst_rtx_buf        1000 {pt_payload_len pt_session}
 port_budget mst_frame_builder  1860 {pt_abort}
-port_budget mst_frame_builder  1000 {pt_valid pt_last}
-port_budget mst_instr          1000 {pt_valid pt_first pt_copy pt_tag}
 port_budget mst_order_ctrl     1930 {pt_done_valid pt_done_good}
 port_budget mst_order_ctrl     1000 {pt_done_code pt_done_tag}
 

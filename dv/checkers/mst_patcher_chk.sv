@@ -13,9 +13,7 @@ module mst_patcher_chk (
     input wire [ 1:0] bld_tag,
     input wire [ 6:0] bld_payload_pos,
     input wire [ 6:0] bld_csum_pos,
-    input wire        pt_valid,
     input wire [63:0] pt_data,
-    input wire        pt_last,
     input wire        pt_abort,
     input wire        pt_done_valid,
     input wire [ 3:0] pt_rc_fail,
@@ -53,7 +51,7 @@ module mst_patcher_chk (
   a_abort_once :
   assert property (@(posedge clk) disable iff (rst) pt_abort |=> !pt_abort);
   a_post_last :
-  assert property (@(posedge clk) disable iff (rst) post_last_reg |-> $past(pt_valid && pt_last));
+  assert property (@(posedge clk) disable iff (rst) post_last_reg |-> $past(bld_valid && bld_last));
 
   // EARLY DEADLINES
   // A field due before the first data word is checked by order control at the start, so every
@@ -96,9 +94,7 @@ bind mst_patcher mst_patcher_chk u_chk (
     .bld_tag        (bld_tag),
     .bld_payload_pos(bld_payload_pos),
     .bld_csum_pos   (bld_csum_pos),
-    .pt_valid       (pt_valid),
     .pt_data        (pt_data),
-    .pt_last        (pt_last),
     .pt_abort       (pt_abort),
     .pt_done_valid  (pt_done_valid),
     .pt_rc_fail     (pt_rc_fail),

@@ -47,29 +47,21 @@ module mst_patcher #(
     // BUILDER STREAM
     input wire        bld_valid,
     input wire [63:0] bld_data,
-    input wire [ 7:0] bld_keep,
     input wire        bld_first,
     input wire        bld_last,
-    input wire        bld_lane4,
     input wire        bld_order,
+    /* verilator lint_off UNUSEDSIGNAL */  // the checker compares it with the start tag
     input wire [ 1:0] bld_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 6:0] bld_payload_pos,
     input wire [ 6:0] bld_csum_pos,
     input wire [15:0] bld_tcp_sum,
 
     // PATCH POINT
-    output wire        pt_valid,
     output reg  [63:0] pt_data,
-    output wire [ 7:0] pt_keep,
-    output wire        pt_first,
-    output wire        pt_last,
-    output wire        pt_lane4,
     output wire        pt_abort,
     output wire [15:0] pt_payload_sum,
-    output wire        pt_copy,
-    output wire [ 6:0] pt_payload_pos,
     output wire [ 8:0] pt_payload_len,
-    output wire [ 1:0] pt_tag,
     output wire [ 5:0] pt_session
 );
 
@@ -762,17 +754,9 @@ module mst_patcher #(
       range_fail ? MST_ST_RANGE : MST_ST_LATE_MISS;
 
   // PATCH POINT
-  assign pt_valid = bld_valid;
-  assign pt_keep = bld_keep;
-  assign pt_first = bld_first;
-  assign pt_last = bld_last;
-  assign pt_lane4 = bld_lane4;
   assign pt_abort = abort_now;
   assign pt_payload_sum = payload_sum_reg;
-  assign pt_copy = bld_order;
-  assign pt_payload_pos = bld_payload_pos;
   assign pt_payload_len = len_reg[ftag];
-  assign pt_tag = bld_tag;
   assign pt_session = session_reg[ftag];
 
 endmodule

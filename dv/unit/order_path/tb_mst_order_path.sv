@@ -158,27 +158,17 @@ module tb_mst_order_path #(
   wire [3:0] pt_done_code;
   logic bld_valid;
   logic [63:0] bld_data;
-  logic [7:0] bld_keep;
   logic bld_first;
   logic bld_last;
-  logic bld_lane4;
   logic bld_order;
   logic [1:0] bld_tag;
   logic [6:0] bld_payload_pos;
   logic [6:0] bld_csum_pos;
   logic [15:0] bld_tcp_sum;
-  wire pt_valid;
   wire [63:0] pt_data;
-  wire [7:0] pt_keep;
-  wire pt_first;
-  wire pt_last;
-  wire pt_lane4;
   wire pt_abort;
   wire [15:0] pt_payload_sum;
-  wire pt_copy;
-  wire [6:0] pt_payload_pos;
   wire [8:0] pt_payload_len;
-  wire [1:0] pt_tag;
   wire [5:0] pt_session;
   logic thr_wr_valid;
   logic [5:0] thr_wr_session;
@@ -387,27 +377,17 @@ module tb_mst_order_path #(
       .pt_done_code       (pt_done_code),
       .bld_valid          (bld_valid),
       .bld_data           (bld_data),
-      .bld_keep           (bld_keep),
       .bld_first          (bld_first),
       .bld_last           (bld_last),
-      .bld_lane4          (bld_lane4),
       .bld_order          (bld_order),
       .bld_tag            (bld_tag),
       .bld_payload_pos    (bld_payload_pos),
       .bld_csum_pos       (bld_csum_pos),
       .bld_tcp_sum        (bld_tcp_sum),
-      .pt_valid           (pt_valid),
       .pt_data            (pt_data),
-      .pt_keep            (pt_keep),
-      .pt_first           (pt_first),
-      .pt_last            (pt_last),
-      .pt_lane4           (pt_lane4),
       .pt_abort           (pt_abort),
       .pt_payload_sum     (pt_payload_sum),
-      .pt_copy            (pt_copy),
-      .pt_payload_pos     (pt_payload_pos),
       .pt_payload_len     (pt_payload_len),
-      .pt_tag             (pt_tag),
       .pt_session         (pt_session)
   );
 
@@ -760,11 +740,9 @@ module tb_mst_order_path #(
     for (int lane = 0; lane < 8; lane++) begin
       int pos = k * 8 + lane;
       bld_data[lane*8+:8] = fr.wbytes[pos];
-      bld_keep[lane] = pos >= fr.shift && pos < fr.shift + fr.frame_len;
     end
     bld_first = k == 0;
     bld_last = k == fr.words - 1;
-    bld_lane4 = fr.shift != 0;
     bld_order = 1'b1;
     bld_tag = 2'(fr.tag);
     bld_payload_pos = 7'(fr.payload_pos);
@@ -856,18 +834,18 @@ module tb_mst_order_path #(
         cap.aborted  = pt_abort;
         if (pt_abort) abort_seen = 1;
         captures.push_back(cap);
-      end else if (pt_abort && !capturing && !(pt_valid && pt_first)) begin
+      end else if (pt_abort && !capturing && !(bld_valid && bld_first)) begin
         errors++;
         $error("pt_abort outside an order frame");
       end
-      if (pt_valid && pt_first && pt_copy) begin
+      if (bld_valid && bld_first && bld_order) begin
         capturing = 1;
-        cap.tag = pt_tag;
+        cap.tag = bld_tag;
         cap.aborted = 0;
         cap.bytes = 0;
         cap.leave_edge = cyc + 1;
       end
-      if (capturing && pt_valid) begin
+      if (capturing && bld_valid) begin
         for (int lane = 0; lane < 8; lane++) cap.wbytes[cap.bytes+lane] = pt_data[lane*8+:8];
         cap.bytes += 8;
         if (pt_abort) begin
@@ -875,7 +853,7 @@ module tb_mst_order_path #(
           cap.aborted = 1;
           abort_seen  = 1;
           captures.push_back(cap);
-        end else if (pt_last) begin
+        end else if (bld_last) begin
           capturing = 0;
           cap.payload_sum = pt_payload_sum;
           post_pending = 1;
@@ -1859,10 +1837,8 @@ module tb_mst_order_path #(
     credits = INITIAL_CREDITS;
     bld_valid = 1'b0;
     bld_data = 64'd0;
-    bld_keep = 8'd0;
     bld_first = 1'b0;
     bld_last = 1'b0;
-    bld_lane4 = 1'b0;
     bld_order = 1'b0;
     bld_tag = 2'd0;
     bld_payload_pos = 7'd0;
