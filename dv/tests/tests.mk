@@ -130,6 +130,7 @@ $(eval $(call dv_top_test,instr-registers,instr_registers,0,0,))
 $(eval $(call dv_top_test,trace-triggers,trace_triggers,1,1,))
 $(eval $(call dv_top_test,trace-wrap,trace_wrap,0,0,))
 $(eval $(call dv_top_test,reset-arm-record,reset_arm_record,0,0,))
+$(eval $(call dv_top_test,counter-read-events,counter_read_events,0,0,))
 
 # ORDER PATH CORNERS
 $(eval $(call dv_top_test,lane4-deadline,lane4_deadline,0,0,))

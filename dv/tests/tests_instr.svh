@@ -1151,6 +1151,345 @@ task automatic test_reset_arm_record();
   $display("measured: %0d ARMs, %0d order records", sb.next_order_id, records.size());
 endtask
 
+// COUNTER READS AGAINST THE ORDER EVENT QUEUE
+
+// Register reads of the counter region, from the edge that took the address to the edge that
+// raised the response. A read starts on the edge after both its address and the previous
+// response were taken.
+typedef struct {
+  bit [19:0] addr;
+  longint    start_edge;
+  longint    valid_edge;
+  bit [31:0] data;
+} counter_read_t;
+
+bit            counter_watch;
+counter_read_t counter_reads[$];
+counter_read_t counter_open;
+bit            counter_open_valid;
+longint        counter_last_answer = -1;
+
+always @(posedge clk)
+  if (counter_watch) begin
+    if (counter_open_valid && counter_open.valid_edge < 0 && axil_rvalid === 1'b1) begin
+      counter_open.valid_edge = edge_count - 1;
+      counter_open.data = axil_rdata;
+    end
+    if (axil_rvalid === 1'b1 && axil_rready === 1'b1) begin
+      if (counter_open_valid) counter_reads.push_back(counter_open);
+      counter_open_valid = 1'b0;
+      counter_last_answer = edge_count;
+    end
+    if (axil_arvalid === 1'b1 && axil_arready === 1'b1) begin
+      counter_open.addr = axil_araddr;
+      counter_open.start_edge = ((edge_count > counter_last_answer) ? edge_count : counter_last_answer) + 1;
+      counter_open.valid_edge = -1;
+      counter_open_valid = axil_araddr[19:16] == INS_COUNTERS[19:16];
+    end
+  end
+
+bit counter_reads_on;
+bit counter_reads_held;   // the loop gives the bus to another access of the test
+
+// Low words of every counter of sessions 0 and 1 in turn, with a high word and the cycle counter
+// between them, until counter_reads_on falls
+task automatic counter_read_loop(output int reads);
+  bit [31:0] value;
+  int k;
+  reads = 0;
+  k = 0;
+  while (counter_reads_on) begin
+    int s, index;
+    while (counter_reads_held) @(negedge clk);
+    s = k % 2;
+    index = (k / 2) % COUNTERS;
+    axil.read_ok(INS_COUNTERS + 20'(s * 64 + index * 8), value);
+    if (k % 7 == 3) axil.read_ok(INS_COUNTERS + 20'(s * 64 + index * 8 + 4), value);
+    if (k % 11 == 5) axil.read_ok(INS_CYCLE_LO, value);
+    k++;
+    reads++;
+  end
+endtask
+
+// Every read against the latency of the interface, and the low words of each counter rising
+// towards the model's final count
+task automatic counter_read_check(string name);
+  longint last[int];
+  int low_words, worst, others;
+  low_words = 0;
+  others = 0;
+  worst = 0;
+  foreach (counter_reads[i]) begin
+    counter_read_t r;
+    int latency, slot;
+    r = counter_reads[i];
+    latency = int'(r.valid_edge - r.start_edge);
+    slot = int'(r.addr[15:0]);
+    if (slot < 16'h1000 && slot[2:0] == 3'd0 && slot[5:3] < COUNTERS) begin
+      low_words++;
+      if (latency > worst) worst = latency;
+      if (latency < 4 || latency > 6)
+        tb_error($sformatf("%s: low-word read of %05h answered %0d edges after its start on edge %0d, 4 to 6 expected", name,
+                           r.addr, latency, r.start_edge));
+      if (last.exists(slot) && r.data < last[slot])
+        tb_error($sformatf("%s: counter at %05h went back from %0d to %0d", name, r.addr, last[slot], r.data));
+      if (INSTR_EN != 0 && r.data > sb.instr.counters[slot / 64][slot % 64 / 8])
+        tb_error($sformatf("%s: counter at %05h read %0d, above the model's final %0d", name, r.addr, r.data,
+                           sb.instr.counters[slot / 64][slot % 64 / 8]));
+      last[slot] = r.data;
+    end else begin
+      others++;
+      if (latency != 2)
+        tb_error($sformatf("%s: read of %05h answered %0d edges after its start on edge %0d, 2 expected", name, r.addr,
+                           latency, r.start_edge));
+    end
+  end
+  $display("%s: %0d low-word reads answered within %0d edges, %0d other counter region reads", name, low_words, worst,
+           others);
+  if (low_words < 150) tb_error($sformatf("%s: only %0d low-word reads", name, low_words));
+endtask
+
+// Trace entries of the stopped buffer, oldest first
+task automatic trace_entries(output trace_event_t entries[$]);
+  bit [31:0] write_index, fill, word;
+  entries = {};
+  axil.read_ok(TRC_WRITE_INDEX, write_index);
+  axil.read_ok(TRC_FILL, fill);
+  axil.write_ok(TRC_READ_INDEX, (write_index - fill) & (TRACE_DEPTH - 1));
+  for (int i = 0; i < fill; i++) begin
+    bit [127:0] entry;
+    for (int w = 0; w < 4; w++) begin
+      axil.read_ok(TRC_DATA0 + 20'(4 * w), word);
+      entry[32*w+:32] = word;
+    end
+    entries.push_back(entry_event(entry));
+  end
+endtask
+
+// The order events of the buffer leave one queue one a cycle, so their stamps rise from entry to
+// entry, an order's events come as arm, commit and final, and an event decided two or more edges
+// before another is ahead of it. The SESSION_RESET finals of one host abort enter on one edge, so
+// they follow each other in tag order with no other order event between them.
+task automatic queue_order_check(string name, trace_event_t entries[$], int bursts, int cut_session);
+  trace_event_t model[$], matched[$];
+  bit used[$];
+  int rank[int];
+  longint previous;
+  int order_events, out_of_order, run, runs;
+  bit [1:0] last_tag;
+  model_events(model);
+  foreach (model[k]) used.push_back(1'b0);
+  previous = -1;
+  order_events = 0;
+  out_of_order = 0;
+  run = 0;
+  runs = 0;
+  foreach (entries[i]) begin
+    trace_event_t e;
+    int found;
+    bit cut;
+    e = entries[i];
+    if (e.kind > TRC_REJECT) continue;
+    order_events++;
+    if (previous >= 0 && e.at <= previous)
+      tb_error($sformatf("%s: order event %s stamped on or before the one ahead of it (%0d)", name, event_text(e), previous));
+    previous = e.at;
+
+    // four finals of one reset in a row, by tag
+    cut = e.kind == TRC_ABORT && e.status == MST_ST_SESS_RESET && e.session == cut_session;
+    if (cut && run > 0 && e.tag <= last_tag)
+      tb_error($sformatf("%s: SESSION_RESET of tag %0d entered after tag %0d", name, e.tag, last_tag));
+    if (!cut && run > 0 && run < 4)
+      tb_error($sformatf("%s: %s between the SESSION_RESET finals of one reset", name, event_text(e)));
+    if (cut) begin
+      run++;
+      last_tag = e.tag;
+      if (run == 4) begin
+        runs++;
+        run = 0;
+      end
+    end
+
+    found = -1;
+    foreach (model[k])
+      if (found < 0 && !used[k] && model[k].kind == e.kind && model[k].session == e.session && model[k].tag == e.tag &&
+          model[k].order_id == e.order_id && model[k].status == e.status)
+        found = k;
+    if (found < 0) begin
+      tb_error($sformatf("%s: order event entry %s is no model event", name, event_text(e)));
+      continue;
+    end
+    used[found] = 1'b1;
+
+    // arm, then commit, then the final event of one order
+    if (!rank.exists(e.order_id)) rank[e.order_id] = -1;
+    begin
+      int r;
+      r = (e.kind == TRC_ARM) ? 0 : (e.kind == TRC_COMMIT) ? 1 : 2;
+      if (r <= rank[e.order_id])
+        tb_error($sformatf("%s: entry %s after an event of the same order that must follow it", name, event_text(e)));
+      rank[e.order_id] = r;
+    end
+
+    // decided two or more edges after an event behind it
+    foreach (matched[m])
+      if (matched[m].at >= model[found].at + 2 && out_of_order++ < 10)
+        tb_error($sformatf("%s: %s (decided on %0d) is ahead of %s (decided on %0d)", name, event_text(matched[m]),
+                           matched[m].at, event_text(e), model[found].at));
+    matched.push_back(model[found]);
+  end
+  if (runs != bursts || run != 0)
+    tb_error($sformatf("%s: %0d runs of four SESSION_RESET finals and %0d left over, %0d runs expected", name, runs, run,
+                       bursts));
+  $display("%s: %0d order event entries in queue order, %0d resets of four orders", name, order_events, runs);
+endtask
+
+// Each order record of the ring exactly once and equal to the model's. Records made faster than
+// the ring writes them may be dropped by the instrumentation, and each such loss must be counted.
+// The DMA may drop none while the ring has room.
+task automatic ring_record_once_check(string name, bit [31:0] ring_drops_before, int ring_log2);
+  bit [31:0] produced, record_drops, ring_drops;
+  int records[int];
+  int missing;
+  drain(200);
+  axil.read_ok(REG_EVENT_PROD, produced);
+  axil.read_ok(INS_RECORD_DROPS, record_drops);
+  axil.read_ok(REG_DMA_EVENT_DROPS, ring_drops);
+  if (produced > (1 << ring_log2)) tb_error($sformatf("%s: event ring wrapped (%0d records)", name, produced));
+  if (ring_drops != ring_drops_before)
+    tb_error($sformatf("%s: the DMA dropped %0d records with room in the ring", name, ring_drops - ring_drops_before));
+  for (int i = 0; i < produced && i < (1 << ring_log2); i++) begin
+    longint unsigned at;
+    int id;
+    order_record_t r;
+    at = EVENT_RING_BASE + 32 * i;
+    if (host_mem.peek(at) != ORDER_RECORD) continue;
+    id = int'(mem_le(at + 4, 2));
+    if (!records.exists(id)) records[id] = 0;
+    records[id]++;
+    if (records[id] > 1) begin
+      tb_error($sformatf("%s: order %0d has %0d records", name, id, records[id]));
+      continue;
+    end
+    if (!sb.instr.records.exists(id)) begin
+      tb_error($sformatf("%s: record %0d is for order %0d, which the model does not know", name, i, id));
+      continue;
+    end
+    r = sb.instr.records[id];
+    if (host_mem.peek(at + 1) != r.session || host_mem.peek(at + 2) != r.status || host_mem.peek(at + 3) != r.tmpl ||
+        mem_le(at + 8, 8) != r.arm_ts || mem_le(at + 16, 8) != r.first_ts || mem_le(at + 24, 8) != r.last_ts)
+      tb_error($sformatf({"%s: order %0d record session %0d status %0d template %0d arm %0d first %0d last %0d, model",
+                          " %0d %0d %0d %0d %0d %0d"}, name, id, host_mem.peek(at + 1), host_mem.peek(at + 2),
+                         host_mem.peek(at + 3), mem_le(at + 8, 8), mem_le(at + 16, 8), mem_le(at + 24, 8), r.session,
+                         r.status, r.tmpl, r.arm_ts, r.first_ts, r.last_ts));
+  end
+  missing = 0;
+  if (INSTR_EN != 0)
+    for (int id = 0; id < sb.next_order_id; id++) if (!records.exists(id)) missing++;
+  if (missing != record_drops)
+    tb_error($sformatf("%s: %0d ARMs have no order record, %0d records counted as dropped", name, missing, record_drops));
+  $display("%s: %0d order records for %0d ARMs, %0d dropped and counted", name, records.size(), sb.next_order_id,
+           record_drops);
+endtask
+
+// One ARM every 'spacing' edges on the four tags in turn, each sent once the status of the tag's
+// last order has been seen, as a strategy does: with its commit on both sessions, with an abort,
+// with commit and abort, on a closed session and on an invalid template
+task automatic spaced_orders(int count, int spacing, int tmpl);
+  mst_strat_beat b;
+  longint at;
+  at = edge_count + 4;
+  for (int k = 0; k < count; k++) begin
+    bit [1:0] tag;
+    tag = 2'(k % 4);
+    while (sb.open_order[tag] != null || tag_in_driver(tag)) @(negedge clk);
+    if (at <= edge_count) at = edge_count + 1;
+    case (k % 6)
+      0: b = arm(tag, 0, tmpl, at, 1'b1);
+      1: b = beat(MST_OP_ARM, tag, k % 2, tmpl, 0, 64'd0, 1'b0, 1'b1, at);
+      2: b = arm(tag, 1, tmpl, at, 1'b1);
+      3: b = beat(MST_OP_ARM, tag, 0, tmpl, 0, 64'd0, 1'b1, 1'b1, at);
+      4: b = arm(tag, 9, tmpl, at, 1'b1);
+      default: b = arm(tag, k % 2, 7, at, 1'b1);
+    endcase
+    at += spacing;
+  end
+  wait_beat(b);
+endtask
+
+// Order events come while the host reads the counters back to back, first one ARM per minimum
+// frame time, then in bursts of four conservative orders of session 1 that one host abort cuts on
+// one edge. Every read must be answered within the interface's bound, every order event must be in
+// the trace buffer once and in queue order, and every ARM must have exactly one order record equal
+// to the model's, with its arm time.
+task automatic test_counter_read_events();
+  localparam int ORDERS = 180;
+  localparam int SPACING = 11;
+  localparam int BURSTS = 5;
+  localparam int TMPL_BARE = 6;
+  localparam int RING_LOG2 = 9;
+  trace_cfg_t c;
+  trace_event_t entries[$];
+  mst_strat_beat b;
+  longint cut_from, answer;
+  int reads;
+  bit [31:0] ring_drops_before, iss;
+  setup_sessions(2, 1'b1, 32'h5c00_0000, 1'b0, 64'b10);
+  for (int s = 0; s < 2; s++) template_must_load(s, TMPL_BARE, order_template(24));
+  axil.write_ok(REG_EVENT_BASE_LO, EVENT_RING_BASE[31:0]);
+  axil.write_ok(REG_EVENT_BASE_HI, EVENT_RING_BASE[63:32]);
+  axil.write_ok(REG_EVENT_SIZE, RING_LOG2);
+  axil.write_ok(REG_DMA_CONTROL, DMA_EVENT_RING);
+  axil.read_ok(REG_DMA_EVENT_DROPS, ring_drops_before);
+  c = trace_config(4000, 5'b00001);
+  c.mask = 16'h1 << TRC_LATE_MISS;
+  trace_start(c);
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+
+  counter_watch = 1'b1;
+  counter_reads_on = 1'b1;
+  iss = 32'h5e00_0000;
+  fork
+    counter_read_loop(reads);
+    begin
+      spaced_orders(ORDERS, SPACING, TMPL_BARE);
+      drain(200);
+
+      // four orders of the conservative session wait for their commits and are cut together
+      for (int burst = 0; burst < BURSTS; burst++) begin
+        for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+        for (int tag = 0; tag < 4; tag++) b = arm(2'(tag), 1, TMPL_BARE, edge_count + 3 + tag);
+        wait_beat(b);
+        wait_edges(4);
+        counter_reads_held = 1'b1;
+        reset_by_abort(1, cut_from, answer);
+        counter_reads_held = 1'b0;
+        for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+        drain(100);
+        counter_reads_held = 1'b1;
+        session_open(1, iss);
+        counter_reads_held = 1'b0;
+        iss += 32'h0100_0000;
+      end
+      counter_reads_on = 1'b0;
+    end
+  join
+  counter_watch = 1'b0;
+  if (sb.outcome_count[MST_ST_SESS_RESET] != 4 * BURSTS)
+    tb_error($sformatf("%0d SESSION_RESET statuses, %0d expected", sb.outcome_count[MST_ST_SESS_RESET], 4 * BURSTS));
+
+  // trigger and the rest of the buffer
+  missed_order(2'd2, 0);
+  order_stream(0, TMPL_MIN, 30, 14);
+  trace_wait_done(40000);
+  flood_trace_check("counter reads");
+  trace_entries(entries);
+  queue_order_check("counter reads", entries, BURSTS, 1);
+  counter_read_check("counter reads");
+  ring_record_once_check("counter reads", ring_drops_before, RING_LOG2);
+  check_counters(2, "end of test");
+endtask
+
 // DISPATCH
 task automatic run_instr(input string name, output bit found);
   found = 1'b1;
@@ -1166,6 +1505,7 @@ task automatic run_instr(input string name, output bit found);
     "delack_abort":     fork test_delack_abort(); join
     "host_blocks":      fork test_host_blocks(); join
     "reset_arm_record": fork test_reset_arm_record(); join
+    "counter_read_events": fork test_counter_read_events(); join
     default:            found = 1'b0;
   endcase
 endtask
