@@ -142,6 +142,7 @@ $(eval $(call dv_top_test,host-blocks,host_blocks,1,any,))
 # COVER POINTS REACHED ON PURPOSE
 $(eval $(call dv_top_test,spec-session-reset,spec_session_reset,0,0,))
 $(eval $(call dv_top_test,order-reserve-full,order_reserve_full,0,any,+TIMEOUT=2000000))
+$(eval $(call dv_top_test,reserve-same-edge,reserve_same_edge,0,any,+TIMEOUT=2000000))
 
 # SHIPPED BUILDS WITHOUT SPECULATION OR INSTRUMENTATION
 $(eval $(call dv_top_test,order-conservative-nospec,order_conservative,0,0,+define+MST_SPEC_EN=0))

@@ -303,12 +303,120 @@ task automatic test_order_reserve_full();
   check_counters(3, "end of test");
 endtask
 
+// BLOCK RESERVATION ON CONSECUTIVE EDGES
+
+// The buffer is filled as above until the orders have RESERVE_BLOCKS left, with the ACKs held.
+// Five one-block orders leave three. Then four ARMs come on consecutive edges on sessions 1
+// (speculative) and 2 (conservative): two blocks that fit, two blocks that no longer fit, one
+// block that fits and one block that no longer fits. Each ARM is checked on the edge after the
+// one before it took its blocks, so only the model's credit, not a stale count, gives the outcome.
+// With no block left, ARMs on consecutive edges must give REJ_BLOCKS, and REJ_TEMPLATE and
+// REJ_SESSION where those checks come first. Tags are reused as soon as their ARMs were refused. The refused ARMs must leave no order, and the opened
+// ones must leave as sent.
+task automatic test_reserve_same_edge();
+  localparam int TMPL_ONE = 6;   // 100 payload bytes, one block
+  localparam int TMPL_TWO = 7;   // 200 payload bytes, two blocks
+  mst_strat_beat arms[$], b;
+  longint first;
+  int taken, sent_before;
+  bit [3:0] codes[$];
+  host_rings_setup(8, 4, 10, DMA_TX_RING | DMA_EVENT_RING);
+  setup_sessions(3, 1'b1, 32'h3c00_0000, 1'b0, 64'b100);
+  for (int s = 0; s < 3; s++) expect_open_records(s);
+  for (int s = 1; s < 3; s++) begin
+    template_must_load(s, TMPL_ONE, order_template(100));
+    template_must_load(s, TMPL_TWO, order_template(200));
+  end
+  host_timers(391, 1000, 20000, 20000, 60000);
+  axil.write_ok(REG_ORDER_RESERVE, RESERVE_BLOCKS);
+  drain(100);
+
+  // fill the buffer while the ACKs wait
+  peer.delay_edges = 100_000_000;
+  for (int k = 0; k < RESERVE_SEGMENTS; k++) host_segment_submit(0, host_payload(RESERVE_LENGTH, 0));
+  taken = 0;
+  for (int n = 0; n < 100 && completions_seen() < RESERVE_SEGMENTS; n++) begin
+    wait_edges(1000);
+    event_collect();
+    if (completions_seen() == taken && taken > 0) break;
+    taken = completions_seen();
+  end
+  taken = completions_seen();
+  if (taken != RESERVE_SEGMENTS)
+    tb_error($sformatf("%0d of %0d host segments placed with %0d blocks outside the reserve", taken, RESERVE_SEGMENTS,
+                       2048 - RESERVE_BLOCKS));
+
+  // five blocks taken by sent orders
+  sb.order_credit = RESERVE_BLOCKS;
+  for (int k = 0; k < 5; k++) begin
+    wait_tag_free(2'(k % 4));
+    b = arm(2'(k % 4), 1 + k % 2, TMPL_ONE, 0, 1'b1);
+  end
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+  drain(200);
+  if (sb.order_credit != 3) tb_error($sformatf("model holds %0d blocks of credit, 3 expected", sb.order_credit));
+
+  // three blocks left, six ARMs on consecutive edges, tags reused once their orders were refused
+  sent_before = sb.order_frames;
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+  first = edge_count + 4;
+  arms.push_back(arm(2'd0, 1, TMPL_TWO, first, 1'b1));       // fits, one left
+  arms.push_back(arm(2'd1, 2, TMPL_TWO, first + 1, 1'b1));   // refused
+  arms.push_back(arm(2'd2, 1, TMPL_TWO, first + 2, 1'b1));   // refused
+  arms.push_back(arm(2'd3, 2, TMPL_ONE, first + 3, 1'b1));   // fits, none left
+  arms.push_back(arm(2'd1, 1, TMPL_ONE, first + 4, 1'b1));   // refused
+  arms.push_back(arm(2'd2, 2, TMPL_ONE, first + 5, 1'b1));   // refused
+  foreach (arms[k]) wait_beat(arms[k]);
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+  drain(200);
+  foreach (arms[k])
+    if (arms[k].accepted_edge != first + k)
+      tb_error($sformatf("ARM %0d accepted on edge %0d, aimed at %0d", k, arms[k].accepted_edge, first + k));
+  if (sb.outcome_count[MST_ST_REJ_BLOCKS] != 4)
+    tb_error($sformatf("%0d ARMs refused for blocks, 4 expected", sb.outcome_count[MST_ST_REJ_BLOCKS]));
+  if (sb.order_frames != sent_before + 2)
+    tb_error($sformatf("%0d orders of the burst sent, 2 expected", sb.order_frames - sent_before));
+  if (sb.order_credit != 0) tb_error($sformatf("model holds %0d blocks of credit, 0 expected", sb.order_credit));
+
+  // none left: the checks before the blocks' come first on consecutive edges
+  arms = {};
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+  first = edge_count + 4;
+  arms.push_back(arm(2'd0, 1, TMPL_ONE, first, 1'b1));       // blocks
+  arms.push_back(arm(2'd1, 0, TMPL_TWO, first + 1, 1'b1));   // template, not loaded on session 0
+  arms.push_back(arm(2'd2, 9, TMPL_ONE, first + 2, 1'b1));   // session
+  arms.push_back(arm(2'd3, 1, TMPL_ONE, first + 3, 1'b1));   // blocks
+  arms.push_back(arm(2'd0, 2, TMPL_TWO, first + 4, 1'b1));   // blocks
+  foreach (arms[k]) wait_beat(arms[k]);
+  for (int tag = 0; tag < 4; tag++) wait_tag_free(2'(tag));
+  drain(200);
+  if (sb.outcome_count[MST_ST_REJ_BLOCKS] != 7)
+    tb_error($sformatf("%0d ARMs refused for blocks, 7 expected", sb.outcome_count[MST_ST_REJ_BLOCKS]));
+  if (sb.outcome_count[MST_ST_REJ_SESSION] != 1 || sb.outcome_count[MST_ST_REJ_TEMPLATE] != 1)
+    tb_error($sformatf("%0d ARMs refused for their session and %0d for their template, 1 and 1 expected",
+                       sb.outcome_count[MST_ST_REJ_SESSION], sb.outcome_count[MST_ST_REJ_TEMPLATE]));
+
+  // the ACKs come back and every order of the test was judged
+  foreach (peer.out_queue[i]) peer.out_queue[i].release_edge = edge_count + 20 + i;
+  peer.delay_edges = 20;
+  for (int n = 0; n < 400 && sb.host_queue[0].size() > 0; n++) wait_edges(500);
+  drain(500);
+  sb.order_credit = -1;
+  axil.write_ok(REG_ORDER_RESERVE, 32'd1024);
+  wait_tx_consumed();
+  host_final_check();
+  for (int s = 0; s < 3; s++) check_snd_nxt(s);
+  reserve_records_check();
+  check_counters(3, "end of test");
+endtask
+
 // DISPATCH
 task automatic run_cover(input string name, output bit found);
   found = 1'b1;
   case (name)
     "spec_session_reset": fork test_spec_session_reset(); join
     "order_reserve_full": fork test_order_reserve_full(); join
+    "reserve_same_edge":  fork test_reserve_same_edge(); join
     default:              found = 1'b0;
   endcase
 endtask
