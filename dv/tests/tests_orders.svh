@@ -147,7 +147,7 @@ endtask
 // Such a case hits when the aimed start predicts it and the model ends the order on the edge before
 // the aimed start word.
 task automatic deadline_order(int s, int t, int index, int slip, int attempt, inout longint latency,
-                              inout bit lane4, output bit hit);
+                              inout bit lane4, output bit hit, input bit commit = 1'b1, input bit abort = 1'b0);
   mst_template tp;
   mst_strat_beat a, b, target;
   mst_order o;
@@ -167,7 +167,7 @@ task automatic deadline_order(int s, int t, int index, int slip, int attempt, in
   foreach (tp.field[i])
     if (tp.field[i].valid && i != index) b = field(2'd1, s, i, random_value(tp, i), arm_edge + 1 + k++);
   if (deadline + slip <= arm_edge + k) tb_error($sformatf("deadline edge %0d leaves no room for the other fields", deadline));
-  target = field(2'd1, s, index, random_value(tp, index), deadline + slip, 1'b1);
+  target = field(2'd1, s, index, random_value(tp, index), deadline + slip, commit, abort);
   wait_beat(target);
   o = sb.open_order[1];
   unsent = slip > 0 && deadline + 1 < start_edge;
@@ -223,6 +223,50 @@ task automatic test_field_deadline();
   check_counters(2, "end of test");
 endtask
 
+// The late field on its deadline edge and one edge after it carries the abort, alone or with the
+// commit. The abort ends the order ABORTED on that edge in all four cases, ahead of the deadline
+// miss that the late field would cause, and the frame on the wire is error-terminated.
+task automatic test_field_deadline_abort();
+  longint latency;
+  bit lane4;
+  int cases[3][2] = '{'{TMPL_BIN, 2}, '{TMPL_BIN_BAL, 3}, '{TMPL_ASC_BAL, 0}};
+  int aborted_before, bad_before, runs;
+  setup_sessions(2, 1'b1, 32'h4400_0000);
+  runs = 0;
+  foreach (cases[c])
+    for (int s = 0; s < 2; s++) begin
+      probe_start(s, cases[c][0], latency, lane4);
+      for (int commit = 0; commit < 2; commit++)
+        for (int slip = 0; slip < 2; slip++) begin
+          bit hit;
+          aborted_before = sb.outcome_count[MST_ST_ABORTED];
+          bad_before = sb.frames_bad;
+          hit = 1'b0;
+          for (int attempt = 0; attempt < 4 && !hit; attempt++)
+            deadline_order(s, cases[c][0], cases[c][1], slip, attempt, latency, lane4, hit, commit[0], 1'b1);
+          drain(100);
+          runs++;
+          if (!hit)
+            tb_error($sformatf("abort case of template %0d, session %0d, commit %0d, slip %0d never started as aimed",
+                               cases[c][0], s, commit, slip));
+          if (sb.outcome_count[MST_ST_ABORTED] == aborted_before)
+            tb_error($sformatf("template %0d, session %0d, commit %0d, slip %0d: no order ended ABORTED", cases[c][0], s,
+                               commit, slip));
+          if (sb.frames_bad == bad_before)
+            tb_error($sformatf("template %0d, session %0d, commit %0d, slip %0d: no frame was error-terminated",
+                               cases[c][0], s, commit, slip));
+          check_snd_nxt(s);
+        end
+    end
+  if (sb.outcome_count[MST_ST_LATE_MISS] != 0 || sb.outcome_count[MST_ST_ABORTED] < runs)
+    tb_error($sformatf("%0d late-field misses and %0d aborts in %0d cases, the aborts must win every case",
+                       sb.outcome_count[MST_ST_LATE_MISS], sb.outcome_count[MST_ST_ABORTED], runs));
+  if (sb.outcome_count[MST_ST_PROTOCOL] != 0)
+    tb_error($sformatf("%0d PROTOCOL statuses, a late field that carries the abort must end its order",
+                       sb.outcome_count[MST_ST_PROTOCOL]));
+  check_counters(2, "end of test");
+endtask
+
 // CHECKSUM OF 0xFFFF
 
 task automatic test_csum_ffff();
@@ -273,6 +317,7 @@ task automatic run_orders(input string name, output bit found);
     "order_spec_abort":       fork test_order_spec_abort(); join
     "abort_commit_same_beat": fork test_abort_commit_same_beat(); join
     "field_deadline":         fork test_field_deadline(); join
+    "field_deadline_abort":   fork test_field_deadline_abort(); join
     "csum_ffff":              fork test_csum_ffff(); join
     default:                  found = 1'b0;
   endcase
