@@ -739,12 +739,169 @@ task automatic test_cwnd_dupack_smss();
   peer.delay_edges = 20;
 endtask
 
+// TEMPLATE RELOAD BESIDE AN ABORTED FRAME
+
+// Every write of a template load but the commit, with the responses counted. The scoreboard keeps
+// the template it had, since the load is not yet committed.
+task automatic template_writes(int s, int t, mst_template tmpl, output int okay, output int refused);
+  bit [1:0] resp;
+  bit [31:0] words[$];
+  bit [19:0] addrs[$];
+  okay = 0;
+  refused = 0;
+  template_select(s, t);
+  addrs.push_back(REG_T_CMD);
+  words.push_back(T_CMD_INVALIDATE);
+  addrs.push_back(REG_T_LEN);
+  words.push_back(tmpl.length());
+  addrs.push_back(REG_T_BODYLEN);
+  words.push_back(32'd0);
+  addrs.push_back(REG_T_TRAILER);
+  words.push_back(32'd0);
+  addrs.push_back(REG_T_BALANCE);
+  words.push_back(32'd0);
+  for (int f = 0; f < FIELDS; f++) begin
+    addrs.push_back(REG_T_FIELD + 20'(16 * f));
+    words.push_back(32'd0);
+  end
+  for (int i = 0; i < tmpl.length(); i += 4) begin
+    bit [31:0] word;
+    for (int k = 0; k < 4; k++) word[8*k+:8] = (i + k < tmpl.length()) ? tmpl.payload[i+k] : 8'h00;
+    addrs.push_back(REG_T_PAYLOAD + 20'(i));
+    words.push_back(word);
+  end
+  foreach (addrs[i]) begin
+    axil.write(addrs[i], words[i], resp);
+    if (resp == MST_RESP_OKAY) okay++;
+    else if (resp == MST_RESP_SLVERR) refused++;
+    else tb_error($sformatf("template write to %05h answered %b", addrs[i], resp));
+  end
+endtask
+
+// STATUS of the selected template. Selecting it again would clear bit 8.
+task automatic template_status(output bit [31:0] status);
+  axil.read_ok(REG_T_STATUS, status);
+endtask
+
+// Conservative order of session 1 that waits for its commit, then is committed and aborted in its
+// payload. The commit write of template 'reloaded' is offered 'offset' edges before the abort.
+task automatic cut_order_beside_commit(int reloaded, int offset, output bit [1:0] resp, output longint offered,
+                                       output longint answered, output mst_strat_beat cut);
+  mst_strat_beat b;
+  mst_wire_frame w;
+  longint abort_edge;
+  template_select(1, reloaded);
+  pcs.tx_starts.delete();
+  b = ctrl(2'd0, 1, 1'b1, 1'b0);
+  wait_start(w);
+  abort_edge = edge_count + 16;
+  cut = ctrl(2'd0, 1, 1'b0, 1'b1, abort_edge);
+  offered = abort_edge - offset;
+  while (edge_count < offered - 1) @(negedge clk);
+  axil.write(REG_T_CMD, T_CMD_COMMIT, resp);
+  answered = edge_count;
+  wait_beat(cut);
+  if (cut.accepted_edge != abort_edge) tb_error($sformatf("abort accepted on edge %0d, aimed at %0d", cut.accepted_edge, abort_edge));
+endtask
+
+// Session 1 is conservative. In the first case its order on template 6 waits for the commit
+// while the host loads a new length and new bytes into template 6: every write must get SLVERR,
+// the template stays valid and held with STATUS bit 8 set. The order is then committed and aborted in its payload
+// around a commit write of template 6. That commit gets SLVERR if it is answered before the abort
+// and OKAY if it is offered after the order's status, and either leaves the old bytes, which the
+// next order must carry. A load after the order then brings the new bytes. In the second case
+// template 7 is loaded while the order on template 6 waits, and its commit is placed around the
+// abort of that order's frame. Every write and the commit must succeed, and the next orders of
+// both templates must carry their own bytes, each checked by the scoreboard against the model.
+task automatic test_reload_beside_abort();
+  localparam int TMPL_HELD = 6;
+  localparam int TMPL_OTHER = 7;
+  mst_template fresh, other;
+  mst_strat_beat a, cut, last;
+  bit [31:0] status;
+  bit [1:0] resp;
+  longint offered, answered;
+  int okay, refused, sent, outcome[2];
+  setup_sessions(2, 1'b1, 32'h6600_0000, 1'b0, 64'b10);
+  template_must_load(1, TMPL_HELD, order_template(256, 8'h41));
+  template_must_load(1, TMPL_OTHER, order_template(200, 8'h61));
+  outcome = '{0, 0};
+
+  for (int offset = -4; offset <= 6; offset += 2) begin
+    // same template, held by the waiting order
+    fresh = order_template(250 - 3 * (offset + 4), 8'h30 + offset + 4);
+    wait_tag_free(2'd0);
+    a = arm(2'd0, 1, TMPL_HELD);
+    wait_beat(a);
+    wait_edges(4);
+    template_writes(1, TMPL_HELD, fresh, okay, refused);
+    template_status(status);
+    if (okay != 0 || status[0] != 1'b1 || status[1] != 1'b1 || status[8] != 1'b1)
+      tb_error($sformatf("held template: %0d of %0d writes taken, STATUS %03h, none taken and valid, held, refused expected",
+                         okay, okay + refused, status[8:0]));
+    cut_order_beside_commit(TMPL_HELD, offset, resp, offered, answered, cut);
+    wait_tag_free(2'd0);
+    if (answered < cut.accepted_edge && resp != MST_RESP_SLVERR)
+      tb_error($sformatf("commit of the held template answered %b on edge %0d, before the abort on %0d", resp, answered,
+                         cut.accepted_edge));
+    if (resp != MST_RESP_OKAY && resp != MST_RESP_SLVERR) tb_error($sformatf("commit answered %b", resp));
+    outcome[resp == MST_RESP_OKAY]++;
+    $display("reload: commit of the held template offered %0d edges before the abort, answered %0d edges after it: %s",
+             offset, answered - cut.accepted_edge, resp == MST_RESP_OKAY ? "OKAY" : "SLVERR");
+    template_status(status);
+    if (status[0] != 1'b1 || status[1] != 1'b0)
+      tb_error($sformatf("held template after the cut order: STATUS %03h, valid and not held expected", status[8:0]));
+
+    // the next order carries the old bytes, a load brings the new ones
+    sent = sb.order_frames;
+    send_order(2'd1, 1, TMPL_HELD, last);
+    wait_tag_free(2'd1);
+    template_must_load(1, TMPL_HELD, fresh);
+    send_order(2'd2, 1, TMPL_HELD, last);
+    wait_tag_free(2'd2);
+    drain(100);
+    if (sb.order_frames != sent + 2) tb_error($sformatf("%0d of the 2 orders after the cut sent", sb.order_frames - sent));
+
+    // other template, loaded and committed beside the cut order
+    other = order_template(200, 8'h50 + offset + 4);
+    wait_tag_free(2'd0);
+    a = arm(2'd0, 1, TMPL_HELD);
+    wait_beat(a);
+    wait_edges(4);
+    template_writes(1, TMPL_OTHER, other, okay, refused);
+    if (refused != 0) tb_error($sformatf("%0d writes of a template that no order holds refused", refused));
+    cut_order_beside_commit(TMPL_OTHER, offset, resp, offered, answered, cut);
+    wait_tag_free(2'd0);
+    template_status(status);
+    if (resp != MST_RESP_OKAY || status[0] != 1'b1 || status[7:4] != 4'd0)
+      tb_error($sformatf("commit of a template that no order holds answered %b, STATUS %03h", resp, status[8:0]));
+    else begin
+      sb.tmpl[1][TMPL_OTHER] = other;
+      sb.tmpl_valid[1][TMPL_OTHER] = 1'b1;
+    end
+    sent = sb.order_frames;
+    send_order(2'd1, 1, TMPL_OTHER, last);
+    wait_tag_free(2'd1);
+    send_order(2'd2, 1, TMPL_HELD, last);
+    wait_tag_free(2'd2);
+    drain(100);
+    if (sb.order_frames != sent + 2) tb_error($sformatf("%0d of the 2 orders after the cut sent", sb.order_frames - sent));
+  end
+  $display("measured: the commit of the held template got SLVERR %0d times and OKAY %0d times", outcome[0], outcome[1]);
+  if (sb.outcome_count[MST_ST_ABORTED] != 12 || sb.frames_bad != 12)
+    tb_error($sformatf("%0d aborted orders and %0d cut frames, 12 and 12 expected", sb.outcome_count[MST_ST_ABORTED],
+                       sb.frames_bad));
+  check_snd_nxt(1);
+  check_counters(2, "end of test");
+endtask
+
 // DISPATCH
 task automatic run_tcp(input string name, output bit found);
   found = 1'b1;
   case (name)
     "seq_wrap_retx":          fork test_seq_wrap_retx(); join
     "retx_reloaded_template": fork test_retx_reloaded_template(); join
+    "reload_beside_abort":    fork test_reload_beside_abort(); join
     "rto_resend":             fork test_rto_resend(); join
     "dupack3":                fork test_dupack3(); join
     "rtt_estimator":          fork test_rtt_estimator(); join
