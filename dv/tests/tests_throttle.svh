@@ -513,6 +513,84 @@ task automatic test_thr_host_race();
   host_final_check();
 endtask
 
+// SPEND EDGE OF A HOST FRAME
+
+// THR_HOST, burst 1 and a refill visit every 64 edges. With the bucket full a host segment is
+// queued, takes the token and spends it on the edge on which its start word leaves, s. The hold
+// counts in the level until then, so the visit v adds a token exactly when s < v, and a probe ARM
+// on v, checked on v + 1, takes that token. The doorbell is aimed so that s falls on the edges
+// around v. Where s > v + 1 the preparation may come after the probe's check, so such a probe is
+// left to the model, which reports it undetermined unless the window decides it.
+task automatic test_thr_host_spend_edge();
+  localparam int SLIP_LOW = -3;
+  localparam int SLIP_HIGH = 1;
+  mst_strat_beat probe;
+  longint r, v, doorbell, host_start, called;
+  int lead, latency, kept_from, trials, hits[int], passed, throttled;
+  thr_env(1, 1'b0, 64, 1'b1);
+  sb.thr.undetermined_ok = 1'b1;
+  thr_setup(0, 1, 1, 1'b1);
+  lead = 12;
+  latency = 40;
+  passed = 0;
+  throttled = 0;
+  for (trials = 0; trials < 60; trials++) begin
+    int slip, aim;
+    thr_result_t want, got;
+    bit refused;
+    aim = SLIP_LOW + trials % (SLIP_HIGH - SLIP_LOW + 2);
+    drain(50);
+    r = sb.thr.next_refill(0, edge_count + 2);
+    v = sb.thr.next_refill(0, r);
+    if (v - aim - latency - lead <= r + 2) v = sb.thr.next_refill(0, v);
+    probe = arm(2'(trials % 4), 0, TMPL_NO_FIELDS, v, 1'b1);
+    wait_until(v + aim - latency - lead);
+    kept_from = sb.kept.size();
+    thr_hold = edge_count;
+    called = edge_count;
+    host_segment_submit(0, host_payload(100, 0));
+    doorbell = thr_b_rise;
+    wait_host_start(0, kept_from, host_start, 3000);
+    thr_aimed(probe, v, "probe on the visit");
+    if (host_start < 0) begin
+      thr_hold = -1;
+      tb_error($sformatf("trial %0d: host segment never sent", trials));
+      continue;
+    end
+    thr_host_frame(0, doorbell, host_start);
+    thr_hold = -1;
+    lead = int'(doorbell - called);
+    latency = int'(host_start - doorbell);
+    wait_tag_idle(2'(trials % 4));
+    thr_settle();
+
+    slip = int'(host_start - v);
+    got = sb.thr.result(probe.arm_serial);
+    refused = sb.thr.observed.exists(probe.arm_serial) && sb.thr.observed[probe.arm_serial] != 0;
+    $display("trial %0d: doorbell on edge %0d, host start word on %0d, visit on %0d, probe model %s, engine %s", trials, doorbell,
+             host_start, v, got.name(), refused ? "REJ_THROTTLED" : "not throttled");
+    if (slip < SLIP_LOW || slip > SLIP_HIGH) continue;
+    if (!hits.exists(slip)) hits[slip] = 0;
+    hits[slip]++;
+    want = (slip < 0) ? THR_PASS : THR_THROTTLED;
+    if (want == THR_PASS) passed++;
+    else throttled++;
+    if (got != want)
+      tb_error($sformatf("trial %0d: spend on edge %0d, visit on %0d: the model has the probe %s, %s expected", trials,
+                         host_start, v, got.name(), want.name()));
+    if (!sb.thr.observed.exists(probe.arm_serial)) tb_error($sformatf("trial %0d: no status seen for the probe", trials));
+    else if (refused != (want == THR_THROTTLED))
+      tb_error($sformatf("trial %0d: spend on edge %0d, visit on %0d: the engine has the probe %s, %s expected", trials,
+                         host_start, v, refused ? "REJ_THROTTLED" : "not throttled", want.name()));
+  end
+  foreach (hits[slip]) $display("measured: %0d host frames spent their token %0d edges after the visit", hits[slip], slip);
+  for (int slip = -1; slip <= 1; slip++)
+    if (!hits.exists(slip)) tb_error($sformatf("no host frame spent its token %0d edges after a visit", slip));
+  if (passed == 0 || throttled == 0) tb_error($sformatf("probes: %0d taken and %0d refused, both needed", passed, throttled));
+  wait_tx_consumed();
+  host_final_check();
+endtask
+
 // T3: HOST QUEUE AND ARM FLOOD SHARE THE REFILLS
 
 task automatic test_thr_host_share();
@@ -1299,6 +1377,7 @@ task automatic run_throttle(input string name, output bit found);
     "thr_burst_held":  fork test_thr_burst_held(); join
     "thr_host_race":   fork test_thr_host_race(); join
     "thr_host_share":  fork test_thr_host_share(); join
+    "thr_host_spend_edge": fork test_thr_host_spend_edge(); join
     "thr_from_reset":  fork test_thr_from_reset(); join
     "thr_mid_traffic": fork test_thr_mid_traffic(); join
     "thr_host_persist": fork test_thr_host_persist(); join
