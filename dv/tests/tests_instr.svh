@@ -1215,7 +1215,7 @@ endtask
 // towards the model's final count
 task automatic counter_read_check(string name);
   longint last[int];
-  int low_words, worst, others;
+  int low_words, worst, others, spread[7];
   low_words = 0;
   others = 0;
   worst = 0;
@@ -1227,6 +1227,7 @@ task automatic counter_read_check(string name);
     slot = int'(r.addr[15:0]);
     if (slot < 16'h1000 && slot[2:0] == 3'd0 && slot[5:3] < COUNTERS) begin
       low_words++;
+      if (latency >= 0 && latency <= 6) spread[latency]++;
       if (latency > worst) worst = latency;
       if (latency < 4 || latency > 6)
         tb_error($sformatf("%s: low-word read of %05h answered %0d edges after its start on edge %0d, 4 to 6 expected", name,
@@ -1244,8 +1245,8 @@ task automatic counter_read_check(string name);
                            latency, r.start_edge));
     end
   end
-  $display("%s: %0d low-word reads answered within %0d edges, %0d other counter region reads", name, low_words, worst,
-           others);
+  $display("%s: %0d low-word reads answered within %0d edges (%0d in 4, %0d in 5, %0d in 6), %0d other counter region reads",
+           name, low_words, worst, spread[4], spread[5], spread[6], others);
   if (low_words < 150) tb_error($sformatf("%s: only %0d low-word reads", name, low_words));
 endtask
 

@@ -518,15 +518,15 @@ endtask
 // THR_HOST, burst 1 and a refill visit every 64 edges. With the bucket full a host segment is
 // queued, takes the token and spends it on the edge on which its start word leaves, s. The hold
 // counts in the level until then, so the visit v adds a token exactly when s < v, and a probe ARM
-// on v, checked on v + 1, takes that token. The doorbell is aimed so that s falls on the edges
-// around v. Where s > v + 1 the preparation may come after the probe's check, so such a probe is
+// on v, checked on v + 1, takes that token. The doorbell is aimed so that s falls on every edge
+// from 24 edges before v to two edges after it. Where s > v + 1 the preparation may come after the probe's check, so such a probe is
 // left to the model, which reports it undetermined unless the window decides it.
 task automatic test_thr_host_spend_edge();
-  localparam int SLIP_LOW = -3;
+  localparam int SLIP_LOW = -24;
   localparam int SLIP_HIGH = 1;
   mst_strat_beat probe;
   longint r, v, doorbell, host_start, called;
-  int lead, latency, kept_from, trials, hits[int], passed, throttled;
+  int lead, latency, kept_from, trials, hits[int], passed, throttled, tokens;
   thr_env(1, 1'b0, 64, 1'b1);
   sb.thr.undetermined_ok = 1'b1;
   thr_setup(0, 1, 1, 1'b1);
@@ -534,7 +534,7 @@ task automatic test_thr_host_spend_edge();
   latency = 40;
   passed = 0;
   throttled = 0;
-  for (trials = 0; trials < 60; trials++) begin
+  for (trials = 0; trials < 2 * (SLIP_HIGH - SLIP_LOW + 2); trials++) begin
     int slip, aim;
     thr_result_t want, got;
     bit refused;
@@ -552,6 +552,9 @@ task automatic test_thr_host_spend_edge();
     doorbell = thr_b_rise;
     wait_host_start(0, kept_from, host_start, 3000);
     thr_aimed(probe, v, "probe on the visit");
+
+    // the free count after the probe's check tells a lost refill from a token that the check missed
+    thr_read_tokens(0, tokens, $sformatf("trial %0d after the probe", trials));
     if (host_start < 0) begin
       thr_hold = -1;
       tb_error($sformatf("trial %0d: host segment never sent", trials));
