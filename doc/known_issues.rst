@@ -9,7 +9,23 @@ Failing tests
 -------------
 
 Tests listed here stay in the suite. The test runner expects them to fail,
-and reports it if one starts to pass. No test is listed at present.
+and reports it if one starts to pass.
+
+* ``test-top-reload-beside-abort``: while an order holds template 6, the
+  host's writes to its ``LEN``, ``BODYLEN``, ``TRAILER``, ``BALANCE`` and
+  ``FIELDf`` registers are answered ``OKAY`` and change the descriptor,
+  where the interface gives ``SLVERR`` and no change for every write to a
+  held template (the invalidate and the payload writes do get
+  ``SLVERR``). A commit offered on or after the abort edge then adopts the
+  new length over the old payload, and the next order leaves with a
+  payload length that matches no template of the model.
+* ``test-top-thr-host-spend-edge``: with ``THR_HOST`` on, burst 1 and a
+  host segment whose frame starts before a refill visit, about half of the
+  probe ARMs on the visit edge are refused with ``REJ_THROTTLED`` and
+  ``THR_TOKENS`` reads 0, where the throttle model adds the visit's token
+  to the free count whenever the frame started before the visit. The
+  refill appears to go to the host credit, as if the segment were still
+  waiting after its frame started.
 
 Failing under Verilator only
 ----------------------------
