@@ -11,14 +11,17 @@ Failing tests
 Tests listed here stay in the suite. The test runner expects them to fail,
 and reports it if one starts to pass.
 
-* ``test-top-reload-beside-abort``: while an order holds template 6, the
-  host's writes to its ``LEN``, ``BODYLEN``, ``TRAILER``, ``BALANCE`` and
-  ``FIELDf`` registers are answered ``OKAY`` and change the descriptor,
-  where the interface gives ``SLVERR`` and no change for every write to a
-  held template (the invalidate and the payload writes do get
-  ``SLVERR``). A commit offered on or after the abort edge then adopts the
-  new length over the old payload, and the next order leaves with a
-  payload length that matches no template of the model.
+* ``test-top-reload-beside-abort``: a commit of template 6 that is
+  offered while an order holds the template, and answered after the order
+  is aborted and lets it go, gets ``OKAY``, and the next order on the
+  template is reported ``SENT`` while the scoreboard finds no frame of it
+  on the wire that matches the model's template. The host's descriptor
+  writes to the held template are refused with ``SLVERR``, as the
+  interface says. The cause is not found. The interface does not say
+  whether ``LEN`` and the other descriptor registers belong to the
+  selected template or are one set for every template, which the store
+  holds, so the model and the RTL may differ in what such a commit
+  takes.
 * ``test-top-thr-host-spend-edge``: with ``THR_HOST`` on, burst 1 and a
   host segment whose frame starts before a refill visit, about half of the
   probe ARMs on the visit edge are refused with ``REJ_THROTTLED`` and

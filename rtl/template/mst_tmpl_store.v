@@ -144,7 +144,8 @@ module mst_tmpl_store (
   wire [  7:0] fixsum;
   wire [ 15:0] slot_value;
 
-  wire         desc_write = state_reg == ST_DECODE && req_we_reg && off_aligned;
+  wire         desc_write = state_reg == ST_DECODE && req_we_reg && off_aligned &&
+      (req_off_reg == OFF_SELECT || !sel_busy);
 
   mst_tmpl_desc u_desc (
       .clk           (clk),
@@ -370,6 +371,8 @@ module mst_tmpl_store (
             ack_next   = 1'b0;
             state_next = ST_CHECK;
           end
+        end else if (req_off_reg != OFF_SELECT && sel_busy) begin
+          err_next = 1'b1;
         end
       end
       ST_ROW_READ: begin
@@ -487,8 +490,8 @@ module mst_tmpl_store (
         valid_reg[select_reg] <= 1'b0;
       end
 
-      if (state_reg == ST_DECODE && req_we_reg && sel_busy &&
-          (off_is_payload || req_off_reg == OFF_CMD)) begin
+      if (state_reg == ST_DECODE && req_we_reg && sel_busy && off_is_known && off_aligned &&
+          req_off_reg != OFF_SELECT) begin
         busy_refused_reg <= 1'b1;
       end
 
