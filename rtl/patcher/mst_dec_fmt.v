@@ -62,8 +62,8 @@ module mst_dec_fmt (
   localparam [MAG_BITS*DIGITS*4-1:0] WEIGHTS = weight_table(MAG_BITS);
 
   // CARRY-SAVE SUM
-  // Sums OPS operands modulo 256 through 3:2 levels and one short add.
-  function automatic [SUM_W-1:0] tree_sum(input [OPS*SUM_W-1:0] operands);
+  // Reduces OPS operands modulo 256 through 3:2 levels to two rows.
+  function automatic [2*SUM_W-1:0] tree_rows(input [OPS*SUM_W-1:0] operands);
     reg [OPS*SUM_W-1:0] level_in;
     reg [OPS*SUM_W-1:0] level_out;
     reg [SUM_W-1:0] x;
@@ -105,21 +105,30 @@ module mst_dec_fmt (
           count = count_out;
         end
       end
-      tree_sum = level_in[SUM_W-1:0] + level_in[SUM_W+:SUM_W];
+      tree_rows = level_in[2*SUM_W-1:0];
+    end
+  endfunction
+
+  function automatic [SUM_W-1:0] tree_sum(input [OPS*SUM_W-1:0] operands);
+    reg [2*SUM_W-1:0] rows;
+    begin
+      rows = tree_rows(operands);
+      tree_sum = rows[SUM_W-1:0] + rows[SUM_W+:SUM_W];
     end
   endfunction
 
   // STAGE 1: COLUMN SUMS
-  // A negative value is summed as its complement with one added to the ones column.
-  wire                       negative = in_value[63];
-  wire    [    MAG_BITS-1:0] magnitude_bits = in_value[MAG_BITS-1:0] ^ {MAG_BITS{negative}};
-  reg     [DIGITS*SUM_W-1:0] column_sum;
-  reg     [   OPS*SUM_W-1:0] column_operands;
-  integer                    column;
-  integer                    bit_index;
+  // A negative value is summed as its complement with one added to the ones column. Each column
+  // is registered as two carry-save rows and added in stage 2, because the value arrives late.
+  wire                         negative = in_value[63];
+  wire    [      MAG_BITS-1:0] magnitude_bits = in_value[MAG_BITS-1:0] ^ {MAG_BITS{negative}};
+  reg     [DIGITS*2*SUM_W-1:0] column_rows;
+  reg     [     OPS*SUM_W-1:0] column_operands;
+  integer                      column;
+  integer                      bit_index;
 
   always @(*) begin
-    column_sum = {DIGITS * SUM_W{1'b0}};
+    column_rows = {DIGITS * 2 * SUM_W{1'b0}};
     for (column = 0; column < DIGITS; column = column + 1) begin
       column_operands = {OPS * SUM_W{1'b0}};
       for (bit_index = 0; bit_index < MAG_BITS; bit_index = bit_index + 1) begin
@@ -128,49 +137,51 @@ module mst_dec_fmt (
         };
       end
       if (column == 0) column_operands[MAG_BITS*SUM_W+:SUM_W] = {7'd0, negative};
-      column_sum[column*SUM_W+:SUM_W] = tree_sum(column_operands);
+      column_rows[column*2*SUM_W+:2*SUM_W] = tree_rows(column_operands);
     end
   end
 
-  reg                    st1_valid_reg;
-  reg [DIGITS*SUM_W-1:0] st1_column_reg;
-  reg                    st1_negative_reg;
-  reg [             4:0] st1_width_reg;
-  reg [             3:0] st1_scale_reg;
-  reg [             1:0] st1_tag_reg;
-  reg [             1:0] st1_field_reg;
+  reg                      st1_valid_reg;
+  reg [DIGITS*2*SUM_W-1:0] st1_rows_reg;
+  reg                      st1_negative_reg;
+  reg [               4:0] st1_width_reg;
+  reg [               3:0] st1_scale_reg;
+  reg [               1:0] st1_tag_reg;
+  reg [               1:0] st1_field_reg;
 
   always @(posedge clk) begin
     if (rst) st1_valid_reg <= 1'b0;
     else st1_valid_reg <= in_valid;
   end
 
+  // The data registers load on every edge, so that the late valid reaches one flop only.
   always @(posedge clk) begin
-    if (in_valid) begin
-      st1_column_reg   <= column_sum;
-      st1_negative_reg <= negative;
-      st1_width_reg    <= in_width;
-      st1_scale_reg    <= in_scale;
-      st1_tag_reg      <= in_tag;
-      st1_field_reg    <= in_field;
-    end
+    st1_rows_reg     <= column_rows;
+    st1_negative_reg <= negative;
+    st1_width_reg    <= in_width;
+    st1_scale_reg    <= in_scale;
+    st1_tag_reg      <= in_tag;
+    st1_field_reg    <= in_field;
   end
 
   // STAGE 2: FIRST CARRY ROUND
   // Dividing by ten is a multiply by 205 and a shift of 11, exact for sums below 1029.
+  reg     [  DIGITS*SUM_W-1:0] column_total;
   reg     [DIGITS*CARRY_W-1:0] carried;
   /* verilator lint_off UNUSEDSIGNAL */  // only the quotient bits of the product are read
   reg     [         SUM_W+7:0] scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg     [               4:0] tens        [0:DIGITS-1];
-  reg     [               3:0] ones        [0:DIGITS-1];
+  reg     [               4:0] tens         [0:DIGITS-1];
+  reg     [               3:0] ones         [0:DIGITS-1];
   integer                      digit_index;
 
   always @(*) begin
     for (digit_index = 0; digit_index < DIGITS; digit_index = digit_index + 1) begin
-      scaled = {8'd0, st1_column_reg[digit_index*SUM_W+:SUM_W]} * 16'd205;
+      column_total[digit_index*SUM_W+:SUM_W] = st1_rows_reg[digit_index*2*SUM_W+:SUM_W] +
+          st1_rows_reg[digit_index*2*SUM_W+SUM_W+:SUM_W];
+      scaled = {8'd0, column_total[digit_index*SUM_W+:SUM_W]} * 16'd205;
       tens[digit_index] = scaled[15:11];
-      ones[digit_index] = st1_column_reg[digit_index*SUM_W+:4] - {tens[digit_index][2:0], 1'b0} -
+      ones[digit_index] = column_total[digit_index*SUM_W+:4] - {tens[digit_index][2:0], 1'b0} -
           {tens[digit_index][0], 3'b000};
     end
     for (digit_index = 0; digit_index < DIGITS; digit_index = digit_index + 1) begin
