@@ -25,7 +25,7 @@ module mst_patcher_chk (
     input wire [ 7:0] frame_fld_kind,
     input wire        frame_slot_en,
     input wire        frame_trl_en,
-    input wire [15:0] accepted_reg
+    input wire [15:0] accepted
 );
 
   // The lane map is prepared one word ahead, so no patched byte may sit in the first two words.
@@ -68,7 +68,7 @@ module mst_patcher_chk (
     wire [3:0] margin = ((frame_fld_kind[g*2+:2] == KIND_ASCII) ? 4'd6 : 4'd2) +
         (frame_trl_en ? 4'd1 : 4'd0);
     wire early = frame_fld_en[g] && !frame_slot_en && {1'b0, bld_csum_pos[6:3]} < margin;
-    wire in_before_start = accepted_reg[slot_field] && !taken_last[slot_field];
+    wire in_before_start = accepted[slot_field] && !taken_last[slot_field];
     a_early_field_in :
     assert property (@(posedge clk) disable iff (rst)
         bld_valid && bld_first && bld_order && early |-> in_before_start);
@@ -108,5 +108,5 @@ bind mst_patcher mst_patcher_chk u_chk (
     .frame_fld_kind (fld_kind_reg[ftag]),
     .frame_slot_en  (frame_slot_en),
     .frame_trl_en   (frame_trl_en),
-    .accepted_reg   (accepted_reg)
+    .accepted       (accepted_view)
 );

@@ -211,14 +211,21 @@ module mst_patcher #(
       !(ord_open_valid && ord_open_tag == dec_out_tag);
 
   // IMAGES
+  // The write strobe comes from order control late in the cycle, so a FIELD beat reaches the
+  // images and flags one edge later, from the sum stage. Until then every reader takes the
+  // staged beat over the cell that it hits, which gives the same image on every edge.
   reg [TEXT_W-1:0] image_reg[0:CELLS-1];
   reg [CELLS-1:0] image_valid_reg;
   reg [CELLS-1:0] accepted_reg;  // FIELD taken, ASCII conversion possibly still running
+  reg [TEXT_W-1:0] image_view[0:CELLS-1];
+  reg [CELLS-1:0] image_valid_view;
+  reg [CELLS-1:0] accepted_view;
   reg [15:0] fsum_reg[0:CELLS-1];
   reg [7:0] bsum_reg[0:CELLS-1];
   reg [CELLS-1:0] fsum_valid_reg;
 
   // Sum stage inputs, one binary and one ASCII image per edge
+  reg rc_valid_reg;  // FIELD of any kind on the last edge, in bin_stage_cell_reg
   reg bin_stage_valid_reg;
   reg [3:0] bin_stage_cell_reg;
   reg bin_stage_gen_reg;
@@ -307,8 +314,10 @@ module mst_patcher #(
     asc_stage_bsum_reg  <= dec_out_bytesum;
 
     for (c = 0; c < CELLS; c = c + 1) begin
-      if (bin_write && beat_cell == c[3:0]) image_reg[c] <= {96'd0, bin_bytes};
-      else if (dec_write && dec_cell == c[3:0]) image_reg[c] <= dec_out_text;
+      if (dec_write && dec_cell == c[3:0]) image_reg[c] <= dec_out_text;
+      else if (bin_stage_valid_reg && bin_stage_cell_reg == c[3:0]) begin
+        image_reg[c] <= {96'd0, bin_stage_bytes_reg};
+      end
 
       if (bin_sum_write && bin_stage_cell_reg == c[3:0]) begin
         fsum_reg[c] <= bin_stage_odd_reg ? mst_csum_rot8(bin_words_sum) : bin_words_sum;
@@ -332,16 +341,18 @@ module mst_patcher #(
       bin_stage_valid_reg <= bin_write;
       asc_stage_valid_reg <= dec_write;
       for (c = 0; c < CELLS; c = c + 1) begin
-        // A binary FIELD may ride on the edge that opens its slot.
-        if ((bin_write && beat_cell == c[3:0]) || (dec_write && dec_cell == c[3:0])) begin
+        // An open outranks the staged beat, because the beat belongs to the edge before.
+        if (dec_write && dec_cell == c[3:0]) begin
           image_valid_reg[c] <= 1'b1;
         end else if (ord_open_valid && ord_open_tag == c[3:2]) begin
           image_valid_reg[c] <= 1'b0;
+        end else if (bin_stage_valid_reg && bin_stage_cell_reg == c[3:0]) begin
+          image_valid_reg[c] <= 1'b1;
         end
-        if (ord_fld_wr && beat_cell == c[3:0]) begin
-          accepted_reg[c] <= 1'b1;
-        end else if (ord_open_valid && ord_open_tag == c[3:2]) begin
+        if (ord_open_valid && ord_open_tag == c[3:2]) begin
           accepted_reg[c] <= 1'b0;
+        end else if (rc_valid_reg && bin_stage_cell_reg == c[3:0]) begin
+          accepted_reg[c] <= 1'b1;
         end
         if ((bin_sum_write && bin_stage_cell_reg == c[3:0]) ||
             (asc_sum_write && asc_stage_cell_reg == c[3:0])) begin
@@ -356,16 +367,30 @@ module mst_patcher #(
     end
   end
 
+  integer cell_index;
+  always @(*) begin
+    for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
+      image_view[cell_index] = image_reg[cell_index];
+      image_valid_view[cell_index] = image_valid_reg[cell_index];
+      accepted_view[cell_index] = accepted_reg[cell_index];
+      if (bin_stage_valid_reg && bin_stage_cell_reg == cell_index[3:0]) begin
+        image_view[cell_index] = {96'd0, bin_stage_bytes_reg};
+        image_valid_view[cell_index] = 1'b1;
+      end
+      if (rc_valid_reg && bin_stage_cell_reg == cell_index[3:0]) accepted_view[cell_index] = 1'b1;
+    end
+  end
+
   // RANGE CHECK
   // The compare runs on the beat itself and its result is registered with the value, so a range
   // failure takes effect on the edge after the FIELD beat, where it meets a commit on that beat.
-  reg rc_valid_reg;
   reg [1:0] rc_tag_reg;
   reg [SLOTS-1:0] rc_fail_reg;
 
   wire signed [64:0] beat_value_wide = {ord_fld_value[63], ord_fld_value};
   wire signed [64:0] beat_limit_wide = {1'b0, beat_limit};
   wire beat_out = (beat_value_wide > beat_limit_wide) || (beat_value_wide < -beat_limit_wide);
+  wire [SLOTS-1:0] beat_fail = beat_out ? (4'b0001 << ord_fld_tag) : 4'b0000;
 
   always @(posedge clk) begin
     rc_tag_reg <= ord_fld_tag;
@@ -377,7 +402,7 @@ module mst_patcher #(
       rc_fail_reg  <= {SLOTS{1'b0}};
     end else begin
       rc_valid_reg <= ord_fld_wr;
-      rc_fail_reg  <= (ord_fld_wr && beat_out) ? (4'b0001 << ord_fld_tag) : 4'b0000;
+      rc_fail_reg  <= ord_fld_wr ? beat_fail : 4'b0000;
     end
   end
 
@@ -411,7 +436,7 @@ module mst_patcher #(
     for (f = 0; f < FIELDS; f = f + 1) begin
       frame_fsum[f] = frame_fld_en[f] ? fsum_reg[{ftag, f[1:0]}] : 16'd0;
       frame_bsum[f] = frame_fld_en[f] ? bsum_reg[{ftag, f[1:0]}] : 8'd0;
-      frame_image_valid[f] = image_valid_reg[{ftag, f[1:0]}];
+      frame_image_valid[f] = image_valid_view[{ftag, f[1:0]}];
       if (frame_fld_en[f] && !fsum_valid_reg[{ftag, f[1:0]}]) frame_fsum_all = 1'b0;
     end
   end
@@ -593,7 +618,7 @@ module mst_patcher #(
   reg [4:0] sel;
   reg miss;
   always @(*) begin
-    for (f = 0; f < FIELDS; f = f + 1) frame_image[f] = {96'd0, image_reg[{ftag, f[1:0]}]};
+    for (f = 0; f < FIELDS; f = f + 1) frame_image[f] = {96'd0, image_view[{ftag, f[1:0]}]};
     pt_data = bld_data;
     miss = 1'b0;
     for (lane = 0; lane < 8; lane = lane + 1) begin
@@ -667,7 +692,7 @@ module mst_patcher #(
               own_limit;
           deadline_now[field] = bld_first ? deadline_first[field] : deadline_reg[field];
           if (frame_fld_en[field] && frame_edge >= deadline_now[field] &&
-              !accepted_reg[{ftag, field[1:0]}]) begin
+              !accepted_view[{ftag, field[1:0]}]) begin
             deadline_miss = 1'b1;
           end
         end
@@ -693,7 +718,7 @@ module mst_patcher #(
       assign last_late = 1'b0;
 
       /* verilator lint_off UNUSEDSIGNAL */
-      wire deadline_inputs_unused = ^{accepted_reg, ord_slot_commit};
+      wire deadline_inputs_unused = ^{accepted_view, ord_slot_commit};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -705,7 +730,6 @@ module mst_patcher #(
   reg post_last_reg;
   wire order_word = bld_valid && bld_order && (bld_first || frame_open_reg);
   wire kill = ord_slot_kill[ftag];
-  wire range_fail = rc_fail_reg[ftag];
   wire abort_now = (order_word && (kill || miss || word_late)) ||
       (post_last_reg && (kill || last_late));
 
@@ -720,10 +744,21 @@ module mst_patcher #(
   end
 
   assign pt_done_valid = abort_now || post_last_reg;
-  assign pt_done_tag = ftag;
-  assign pt_done_good = !abort_now;
-  assign pt_done_code = kill ? ord_slot_kill_code[ftag*4+:4] :
-      range_fail ? MST_ST_RANGE : MST_ST_LATE_MISS;
+  assign pt_done_tag   = ftag;
+  assign pt_done_good  = !abort_now;
+
+  // The kill flags arrive late, so each slot's code is formed first and the frame tag picks one.
+  reg [3:0] slot_done_code[0:SLOTS-1];
+  integer slot;
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (ord_slot_kill[slot]) slot_done_code[slot] = ord_slot_kill_code[slot*4+:4];
+      else if (rc_fail_reg[slot]) slot_done_code[slot] = MST_ST_RANGE;
+      else slot_done_code[slot] = MST_ST_LATE_MISS;
+    end
+  end
+
+  assign pt_done_code = slot_done_code[ftag];
 
   // PATCH POINT
   assign pt_valid = bld_valid;
