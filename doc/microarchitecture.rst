@@ -261,15 +261,36 @@ signal                   dir         width  meaning
 =======================  ==========  =====  ==========================================================
 
 The template payload is read by the builder through the store's row port:
-``bld_tpl_rd_en`` and ``bld_tpl_rd_addr`` (session, template, row of 32
-bytes; 12 bits) sampled on edge k give ``tpl_rd_data`` (256 bits, byte 0 in
-bits 7:0) in the cycle after edge k+1, and the row stays there until the
-next read replaces it. The store loads the row into a register on edge k+1,
-so that the port is driven by a flop and not by the macros through the read
-multiplexer. The builder therefore reads each row two words before its first
-word, takes that word from the port and keeps the row in its own register
-for the other three. Host reads and commit sums use the macro output, and
-the store gives this port priority over host writes.
+
+=======================  ==========  =====  ==========================================================
+signal                   dir         width  meaning
+=======================  ==========  =====  ==========================================================
+``bld_tpl_rd_req``       bld to tpl  1      comb from registers. The builder reads a row in this
+                                            cycle unless the patcher aborts the frame in it
+``bld_tpl_rd_en``        bld to tpl  1      ``bld_tpl_rd_req`` without ``pt_abort``: the read is
+                                            kept
+``bld_tpl_rd_addr``      bld to tpl  12     session, template, row of 32 bytes
+``tpl_rd_data``          tpl to bld  256    registered row, byte 0 in bits 7:0
+=======================  ==========  =====  ==========================================================
+
+A kept read sampled on edge k gives ``tpl_rd_data`` in the cycle after
+edge k+1, and the row stays there until the next kept read replaces it. The
+store loads the row into a register on edge k+1, so that the port is driven
+by a flop and not by the macros through the read multiplexer. The builder
+therefore reads each row two words before its first word, takes that word
+from the port and keeps the row in its own register for the other three.
+Host reads and commit sums use the macro output, and the store gives this
+port priority over host writes.
+
+The store drives its macros and holds its commit sequence on
+``bld_tpl_rd_req``, because ``bld_tpl_rd_en`` waits for the patcher's abort
+and arrives too late for the macro pins. A request that the abort withdraws
+therefore reads a row into the macro output and takes the port for that
+cycle, but the row register keeps its row. A host access or commit that
+wanted the port in that cycle waits one cycle more, as it does for any
+builder read. The interface does not bound the answer time of the template
+window, so this is not seen at the ports. ``test-tmpl_store`` withdraws
+about one builder request in eight while it writes and commits templates.
 
 Order decisions
 ---------------

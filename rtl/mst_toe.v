@@ -441,6 +441,7 @@ module mst_toe #(
   wire                  bld_free;
   wire                  bld_arp_reply_pending;
   wire                  bld_blk_ready;
+  wire                  bld_tpl_rd_req;
   wire                  bld_tpl_rd_en;
   wire [          11:0] bld_tpl_rd_addr;
   wire [           5:0] bld_stb_session;
@@ -1207,6 +1208,7 @@ module mst_toe #(
       .template_reg_ack   (template_reg_ack),
       .template_reg_rdata (template_reg_rdata),
       .template_reg_err   (template_reg_err),
+      .bld_tpl_rd_req     (bld_tpl_rd_req),
       .bld_tpl_rd_en      (bld_tpl_rd_en),
       .bld_tpl_rd_addr    (bld_tpl_rd_addr),
       .tpl_rd_data        (tpl_rd_data),
@@ -1489,6 +1491,7 @@ module mst_toe #(
       .sch_blk_valid        (sch_blk_valid),
       .sch_blk_session      (sch_blk_session),
       .bld_blk_ready        (bld_blk_ready),
+      .bld_tpl_rd_req       (bld_tpl_rd_req),
       .bld_tpl_rd_en        (bld_tpl_rd_en),
       .bld_tpl_rd_addr      (bld_tpl_rd_addr),
       .tpl_rd_data          (tpl_rd_data),

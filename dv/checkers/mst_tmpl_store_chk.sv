@@ -6,6 +6,7 @@ module mst_tmpl_store_chk (
     input wire         reg_sel_template,
     input wire         template_reg_ack,
     input wire         template_reg_err,
+    input wire         bld_tpl_rd_req,
     input wire         bld_tpl_rd_en,
     input wire [255:0] tpl_rd_data,
     input wire [  3:0] state_reg,
@@ -29,7 +30,9 @@ module mst_tmpl_store_chk (
 
   // BUILDER PRIORITY
   a_builder_reads :
-  assert property (@(posedge clk) disable iff (rst) bld_tpl_rd_en |-> ram_en && !ram_we);
+  assert property (@(posedge clk) disable iff (rst) bld_tpl_rd_req |-> ram_en && !ram_we);
+  a_read_requested :
+  assert property (@(posedge clk) disable iff (rst) bld_tpl_rd_en |-> bld_tpl_rd_req);
 
   // ROWS HELD BETWEEN READS
   a_row_changes_after_read :
@@ -56,6 +59,7 @@ bind mst_tmpl_store mst_tmpl_store_chk u_chk (
     .reg_sel_template(reg_sel_template),
     .template_reg_ack(template_reg_ack),
     .template_reg_err(template_reg_err),
+    .bld_tpl_rd_req  (bld_tpl_rd_req),
     .bld_tpl_rd_en   (bld_tpl_rd_en),
     .tpl_rd_data     (tpl_rd_data),
     .state_reg       (state_reg),

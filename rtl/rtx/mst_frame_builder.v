@@ -33,6 +33,7 @@ module mst_frame_builder (
     output wire       bld_blk_ready,
 
     // TEMPLATE STORE
+    output wire         bld_tpl_rd_req,
     output wire         bld_tpl_rd_en,
     output wire [ 11:0] bld_tpl_rd_addr,
     input  wire [255:0] tpl_rd_data,
@@ -449,9 +450,12 @@ module mst_frame_builder (
   // Template rows are read two cycles before their first chunk is sent, because the store
   // registers its read data. The buffer stream is started RTB_PAY_LAT cycles before the first
   // payload word.
-  assign bld_tpl_rd_en = run_active_reg && run_order_reg && layout_valid_reg && has_payload_reg &&
+  // The request leaves before the patcher's abort, so that the store can drive its macros from
+  // it. The read itself is withdrawn when the abort arrives in the same cycle.
+  assign bld_tpl_rd_req = run_active_reg && run_order_reg && layout_valid_reg && has_payload_reg &&
       word_index_reg + ROW_LEAD >= pay_first_word_reg && pay_rel_next[1:0] == 2'd0 &&
-      {pay_rel_next, 3'd0} < run_len_reg && !pt_abort;
+      {pay_rel_next, 3'd0} < run_len_reg;
+  assign bld_tpl_rd_en = bld_tpl_rd_req && !pt_abort;
   assign bld_tpl_rd_addr = {run_session_reg, run_tmpl_reg, pay_rel_next[4:2]};
   // The first payload word can be word 6, so the stream may have to start in the layout cycle,
   // from the layout of that cycle.

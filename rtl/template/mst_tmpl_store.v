@@ -17,6 +17,7 @@ module mst_tmpl_store (
     output wire        template_reg_err,
 
     // BUILDER ROW PORT
+    input  wire         bld_tpl_rd_req,   // read unless the patcher aborts in this cycle
     input  wire         bld_tpl_rd_en,
     input  wire [ 11:0] bld_tpl_rd_addr,
     output wire [255:0] tpl_rd_data,
@@ -104,7 +105,7 @@ module mst_tmpl_store (
   reg [1:0] patch_kind_reg;
   reg [2:0] row_reg;
 
-  wire port_free = !bld_tpl_rd_en;
+  wire port_free = !bld_tpl_rd_req;
 
   // BUSY CHECK
   reg sel_busy;
@@ -238,6 +239,10 @@ module mst_tmpl_store (
   wire [2:0] body_last_row = body_first_row + {2'b00, body_crosses};
 
   // PAYLOAD SRAM PORT
+  // The macros and the commit sequence follow the builder's request and not its read, because
+  // the read waits for the patcher's abort and would reach the macro pins too late. A request
+  // that the abort withdraws reads a row that the row register does not take, and the commit
+  // waits for that cycle as for any builder read.
   reg ram_en;
   reg ram_we;
   reg [11:0] ram_addr;
@@ -246,7 +251,7 @@ module mst_tmpl_store (
     ram_en   = 1'b0;
     ram_we   = 1'b0;
     ram_addr = {sel_index, row_reg};
-    if (bld_tpl_rd_en) begin
+    if (bld_tpl_rd_req) begin
       ram_en   = 1'b1;
       ram_addr = bld_tpl_rd_addr;
     end else if (state_reg == ST_ROW_READ || state_reg == ST_SUM_READ) begin

@@ -188,6 +188,7 @@ module tb_mst_hdr_write;
   logic sch_blk_valid = 1'b0;
   logic [5:0] sch_blk_session = '0;
   wire bld_blk_ready;
+  wire bld_tpl_rd_req;
   wire bld_tpl_rd_en;
   wire [11:0] bld_tpl_rd_addr;
   logic [255:0] tpl_rd_data = '0;

@@ -215,6 +215,7 @@ module tb_mst_order_path #(
       .template_reg_ack   (template_reg_ack),
       .template_reg_rdata (template_reg_rdata),
       .template_reg_err   (template_reg_err),
+      .bld_tpl_rd_req     (bld_tpl_rd_en),
       .bld_tpl_rd_en      (bld_tpl_rd_en),
       .bld_tpl_rd_addr    (bld_tpl_rd_addr),
       .tpl_rd_data        (tpl_rd_data),

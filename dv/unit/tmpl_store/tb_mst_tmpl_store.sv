@@ -41,6 +41,7 @@ module tb_mst_tmpl_store;
   wire          template_reg_ack;
   wire  [ 31:0] template_reg_rdata;
   wire          template_reg_err;
+  logic         bld_tpl_rd_req;
   logic         bld_tpl_rd_en;
   logic [ 11:0] bld_tpl_rd_addr;
   wire  [255:0] tpl_rd_data;
@@ -79,6 +80,7 @@ module tb_mst_tmpl_store;
       .template_reg_ack   (template_reg_ack),
       .template_reg_rdata (template_reg_rdata),
       .template_reg_err   (template_reg_err),
+      .bld_tpl_rd_req     (bld_tpl_rd_req),
       .bld_tpl_rd_en      (bld_tpl_rd_en),
       .bld_tpl_rd_addr    (bld_tpl_rd_addr),
       .tpl_rd_data        (tpl_rd_data),
@@ -299,10 +301,12 @@ module tb_mst_tmpl_store;
     for (int r = 0; r < 8; r++) begin
       @(negedge clk);
       held            = tpl_rd_data;
+      bld_tpl_rd_req  = 1'b1;
       bld_tpl_rd_en   = 1'b1;
       bld_tpl_rd_addr = 12'(index * 8 + r);
       @(negedge clk);
-      bld_tpl_rd_en = 1'b0;
+      bld_tpl_rd_req = 1'b0;
+      bld_tpl_rd_en  = 1'b0;
       check("row held until the edge after the read", tpl_rd_data === held, 1);
       @(negedge clk);
       check_row("spaced", r, t);
@@ -314,10 +318,12 @@ module tb_mst_tmpl_store;
     for (int n = 0; n < 10; n++) begin
       @(negedge clk);
       if (n >= 2) check_row("streamed", n - 2, t);
+      bld_tpl_rd_req  = n < 8;
       bld_tpl_rd_en   = n < 8;
       bld_tpl_rd_addr = 12'(index * 8 + n % 8);
     end
-    bld_tpl_rd_en = 1'b0;
+    bld_tpl_rd_req = 1'b0;
+    bld_tpl_rd_en  = 1'b0;
   endtask
 
   function automatic tmpl_t plain_template(input int len);
@@ -436,6 +442,7 @@ module tb_mst_tmpl_store;
     reg_wdata = 32'd0;
     reg_wstrb = 4'd0;
     reg_sel_template = 1'b0;
+    bld_tpl_rd_req = 1'b0;
     bld_tpl_rd_en = 1'b0;
     bld_tpl_rd_addr = 12'd0;
     ord_meta_rd_en = 1'b0;
@@ -454,13 +461,16 @@ module tb_mst_tmpl_store;
       fork
         load_payload(index, t);
         begin
-          // builder reads to other templates take the port in between
+          // builder reads to other templates take the port in between, and so do requests
+          // that an abort withdraws
           repeat (300) begin
             @(negedge clk);
-            bld_tpl_rd_en   = $urandom_range(3) == 0;
+            bld_tpl_rd_req  = $urandom_range(3) == 0;
+            bld_tpl_rd_en   = bld_tpl_rd_req && $urandom_range(7) != 0;
             bld_tpl_rd_addr = 12'($urandom_range(4095));
           end
-          bld_tpl_rd_en = 1'b0;
+          bld_tpl_rd_req = 1'b0;
+          bld_tpl_rd_en  = 1'b0;
         end
       join
       commit_expect(ERR_NONE);

@@ -83,6 +83,7 @@ module tb_mst_tx_rate;
   wire sch_blk_valid;
   wire [5:0] sch_blk_session;
   wire bld_blk_ready;
+  wire bld_tpl_rd_req;
   wire bld_tpl_rd_en;
   wire [11:0] bld_tpl_rd_addr;
   logic [255:0] tpl_rd_data = 0;
@@ -228,6 +229,7 @@ module tb_mst_tx_rate;
       .sch_blk_valid        (sch_blk_valid),
       .sch_blk_session      (sch_blk_session),
       .bld_blk_ready        (bld_blk_ready),
+      .bld_tpl_rd_req       (bld_tpl_rd_req),
       .bld_tpl_rd_en        (bld_tpl_rd_en),
       .bld_tpl_rd_addr      (bld_tpl_rd_addr),
       .tpl_rd_data          (tpl_rd_data),
