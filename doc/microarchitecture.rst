@@ -1256,6 +1256,11 @@ so an ARM read never waits for a commit.
   read finds the new word in the copy it takes.
 * Templates are invalid after a reset, so copies that a reset leaves
   different are written again by the next commit before they are read.
+* The valid bit of the last read leaves a flop (``meta_valid_reg``). It is
+  loaded from the valid bits as they are after the edge, so it still shows
+  an invalidation on the read edge and a later change to the template it
+  holds. The copy select is kept in eight equal flops, one for each slice
+  of the word, so that no flop drives all 419 output multiplexers.
 
 No throughput is lost, and the commit takes no more cycles than before.
 ``test-tmpl_store`` commits two templates while ARM reads come on every edge,

@@ -25,6 +25,7 @@ module mst_tmpl_meta (
 
     // VALID TEMPLATES
     input wire [511:0] valid,
+    input wire         write_valid_next, // valid bit of write_addr after this edge
 
     // METADATA PORT
     input  wire         ord_meta_rd_en,
@@ -52,13 +53,15 @@ module mst_tmpl_meta (
   localparam integer TPL_COUNT = MST_SESSIONS * MST_TMPLS;
   localparam integer IDX_W = MST_SESSION_W + MST_TMPL_W;
   localparam integer META_W = 9 + 16 + 16 + 8 + 4 + 8 + 32 + 20 + 16 + 256 + 1 + 8 + 16 + 1 + 8;
+  localparam integer SELECT_COPIES = 8;
+  localparam integer SELECT_SPAN = (META_W + SELECT_COPIES - 1) / SELECT_COPIES;
 
   // METADATA COPIES
   // An ARM read never waits for a commit, because it reads the copy that the commit is not
   // writing. The commit writes the other copy on the swap edge and turns reads over to it,
   // then writes the first copy.
   reg read_copy_reg;  // the copy that ARM reads take
-  reg data_copy_reg;  // the copy that the last read took
+  reg [SELECT_COPIES-1:0] data_copy_reg;  // the copy that the last read took
   reg [IDX_W-1:0] meta_addr_reg;
   wire write_copy = !read_copy_reg;
   wire [META_W-1:0] meta_wdata = {
@@ -79,7 +82,7 @@ module mst_tmpl_meta (
     trl_off
   };
   wire [META_W-1:0] copy_rdata[0:1];
-  wire [META_W-1:0] meta_rdata = copy_rdata[data_copy_reg];
+  wire [META_W-1:0] meta_rdata;
 
   genvar copy;
   generate
@@ -106,9 +109,24 @@ module mst_tmpl_meta (
     else if (swap) read_copy_reg <= write_copy;
   end
 
+  // COPY SELECT
+  // The copy select is held in one flop per slice of the word, because a single flop driving
+  // every output multiplexer made the outputs late. The flops also load during reset, so that
+  // they agree from reset on.
   always @(posedge clk) begin
-    if (ord_meta_rd_en) data_copy_reg <= read_copy_reg;
+    if (rst || ord_meta_rd_en) data_copy_reg <= {SELECT_COPIES{read_copy_reg}};
   end
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SELECT_COPIES; slice = slice + 1) begin : g_slice
+      localparam integer LOW = slice * SELECT_SPAN;
+      localparam integer HIGH = (LOW + SELECT_SPAN < META_W) ? LOW + SELECT_SPAN : META_W;
+
+      assign meta_rdata[HIGH-1:LOW] = data_copy_reg[slice] ? copy_rdata[1][HIGH-1:LOW] :
+          copy_rdata[0][HIGH-1:LOW];
+    end
+  endgenerate
 
   assign {tpl_meta_len,
           tpl_meta_psum,
@@ -126,11 +144,24 @@ module mst_tmpl_meta (
           tpl_meta_trl_en,
           tpl_meta_trl_off} = meta_rdata;
 
-  // Valid is read after the address edge, so an invalidation on that edge is seen.
-  assign tpl_meta_valid = valid[meta_addr_reg];
+  // VALID BIT
+  // The bit is registered from the valid bits after the edge, so that the output leaves a flop.
+  // An invalidation on the address edge is therefore seen, and so is a later change to the
+  // template whose address is held. Only write_addr changes on an edge, so the late address
+  // looks up the current bits and a compare with write_addr selects the new one.
+  reg  meta_valid_reg;
+  wire read_valid = ord_meta_rd_addr == write_addr ? write_valid_next : valid[ord_meta_rd_addr];
+  wire held_valid = meta_addr_reg == write_addr ? write_valid_next : meta_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) meta_valid_reg <= 1'b0;
+    else meta_valid_reg <= ord_meta_rd_en ? read_valid : held_valid;
+  end
 
   always @(posedge clk) begin
     if (ord_meta_rd_en) meta_addr_reg <= ord_meta_rd_addr;
   end
+
+  assign tpl_meta_valid = meta_valid_reg;
 
 endmodule

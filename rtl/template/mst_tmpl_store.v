@@ -100,6 +100,9 @@ module mst_tmpl_store (
   reg [3:0] commit_code_reg;
   reg busy_refused_reg;
   reg [TPL_COUNT-1:0] valid_reg;
+  reg [TPL_COUNT-1:0] valid_next;
+  wire sel_valid = valid_reg[select_reg];
+  wire sel_valid_next;
 
   // COMMIT SEQUENCE
   reg [1:0] patch_kind_reg;
@@ -160,7 +163,7 @@ module mst_tmpl_store (
       .busy_refused  (busy_refused_reg),
       .commit_code   (commit_code_reg),
       .sel_busy      (sel_busy),
-      .sel_valid     (valid_reg[select_reg]),
+      .sel_valid     (sel_valid),
       .psum          (psum),
       .fixsum        (fixsum),
       .reg_read      (reg_read),
@@ -316,6 +319,7 @@ module mst_tmpl_store (
       .trl_en             (trl_en),
       .trl_off            (trl_off),
       .valid              (valid_reg),
+      .write_valid_next   (sel_valid_next),
       .ord_meta_rd_en     (ord_meta_rd_en),
       .ord_meta_rd_addr   (ord_meta_rd_addr),
       .tpl_meta_valid     (tpl_meta_valid),
@@ -470,6 +474,19 @@ module mst_tmpl_store (
     rdata_reg <= rdata_next;
   end
 
+  // VALID BITS
+  // Invalidate on the edge that passes the busy check, so that an ARM on that edge is refused.
+  wire invalidate = state_reg == ST_DECODE && req_we_reg && off_aligned && !sel_busy &&
+      (off_is_payload || (req_off_reg == OFF_CMD &&
+      (req_wdata_reg == CMD_COMMIT || req_wdata_reg == CMD_INVALIDATE)));
+
+  assign sel_valid_next = !invalidate && (state_reg == ST_FINISH || sel_valid);
+
+  always @(*) begin
+    valid_next             = valid_reg;
+    valid_next[select_reg] = sel_valid_next;
+  end
+
   // CONTROL REGISTERS
   always @(posedge clk) begin
     if (rst) begin
@@ -484,13 +501,7 @@ module mst_tmpl_store (
       state_reg <= state_next;
       ack_reg   <= ack_next;
       err_reg   <= err_next;
-
-      // Invalidate on the edge that passes the busy check, so that an ARM on that edge is refused.
-      if (state_reg == ST_DECODE && req_we_reg && off_aligned && !sel_busy &&
-          (off_is_payload || (req_off_reg == OFF_CMD &&
-          (req_wdata_reg == CMD_COMMIT || req_wdata_reg == CMD_INVALIDATE)))) begin
-        valid_reg[select_reg] <= 1'b0;
-      end
+      valid_reg <= valid_next;
 
       if (state_reg == ST_DECODE && req_we_reg && sel_busy &&
           (off_is_payload || req_off_reg == OFF_CMD)) begin
@@ -499,10 +510,6 @@ module mst_tmpl_store (
 
       if (state_reg == ST_CHECK) begin
         commit_code_reg <= rule_code;
-      end
-
-      if (state_reg == ST_FINISH) begin
-        valid_reg[select_reg] <= 1'b1;
       end
 
       if (desc_write && req_off_reg == OFF_SELECT) begin
