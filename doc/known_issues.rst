@@ -378,15 +378,14 @@ Unmet targets
   23.3 ps at BC (252.8 ps and 27.7 ps without speculation, 154.5 ps and
   2.2 ps without instrumentation). The patcher misses synthesis by 140 ps in
   both builds, and its layouts miss setup by 162.9 ps at WC and 132.7 ps at
-  BC (163.7 ps and 133.3 ps without speculation). The template store's
-  layout misses setup at WC by 128.3 ps and the sequence accounting's by
-  0.6 ps. Every routed layout has every net routed and no DRC violation,
-  and both of its proofs pass.
+  BC (163.7 ps and 133.3 ps without speculation). The sequence
+  accounting's layout misses setup at WC by 0.6 ps. Every routed layout has
+  every net routed and no DRC violation, and both of its proofs pass.
 * Nearly every failing path lies on a chain of combinational paths through
   three or four units: the host window into order control's throttle, the
   order window into its status queue and field write and on into the
-  patcher's field images, and the transmit start through the patcher to
-  the template store's payload macros. The same chains meet in the placed
+  patcher's field images, and the transmit start through the builder to
+  the patcher's abort. The same chains meet in the placed
   whole block (``place-mst_toe`` on ``13abd71``), where every data path
   keeps 120.8 ps or more at WC, so the budgets split those chains worse
   than the block needs. Closing them needs a register on each chain, which

@@ -168,8 +168,10 @@ patcher lanes      ``pt_data``                              1,500         The pa
                    ``pt_abort``                             1,860         the start tag and the payload position in
                    ``pt_done_valid``, ``pt_done_good``      1,930         the same cycle.
                    other lanes                              1,000
-template read      ``bld_tpl_rd_en``                        2,040         The builder stops the template read on the
-                                                                          patcher's abort.
+template read      ``bld_tpl_rd_en``                        2,040         The builder withdraws the template read on
+                                                                          the patcher's abort. The store takes it only
+                                                                          into its row register and drives the macros
+                                                                          from ``bld_tpl_rd_req``, which leaves early.
 order window       ``ord_uw_session``                       1,150         Order control reads the sequence tables and
                    ``sqa_uw_idle``, ``sqa_uw_bytes``        1,910         back in one cycle.
 host window        ``sch_uw_session``                       650           The scheduler reads the sequence tables and
@@ -248,7 +250,7 @@ mst_mac_rx                ``out_data_reg[0]``                    39       42    
 mst_axil_regs             ``rdata_reg[0]``                       44       47         91       89
 mst_dma                   ``u_h2c.len_reg[0]``                   76       78         154      149
 mst_tx_sched              ``prep_session_reg[0]``                50       51         98       95
-mst_frame_builder         ``out_tcp_sum_reg[0]``                 73       77         147      143
+mst_frame_builder         ``out_tcp_sum_reg[0]``                 71       77         140      140
 mst_tcp_engine            ``u_results.eng_rsp_seq[0]``           140      147        281      270
 mst_session_table         ``stb_peer_ip[0]``                     118      129        251      231
 mst_timers                ``tmr_now[0]``                         33       34         71       71
@@ -257,7 +259,7 @@ mst_rx_fifo               ``out_data_reg[0]``                    135      139   
 mst_patcher               ``payload_sum_reg[0]``                 77       80         156      149
 mst_seq_acct              ``snd_nxt_reg[0][0]``                  92       99         185      178
 mst_rx_parser             ``u_verdict.v_ack_reg[0]``             100      106        199      197
-mst_tmpl_store            ``bld_row_reg[0]``                     296      317        583      573
+mst_tmpl_store            ``bld_row_reg[0]``                     346      378        704      702
 mst_instr                 ``rec_out_reg[0]``                     187      189        367      352
 mst_rtx_buf               ``u_lookup.rtb_seg_seq[0]``            239      255        489      456
 mst_order_ctrl (nospec)   ``u_report.u_status.out_data_reg[0]``  82       86         172      165
@@ -267,7 +269,7 @@ mst_axil_regs (noinstr)   ``rdata_reg[0]``                       44       44    
 ========================  =====================================  =======  =========  =======  =========
 
 The arrivals are in picoseconds, from the extracted final layouts of the
-layout results below. Every reference lies within 21.3 ps of the earliest
+layout results below. Every reference lies within 32.1 ps of the earliest
 arrival at BC (the template store) and within 33.3 ps of the latest at WC
 (the retransmit buffer). ``signoff.txt``
 does not give the latest arrival at BC or the earliest at WC, so the table
@@ -438,8 +440,10 @@ not once every boundary takes its own port budget:
   payload position (``bld_payload_pos``) and the patcher's abort and done
   answer (``pt_abort``, ``pt_done_good``) to the MAC transmitter, the
   retransmit buffer, order control and, through the builder's
-  ``bld_tpl_rd_en``, the payload macros of the template store. The patcher
-  misses by 129 ps from ``bld_payload_pos`` to ``pt_abort``.
+  ``bld_tpl_rd_en``, the row register of the template store. The store's
+  payload macros follow the builder's earlier request (``bld_tpl_rd_req``),
+  so the chain ends at a flop there. The patcher misses by 129 ps from
+  ``bld_payload_pos`` to ``pt_abort``.
 
 Order control also misses by 139 ps from its slot state to
 ``ord_open_valid``, an output behind 1.4 ns of logic whose budget leaves it
@@ -495,7 +499,9 @@ Layout results
 Every unit and build in the table was laid out whole, at full size, by its
 layout target on ``13abd71`` (``make -i`` for the units that miss), with
 ``PNR_THREADS=3`` (4 for order control in the default and no-speculation
-builds) and two layouts at a time on 8 cores. Slacks are in
+builds) and two layouts at a time on 8 cores. The frame builder and the
+template store were laid out on ``29e68ab``, one at a time with
+``PNR_THREADS=2``. Slacks are in
 picoseconds, from the extracted final layout. Cells after layout count
 standard cells without fill and taps, as ``syn/figures.py`` prints them.
 The equal column says whether both proofs of the target passed, the routed
@@ -510,7 +516,7 @@ mst_mac_rx                2,211        2,419   301.1     648.2     24.0     9.9 
 mst_axil_regs             3,467        4,714   82.5      131.6     27.2     10.1     0         0    yes
 mst_dma                   14,189       16,057  31.0      92.9      19.2     10.3     0         0    yes
 mst_tx_sched              7,862        9,075   26.5      79.2      30.5     10.3     0         0    yes
-mst_frame_builder         12,409       17,594  18.8      81.7      26.2     12.1     0         0    yes
+mst_frame_builder         12,371       17,559  0.6       73.3      31.8     11.1     0         0    yes
 mst_tcp_engine            73,360       85,102  21.1      77.5      24.4     9.1      0         0    yes
 mst_session_table         71,003       80,393  98.0      140.4     31.9     10.1     0         0    yes
 mst_timers                836          1,093   151.1     625.0     26.9     11.1     0         0    yes
@@ -519,7 +525,7 @@ mst_rx_fifo               15,682       16,973  184.5     271.0     39.5     14.4
 mst_patcher               29,505       32,401  -162.9    -132.7    19.2     9.0      0         0    yes
 mst_seq_acct              43,457       51,057  -0.6      246.8     74.5     30.5     0         0    yes
 mst_rx_parser             48,989       53,267  299.3     510.4     46.1     12.0     0         0    yes
-mst_tmpl_store            16,836       26,087  -128.3    105.4     45.6     17.9     0         0    yes
+mst_tmpl_store            16,647       24,713  116.9     377.8     14.6     18.2     0         0    yes
 mst_instr                 32,601       36,585  304.2     574.4     6.2      13.6     0         0    yes
 mst_rtx_buf               60,195       71,938  0.8       93.8      13.8     11.4     0         0    yes
 mst_order_ctrl (nospec)   36,093       40,086  -252.8    -27.7     28.7     12.8     0         0    yes
@@ -530,10 +536,10 @@ mst_axil_regs (noinstr)   3,463        4,713   48.0      109.8     35.0     9.9 
 
 Every net is routed, the router reports no DRC violation, and both proofs
 pass on every layout. Order control in every build, the patcher in both
-builds, the template store and the sequence accounting miss setup, and
-every other unit meets every check. Among the passing layouts the least
-setup slack at WC is 0.8 ps (the retransmit buffer), and the least hold
-slack is 6.2 ps at WC (the instrumentation) and 9.1 ps at BC (the TCP
+builds and the sequence accounting miss setup, and every other unit meets
+every check. Among the passing layouts the least setup slack at WC is
+0.6 ps (the frame builder, from ``ord_start`` to ``bld_data``), and the
+least hold slack is 6.2 ps at WC (the instrumentation) and 9.1 ps at BC (the TCP
 engine), where repair aims at 10 ps. Over every layout the least hold slack
 at BC is 8.2 ps (the patcher without speculation).
 
@@ -568,10 +574,6 @@ and every path between two registers meets. The misses, from
   arrival of 1,000 ps at the retransmit buffer, before ``bld_payload_pos``
   reaches the patcher at 1,050 ps, so no layout can meet it. The
   no-speculation build misses by the same paths (-163.7 ps and -133.3 ps).
-* The template store misses by 128.3 ps at WC from ``bld_tpl_rd_en``, the
-  end of the transmit start chain, to the enable of a payload macro (160
-  endpoints), and by up to 85.7 ps on paths from its registers to the
-  metadata outputs (``tpl_meta_valid``, ``tpl_meta_fld_limit``).
 * The sequence accounting misses by 0.6 ps at WC from ``ord_uw_session``
   to ``sqa_uw_idle`` on the order window.
 
@@ -590,7 +592,7 @@ mst_mac_rx                2,419   0             0.0 %
 mst_axil_regs             4,714   90            1.9 %
 mst_dma                   16,057  293           1.8 %
 mst_tx_sched              9,075   17            0.2 %
-mst_frame_builder         17,594  473           2.7 %
+mst_frame_builder         17,559  632           3.6 %
 mst_tcp_engine            85,102  2,018         2.4 %
 mst_session_table         80,393  301           0.4 %
 mst_timers                1,093   0             0.0 %
@@ -599,7 +601,7 @@ mst_rx_fifo               16,973  73            0.4 %
 mst_patcher               32,401  507           1.6 %
 mst_seq_acct              51,057  0             0.0 %
 mst_rx_parser             53,267  292           0.5 %
-mst_tmpl_store            26,087  3,283         12.6 %
+mst_tmpl_store            24,713  3,021         12.2 %
 mst_instr                 36,585  638           1.7 %
 mst_rtx_buf               71,938  748           1.0 %
 mst_order_ctrl (nospec)   40,086  247           0.6 %
@@ -610,10 +612,10 @@ mst_axil_regs (noinstr)   4,713   92            2.0 %
 
 With the reference register a port path needs padding only for the skew
 between its register and the reference. Every unit but the template store
-keeps under 3 % of its cells as hold buffers. The template store keeps
-3,283 (12.6 %), and its reference lies 21 ps after the earliest register at
-BC, the widest gap of any unit. Where its hold buffers sit was not
-analysed.
+and the frame builder (3.6 %) keeps under 3 % of its cells as hold buffers.
+The template store keeps 3,021 (12.2 %), and its reference lies 32 ps after
+the earliest register at BC, the widest gap of any unit. Where its hold
+buffers sit was not analysed.
 
 Whole block
 -----------

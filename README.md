@@ -122,8 +122,8 @@ The constraint file splits the period between the driver and the reader of
 every net between two units (`make check-budgets`), and every build option
 has its own synthesis, proof and layout targets. Under these budgets not
 every layout closes. Order control and the patcher miss the clock in
-synthesis and in layout, the template store and the sequence accounting
-miss setup at WC in layout, and the placed whole block misses on its reset
+synthesis and in layout, the sequence accounting misses setup at WC in
+layout, and the placed whole block misses on its reset
 paths. Every routed layout has every net routed and no DRC violation, and
 is proved equal to its RTL. The known limits, the unmet targets and the
 checks not run are listed in `doc/known_issues.rst`.
@@ -149,7 +149,7 @@ Every figure names the make target that measured it and the commit it ran on.
 | mutants | `mutants` | 39 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `695115b` | none surviving |
 | line and branch coverage | `coverage`, `coverage-full` | 99.1 % lines (5,985 of 6,041), 98.1 % branches (2,992 of 3,050), 90 of 90 cover points hit, by `make coverage` in `.ci/run` on `695115b` (every unit test, the 28 chosen top-level tests and every throttle test, all passing under Verilator). `make coverage-full` has not been run on the current RTL; on `1f829a5` it gave 99.1 % lines, 98.0 % branches and 82 of 82 cover points (known issues) | 90 %, every cover point hit |
 | synthesis of the whole block, slow corner | `synth-mst_toe` | on `13abd71`, under the port budgets with the resets timed: 511,115 cells (101,717 registers), 285,990.0 um2, 98 macros, met with 20 ps to spare by the layout estimate, which decides; the path report gives -331.9 ps in the receive parser's option parser, which the parser's own layout (`pnr-mst_rx_parser` on `13abd71`) meets with 299.3 ps | meet 2.56 ns |
-| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-<build>-<unit>` | on `13abd71`, the 17 units and 4 option builds (order control without speculation and without instrumentation, the patcher without speculation, the register front end without instrumentation), every net routed with no DRC violation and each proved equal to its RTL. 13 units and the front end without instrumentation meet every check, with the least setup slack 0.8 ps at WC (retransmit buffer) and the least hold slack 6.2 ps at WC (instrumentation) and 9.1 ps at BC (TCP engine). Setup misses at WC: order control -120.3 ps (-252.8 ps without speculation, -154.5 ps without instrumentation), the patcher -162.9 ps (-163.7 ps), the template store -128.3 ps and the sequence accounting -0.6 ps; at BC order control -23.3 ps (-27.7 ps, -2.2 ps) and the patcher -132.7 ps (-133.3 ps). Synthesis misses the clock for order control (-203 ps, -293 ps, -236 ps) and the patcher (-140 ps in both builds) | every unit |
+| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-<build>-<unit>` | on `13abd71`, the 17 units and 4 option builds (order control without speculation and without instrumentation, the patcher without speculation, the register front end without instrumentation), every net routed with no DRC violation and each proved equal to its RTL. The frame builder and the template store were laid out again on `29e68ab`. 14 units and the front end without instrumentation meet every check, with the least setup slack 0.6 ps at WC (frame builder) and the least hold slack 6.2 ps at WC (instrumentation) and 9.1 ps at BC (TCP engine). Setup misses at WC: order control -120.3 ps (-252.8 ps without speculation, -154.5 ps without instrumentation), the patcher -162.9 ps (-163.7 ps) and the sequence accounting -0.6 ps; at BC order control -23.3 ps (-27.7 ps, -2.2 ps) and the patcher -132.7 ps (-133.3 ps). Synthesis misses the clock for order control (-203 ps, -293 ps, -236 ps) and the patcher (-140 ps in both builds) | every unit |
 | whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `13abd71`, 511,115 cells: every data path meets (setup 120.8 ps at WC and 388.2 ps at BC, hold 37.8 ps at WC and 2.5 ps at BC), and with `rst` and `rst_bus` timed setup misses by 1,583.6 ps at WC and 447.4 ps at BC (known issues) | meet 2.56 ns |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `13abd71`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts, throttle) | `formal` | 23 jobs, all passed in `.ci/run` on `695115b` (1,167 s beside the other stages on 6 cores), the throttle's proof of its level bounds and token conservation at 2 sessions among them; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
