@@ -17,6 +17,7 @@ module mst_tmpl_store (
     output wire        template_reg_err,
 
     // BUILDER ROW PORT
+    input  wire         bld_tpl_rd_req,   // read unless the patcher aborts in this cycle
     input  wire         bld_tpl_rd_en,
     input  wire [ 11:0] bld_tpl_rd_addr,
     output wire [255:0] tpl_rd_data,
@@ -99,12 +100,15 @@ module mst_tmpl_store (
   reg [3:0] commit_code_reg;
   reg busy_refused_reg;
   reg [TPL_COUNT-1:0] valid_reg;
+  reg [TPL_COUNT-1:0] valid_next;
+  wire sel_valid = valid_reg[select_reg];
+  wire sel_valid_next;
 
   // COMMIT SEQUENCE
   reg [1:0] patch_kind_reg;
   reg [2:0] row_reg;
 
-  wire port_free = !bld_tpl_rd_en;
+  wire port_free = !bld_tpl_rd_req;
 
   // BUSY CHECK
   reg sel_busy;
@@ -160,7 +164,7 @@ module mst_tmpl_store (
       .busy_refused  (busy_refused_reg),
       .commit_code   (commit_code_reg),
       .sel_busy      (sel_busy),
-      .sel_valid     (valid_reg[select_reg]),
+      .sel_valid     (sel_valid),
       .psum          (psum),
       .fixsum        (fixsum),
       .reg_read      (reg_read),
@@ -239,6 +243,10 @@ module mst_tmpl_store (
   wire [2:0] body_last_row = body_first_row + {2'b00, body_crosses};
 
   // PAYLOAD SRAM PORT
+  // The macros and the commit sequence follow the builder's request and not its read, because
+  // the read waits for the patcher's abort and would reach the macro pins too late. A request
+  // that the abort withdraws reads a row that the row register does not take, and the commit
+  // waits for that cycle as for any builder read.
   reg ram_en;
   reg ram_we;
   reg [11:0] ram_addr;
@@ -247,7 +255,7 @@ module mst_tmpl_store (
     ram_en   = 1'b0;
     ram_we   = 1'b0;
     ram_addr = {sel_index, row_reg};
-    if (bld_tpl_rd_en) begin
+    if (bld_tpl_rd_req) begin
       ram_en   = 1'b1;
       ram_addr = bld_tpl_rd_addr;
     end else if (state_reg == ST_ROW_READ || state_reg == ST_SUM_READ) begin
@@ -312,6 +320,7 @@ module mst_tmpl_store (
       .trl_en             (trl_en),
       .trl_off            (trl_off),
       .valid              (valid_reg),
+      .write_valid_next   (sel_valid_next),
       .ord_meta_rd_en     (ord_meta_rd_en),
       .ord_meta_rd_addr   (ord_meta_rd_addr),
       .tpl_meta_valid     (tpl_meta_valid),
@@ -468,6 +477,19 @@ module mst_tmpl_store (
     rdata_reg <= rdata_next;
   end
 
+  // VALID BITS
+  // Invalidate on the edge that passes the busy check, so that an ARM on that edge is refused.
+  wire invalidate = state_reg == ST_DECODE && req_we_reg && off_aligned && !sel_busy &&
+      (off_is_payload || (req_off_reg == OFF_CMD &&
+      (req_wdata_reg == CMD_COMMIT || req_wdata_reg == CMD_INVALIDATE)));
+
+  assign sel_valid_next = !invalidate && (state_reg == ST_FINISH || sel_valid);
+
+  always @(*) begin
+    valid_next             = valid_reg;
+    valid_next[select_reg] = sel_valid_next;
+  end
+
   // CONTROL REGISTERS
   always @(posedge clk) begin
     if (rst) begin
@@ -482,13 +504,7 @@ module mst_tmpl_store (
       state_reg <= state_next;
       ack_reg   <= ack_next;
       err_reg   <= err_next;
-
-      // Invalidate on the edge that passes the busy check, so that an ARM on that edge is refused.
-      if (state_reg == ST_DECODE && req_we_reg && off_aligned && !sel_busy &&
-          (off_is_payload || (req_off_reg == OFF_CMD &&
-          (req_wdata_reg == CMD_COMMIT || req_wdata_reg == CMD_INVALIDATE)))) begin
-        valid_reg[select_reg] <= 1'b0;
-      end
+      valid_reg <= valid_next;
 
       if (state_reg == ST_DECODE && req_we_reg && sel_busy && off_is_known && off_aligned &&
           req_off_reg != OFF_SELECT) begin
@@ -497,10 +513,6 @@ module mst_tmpl_store (
 
       if (state_reg == ST_CHECK) begin
         commit_code_reg <= rule_code;
-      end
-
-      if (state_reg == ST_FINISH) begin
-        valid_reg[select_reg] <= 1'b1;
       end
 
       if (desc_write && req_off_reg == OFF_SELECT) begin
