@@ -110,16 +110,32 @@ module                 job
 mst_order_arm          ARM decision on the edge after the metadata read: checks, reject
                        code and order block request
 mst_order_pick         start candidate among the open slots and its window check
+mst_order_slots        slot ends, beat decode and slot next state for one outcome of
+                       the late answers (eight instances)
 mst_order_spec         speculative mode and early-field deadlines (``SPEC_EN`` only)
-mst_order_report       lanes of the status and event queues, the event input stage
-                       (``INSTR_EN`` only) and both queues (``mst_order_mpq``)
+mst_order_report       lanes of the status and event queues for every outcome, the event
+                       input stage (``INSTR_EN`` only), the status queue
+                       (``mst_order_status_queue``) and the event queue (``mst_order_mpq``)
 mst_order_throttle     message-rate throttle: token buckets, refill scan, the check's
                        answer and the holds of order slots and of the host frame
-mst_order_ctrl         strategy port, slot registers and next state, start and release
+mst_order_ctrl         strategy port, slot registers, start and release
 =====================  ====================================================================
 
 Every reason to refuse an ARM before its slot opens is decided in
 ``mst_order_arm``, which gives order control one code and one grant.
+
+Three answers reach order control late in the cycle: the usable window of
+the start candidate, which can let the candidate start and so end it at once
+with ``LATE_MISS`` when a field is due before its start edge, and the
+patcher's done answer with its good flag. We build the slot next state, the
+beat decode and the queue lanes for each of the eight outcomes of the three
+(``mst_order_slots``, one instance each) from signals that are known early,
+and the answers only select between the results at the registers. The
+status queue decodes every lane set into its own next storage, pointer and
+count, and the select passes none of its write decode. The candidate itself
+is found for each of the 16 sets of eligible slots from registers alone, and
+the eligible set, which the session reset and the patcher's range checks
+reach late, selects one of them.
 
 Modules of the builder and the retransmit buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

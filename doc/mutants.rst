@@ -135,7 +135,7 @@ M04  ``rtl/template/mst_tmpl_rules.v``    test-tmpl_store      killed
 M06  ``rtl/rtx/mst_rtx_copy.v``           test-rtx_buf         killed
 M07  ``rtl/rx/mst_rx_tcp_opts.v``         test-rx_parser       killed
 M08  ``rtl/rtx/mst_tx_sched.v``           test-tx_sched        killed
-M09  ``rtl/order/mst_order_ctrl.v``       test-order_path      killed
+M09  ``rtl/order/mst_order_slots.v``      test-order_path      killed
 M10  ``rtl/common/mst_fifo.v``            test-common          killed
 M11  ``rtl/host/mst_dma_c2h.v``           test-dma             killed
 M12  ``rtl/rx/mst_rx_fifo.v``             test-rx_fifo         killed

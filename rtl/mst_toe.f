@@ -45,6 +45,8 @@ order/mst_order_mpq.v
 order/mst_order_spec.v
 order/mst_order_arm.v
 order/mst_order_pick.v
+order/mst_order_slots.v
+order/mst_order_status_queue.v
 order/mst_order_report.v
 order/mst_order_throttle.v
 order/mst_order_ctrl.v

@@ -207,6 +207,11 @@ module mst_order_ctrl #(
   wire [SLOTS*MST_PLEN_W-1:0] len_vec;
   wire [SLOTS*MST_TMPL_W-1:0] tmpl_vec;
   wire [SLOTS*MST_ORDER_ID_W-1:0] order_id_vec;
+  wire [SLOTS*2-1:0] state_vec;
+  wire [SLOTS*MST_FIELDS-1:0] fld_en_vec;
+  wire [SLOTS*MST_FIELDS-1:0] present_vec;
+  wire [SLOTS*MST_STATUS_W-1:0] kill_code_vec;
+  wire [SLOTS*2-1:0] credit_vec;
 
   integer i;
   integer j;
@@ -221,6 +226,11 @@ module mst_order_ctrl #(
       assign len_vec[g*MST_PLEN_W+:MST_PLEN_W] = len_reg[g];
       assign tmpl_vec[g*MST_TMPL_W+:MST_TMPL_W] = tmpl_reg[g];
       assign order_id_vec[g*MST_ORDER_ID_W+:MST_ORDER_ID_W] = order_id_reg[g];
+      assign state_vec[g*2+:2] = state_reg[g];
+      assign fld_en_vec[g*MST_FIELDS+:MST_FIELDS] = fld_en_reg[g];
+      assign present_vec[g*MST_FIELDS+:MST_FIELDS] = present_reg[g];
+      assign kill_code_vec[g*MST_STATUS_W+:MST_STATUS_W] = kill_code_reg[g];
+      assign credit_vec[g*2+:2] = credit_reg[g];
     end
   endgenerate
 
@@ -291,94 +301,15 @@ module mst_order_ctrl #(
 
   wire late_at_start = start_turn && late_due[candidate_tag];
 
-  // LIVE SLOT VIEW FOR THE BEAT
-  // A beat for a slot that resolves or ends on this edge sees the slot as it will be after it.
-  reg [SLOTS-1:0] end_internal;
-  reg [3:0] end_internal_code[0:SLOTS-1];
-  reg [SLOTS-1:0] live_for_beat;
-  reg [SLOTS-1:0] abort_absorbed;
-  reg abort_if_live;
-  reg [3:0] fld_en_eff[0:SLOTS-1];
-  reg [3:0] present_eff[0:SLOTS-1];
-  reg [SLOTS-1:0] committed_eff;
-  always @(*) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      end_internal[i] = 1'b0;
-      end_internal_code[i] = MST_ST_SENT;
-      fld_en_eff[i] = fld_en_reg[i];
-      present_eff[i] = present_reg[i];
-      committed_eff[i] = committed_reg[i];
-      case (state_reg[i])
-        SLOT_ARMING: begin
-          fld_en_eff[i] = tpl_meta_fld_en;
-          present_eff[i] = 4'd0;
-          committed_eff[i] = arm_commit_reg[i];
-          if (!arm_ok) begin
-            end_internal[i] = 1'b1;
-            end_internal_code[i] = arm_code;
-          end else if (arm_abort_reg[i]) begin
-            end_internal[i] = 1'b1;
-            end_internal_code[i] = MST_ST_ABORTED;
-          end else if (arm_commit_reg[i] && tpl_meta_fld_en != 4'd0) begin
-            end_internal[i] = 1'b1;
-            end_internal_code[i] = MST_ST_LATE_MISS;
-          end
-        end
-        SLOT_OPEN: begin
-          if (eng_reset_stb && eng_reset_session == session_reg[i]) begin
-            end_internal[i] = 1'b1;
-            end_internal_code[i] = MST_ST_SESS_RESET;
-          end else if (pt_rc_fail[i]) begin
-            end_internal[i] = 1'b1;
-            end_internal_code[i] = MST_ST_RANGE;
-          end else if (late_at_start && candidate_tag == i[1:0]) begin
-            end_internal[i] = 1'b1;
-            end_internal_code[i] = MST_ST_LATE_MISS;
-          end
-        end
-        SLOT_ACTIVE: begin
-          if (pt_done_valid && pt_done_tag == i[1:0]) begin
-            end_internal[i] = 1'b1;
-            end_internal_code[i] = pt_done_good ? MST_ST_SENT : pt_done_code;
-          end
-        end
-        default: ;
-      endcase
-    end
-
-    // A strategy abort on the edge where the order ends for another cause takes its place, so
-    // the beat is not refused. An end already caused by an earlier kill keeps its code.
-    abort_if_live = s_strat_abort && (beat_ctrl || (beat_field && fld_en_eff[tag][s_strat_field] &&
-        !present_eff[tag][s_strat_field] && !committed_eff[tag]));
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      abort_absorbed[i] = end_internal[i] && tag == i[1:0] && abort_if_live && !kill_reg[i] &&
-          (state_reg[i] == SLOT_OPEN || (state_reg[i] == SLOT_ACTIVE && !pt_done_good));
-      if (abort_absorbed[i]) end_internal_code[i] = MST_ST_ABORTED;
-      live_for_beat[i] = state_reg[i] != SLOT_FREE && (!end_internal[i] || abort_absorbed[i]);
-    end
-  end
-
   // BEAT DECODE
-  wire tag_live = live_for_beat[tag];
-  wire field_known = fld_en_eff[tag][s_strat_field];
-  wire field_dup = present_eff[tag][s_strat_field];
-  wire field_ok = beat_field && tag_live && field_known && !field_dup && !committed_eff[tag];
-  wire beat_protocol = (beat_field && !field_ok) || (beat_ctrl && !tag_live) ||
-      (beat_ctrl && tag_live && s_strat_commit && !s_strat_abort && committed_eff[tag]);
   wire beat_rej_tag = beat_arm && state_reg[tag] != SLOT_FREE;
   wire beat_arm_new = beat_arm && state_reg[tag] == SLOT_FREE;
-  wire beat_flags = (beat_field || beat_ctrl) && tag_live && !beat_protocol;
-  wire beat_abort = beat_flags && s_strat_abort;
-  wire beat_commit = beat_flags && s_strat_commit && !s_strat_abort;
-  wire [3:0] present_with_beat = present_eff[tag] | (field_ok ? (4'b0001 << s_strat_field) : 4'b0000);
-  wire commit_missing = beat_commit && present_with_beat != fld_en_eff[tag];
 
-  assign ord_fld_wr    = field_ok;
-  assign ord_fld_tag   = tag;
+  assign ord_fld_tag = tag;
   assign ord_fld_index = s_strat_field;
   assign ord_fld_value = s_strat_value;
 
-  assign ord_meta_rd_en   = beat_arm_new;
+  assign ord_meta_rd_en = beat_arm_new;
   assign ord_meta_rd_addr = {s_strat_session, s_strat_template};
 
   // SPECULATIVE START
@@ -387,11 +318,9 @@ module mst_order_ctrl #(
   generate
     if (SPEC_EN != 0) begin : g_spec
       reg [SLOTS-1:0] arming_vec;
-      reg [SLOTS*MST_FIELDS-1:0] present_vec;
       always @(*) begin
         for (i = 0; i < SLOTS; i = i + 1) begin
           arming_vec[i] = state_reg[i] == SLOT_ARMING;
-          present_vec[i*MST_FIELDS+:MST_FIELDS] = present_reg[i];
         end
       end
 
@@ -423,9 +352,6 @@ module mst_order_ctrl #(
     end
   endgenerate
 
-  wire candidate_hit = (beat_abort || commit_missing) && tag == candidate_tag;
-  wire start_now = start_turn && !candidate_hit && !late_at_start;
-
   // PERSIST REQUEST
   // An order short of window on a session with nothing in flight would wait for an ACK that
   // never comes, so the scheduler is told and the engine probes the window. The engine stops
@@ -434,96 +360,123 @@ module mst_order_ctrl #(
   // late, when the read port already shows it.
   wire blocked_now = candidate_any && !window_ok && sqa_uw_idle && !blocked_sent_reg[candidate_tag];
 
-  // SLOT NEXT STATE
+  // SLOT NEXT STATE FOR EVERY OUTCOME
+  // The window answer and the scheduler's grant arrive late in the cycle, and a start that finds
+  // a field due ends its order on the spot. The patcher's done answer comes nearly as late and
+  // ends a frame on the wire. The slot logic is therefore built for each outcome of the late
+  // miss at the start (bit 2), the done answer (bit 1) and its good flag (bit 0), and they only
+  // select at the end. A late miss needs the start turn, so its copies see the window open and
+  // no persist request.
+  localparam integer OUTCOMES = 8;
+
+  wire [2:0] outcome = {late_at_start, pt_done_valid, pt_done_good};
+
+  wire [OUTCOMES*SLOTS*2-1:0] outcome_state_next;
+  wire [OUTCOMES*SLOTS*MST_FIELDS-1:0] outcome_present_next;
+  wire [OUTCOMES*SLOTS-1:0] outcome_committed_next;
+  wire [OUTCOMES*SLOTS-1:0] outcome_wnd_wait_next;
+  wire [OUTCOMES*SLOTS-1:0] outcome_blocked_sent_next;
+  wire [OUTCOMES*SLOTS-1:0] outcome_kill_next;
+  wire [OUTCOMES*SLOTS*MST_STATUS_W-1:0] outcome_kill_code_next;
+  wire [OUTCOMES*SLOTS-1:0] outcome_final_valid;
+  wire [OUTCOMES*SLOTS*MST_STATUS_W-1:0] outcome_final_code;
+  wire [OUTCOMES*4-1:0] outcome_release_sum;
+  wire [OUTCOMES-1:0] outcome_arm_event;
+  wire [OUTCOMES-1:0] outcome_start_now;
+  wire [OUTCOMES-1:0] outcome_field_ok;
+  wire [OUTCOMES-1:0] outcome_beat_protocol;
+  wire [OUTCOMES-1:0] outcome_beat_commit;
+
+  generate
+    for (g = 0; g < OUTCOMES; g = g + 1) begin : g_outcome
+      mst_order_slots u_slots (
+          .state            (state_vec),
+          .session          (session_vec),
+          .fld_en           (fld_en_vec),
+          .present          (present_vec),
+          .committed        (committed_reg),
+          .wnd_wait         (wnd_wait_reg),
+          .blocked_sent     (blocked_sent_reg),
+          .wnd_update       (wnd_update_reg),
+          .kill             (kill_reg),
+          .kill_code        (kill_code_vec),
+          .credit           (credit_vec),
+          .arm_commit       (arm_commit_reg),
+          .arm_abort        (arm_abort_reg),
+          .tpl_meta_fld_en  (tpl_meta_fld_en),
+          .arm_ok           (arm_ok),
+          .arm_code         (arm_code),
+          .arm_blocks       (arm_blocks),
+          .eng_reset_stb    (eng_reset_stb),
+          .eng_reset_session(eng_reset_session),
+          .pt_rc_fail       (pt_rc_fail),
+          .pt_done_valid    ((g / 2) % 2 != 0),
+          .pt_done_tag      (pt_done_tag),
+          .pt_done_good     (g % 2 != 0),
+          .pt_done_code     (pt_done_code),
+          .beat_field       (beat_field),
+          .beat_ctrl        (beat_ctrl),
+          .beat_arm_new     (beat_arm_new),
+          .tag              (tag),
+          .field            (s_strat_field),
+          .commit           (s_strat_commit),
+          .abort            (s_strat_abort),
+          .candidate_any    (candidate_any),
+          .candidate_tag    (candidate_tag),
+          .start_turn       (g >= 4 || start_turn),
+          .window_ok        (g >= 4 || window_ok),
+          .blocked_now      (g < 4 && blocked_now),
+          .late_at_start    (g >= 4),
+          .state_next       (outcome_state_next[g*SLOTS*2+:SLOTS*2]),
+          .present_next     (outcome_present_next[g*SLOTS*MST_FIELDS+:SLOTS*MST_FIELDS]),
+          .committed_next   (outcome_committed_next[g*SLOTS+:SLOTS]),
+          .wnd_wait_next    (outcome_wnd_wait_next[g*SLOTS+:SLOTS]),
+          .blocked_sent_next(outcome_blocked_sent_next[g*SLOTS+:SLOTS]),
+          .kill_next        (outcome_kill_next[g*SLOTS+:SLOTS]),
+          .kill_code_next   (outcome_kill_code_next[g*SLOTS*MST_STATUS_W+:SLOTS*MST_STATUS_W]),
+          .final_valid      (outcome_final_valid[g*SLOTS+:SLOTS]),
+          .final_code       (outcome_final_code[g*SLOTS*MST_STATUS_W+:SLOTS*MST_STATUS_W]),
+          .release_sum      (outcome_release_sum[g*4+:4]),
+          .arm_event        (outcome_arm_event[g]),
+          .start_now        (outcome_start_now[g]),
+          .field_ok         (outcome_field_ok[g]),
+          .beat_protocol    (outcome_beat_protocol[g]),
+          .beat_commit      (outcome_beat_commit[g])
+      );
+    end
+  endgenerate
+
+  // OUTCOME SELECT
+  wire start_now = outcome_start_now[outcome];
+  wire arm_event = outcome_arm_event[outcome];
+
   reg [SLOTS-1:0] final_valid;
   reg [3:0] final_code[0:SLOTS-1];
-  reg [SLOTS-1:0] final_release;
-  reg arm_event;
   reg [3:0] release_sum;
   always @(*) begin
-    release_sum = 4'd0;
-    arm_event   = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      state_next[i] = state_reg[i];
-      present_next[i] = present_reg[i];
-      committed_next[i] = committed_reg[i];
-      wnd_wait_next[i] = wnd_wait_reg[i];
-      kill_next[i] = kill_reg[i];
-      kill_code_next[i] = kill_code_reg[i];
-      final_valid[i] = end_internal[i];
-      final_code[i] = end_internal_code[i];
-      final_release[i] = 1'b0;
-
-      // Arm resolution
-      if (state_reg[i] == SLOT_ARMING && arm_ok) begin
-        state_next[i] = SLOT_OPEN;
-        present_next[i] = 4'd0;
-        committed_next[i] = 1'b0;
-        wnd_wait_next[i] = 1'b0;
-        kill_next[i] = 1'b0;
-        arm_event = 1'b1;
-        if (arm_commit_reg[i]) committed_next[i] = 1'b1;
-      end
-
-      // Beat for a live slot
-      if (tag == i[1:0] && live_for_beat[i] && !final_valid[i]) begin
-        if (field_ok) present_next[i] = present_with_beat;
-        if (beat_abort || commit_missing) begin
-          if (state_reg[i] == SLOT_ACTIVE) begin
-            kill_next[i] = 1'b1;
-            kill_code_next[i] = beat_abort ? MST_ST_ABORTED : MST_ST_LATE_MISS;
-          end else begin
-            final_valid[i] = 1'b1;
-            final_code[i]  = beat_abort ? MST_ST_ABORTED : MST_ST_LATE_MISS;
-          end
-        end else if (beat_commit) begin
-          committed_next[i] = 1'b1;
-        end
-      end
-
-      // Range failure of a started frame whose words have not reached the patch point yet
-      if (state_reg[i] == SLOT_ACTIVE && !end_internal[i] && pt_rc_fail[i] && !kill_reg[i] &&
-          !(tag == i[1:0] && beat_abort)) begin
-        kill_next[i] = 1'b1;
-        kill_code_next[i] = MST_ST_RANGE;
-      end
-
-      // Session reset of a frame on the wire
-      if (state_reg[i] == SLOT_ACTIVE && !end_internal[i] && eng_reset_stb &&
-          eng_reset_session == session_reg[i] && !kill_reg[i]) begin
-        kill_next[i] = 1'b1;
-        kill_code_next[i] = MST_ST_SESS_RESET;
-      end
-
-      // Start and window fallback
-      if (candidate_any && candidate_tag == i[1:0]) begin
-        if (start_now) begin
-          state_next[i] = SLOT_ACTIVE;
-        end else if (!window_ok) begin
-          wnd_wait_next[i] = 1'b1;
-        end
-      end
-
-      if (final_valid[i]) begin
-        state_next[i] = SLOT_FREE;
-        wnd_wait_next[i] = 1'b0;
-        kill_next[i] = 1'b0;
-        final_release[i] = final_code[i] != MST_ST_SENT && (state_reg[i] != SLOT_ARMING || arm_ok);
-      end
-
-      if (final_release[i]) begin
-        release_sum = release_sum + {2'b00, (state_reg[i] == SLOT_ARMING) ? arm_blocks : credit_reg[i]};
-      end
-
-      if (beat_arm_new && tag == i[1:0]) state_next[i] = SLOT_ARMING;
+      state_next[i] = outcome_state_next[(outcome*SLOTS+i)*2+:2];
+      present_next[i] = outcome_present_next[(outcome*SLOTS+i)*MST_FIELDS+:MST_FIELDS];
+      kill_code_next[i] = outcome_kill_code_next[(outcome*SLOTS+i)*MST_STATUS_W+:MST_STATUS_W];
+      final_code[i] = outcome_final_code[(outcome*SLOTS+i)*MST_STATUS_W+:MST_STATUS_W];
     end
+    committed_next = outcome_committed_next[outcome*SLOTS+:SLOTS];
+    wnd_wait_next = outcome_wnd_wait_next[outcome*SLOTS+:SLOTS];
+    blocked_sent_next = outcome_blocked_sent_next[outcome*SLOTS+:SLOTS];
+    kill_next = outcome_kill_next[outcome*SLOTS+:SLOTS];
+    final_valid = outcome_final_valid[outcome*SLOTS+:SLOTS];
+    release_sum = outcome_release_sum[outcome*4+:4];
+  end
 
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      blocked_sent_next[i] = blocked_sent_reg[i] && !wnd_update_reg[i] && state_next[i] == SLOT_OPEN;
-    end
-    if (candidate_any && window_ok) blocked_sent_next[candidate_tag] = 1'b0;
-    if (blocked_now) blocked_sent_next[candidate_tag] = 1'b1;
+  // The field write is lost only where the late miss takes the beat's slot, so the window
+  // answer meets it in the last gates.
+  wire field_base = outcome_field_ok[{1'b0, pt_done_valid, pt_done_good}];
+  wire field_miss = outcome_field_ok[{1'b1, pt_done_valid, pt_done_good}];
+  wire field_lost = candidate_any && !start_reg && late_due[candidate_tag] && !field_miss;
+  assign ord_fld_wr = field_base && !(field_lost && window_ok && sch_order_ok);
 
+  // WINDOW SKIP
+  always @(*) begin
     skip_next = (eligible & ~skip_reg) != {SLOTS{1'b0}} ? skip_reg : {SLOTS{1'b0}};
     if (candidate_any && !window_ok) skip_next[candidate_tag] = 1'b1;
   end
@@ -622,14 +575,6 @@ module mst_order_ctrl #(
   end
 
   // STATUS AND EVENT QUEUES
-  wire [SLOTS*MST_STATUS_W-1:0] final_code_vec;
-
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_final_vec
-      assign final_code_vec[g*MST_STATUS_W+:MST_STATUS_W] = final_code[g];
-    end
-  endgenerate
-
   // Read only by the bound checker, because the ready rule keeps the queues from overflowing.
   /* verilator lint_off UNUSEDSIGNAL */
   wire status_overflow;
@@ -643,15 +588,16 @@ module mst_order_ctrl #(
   ) u_report (
       .clk                    (clk),
       .rst                    (rst),
-      .final_valid            (final_valid),
-      .final_code             (final_code_vec),
+      .outcome                (outcome),
+      .outcome_final_valid    (outcome_final_valid),
+      .outcome_final_code     (outcome_final_code),
       .order_id               (order_id_vec),
       .session                (session_vec),
       .tmpl                   (tmpl_vec),
       .tag                    (tag),
       .beat_rej_tag           (beat_rej_tag),
-      .beat_protocol          (beat_protocol),
-      .beat_commit            (beat_commit),
+      .outcome_beat_protocol  (outcome_beat_protocol),
+      .outcome_beat_commit    (outcome_beat_commit),
       .beat_session           (s_strat_session),
       .beat_template          (s_strat_template),
       .order_count            (order_count_reg),

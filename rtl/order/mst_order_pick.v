@@ -38,8 +38,6 @@ module mst_order_pick (
   // ELIGIBLE SLOTS
   // Only the oldest live slot of a session can start.
   reg [SLOTS-1:0] head;
-  reg [SLOTS-1:0] pool;
-  reg [SLOTS-1:0] candidate;
   integer i;
   integer j;
   always @(*) begin
@@ -59,36 +57,48 @@ module mst_order_pick (
           ((spec[i] && !wnd_wait[i]) || (committed[i] && !pt_rc_busy[i])) && !pt_rc_fail[i] &&
           !(eng_reset_stb && eng_reset_session == session[i*MST_SESSION_W+:MST_SESSION_W]);
     end
+  end
 
-    // OLDEST IN THE POOL
-    // A slot passed over for lack of window is left out while another eligible slot is untried.
-    pool = ((eligible & ~skip) != {SLOTS{1'b0}}) ? (eligible & ~skip) : eligible;
-    candidate_any = 1'b0;
-    candidate_tag = 2'd0;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      candidate[i] = pool[i];
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (j != i && pool[j] && older[j*SLOTS+i]) candidate[i] = 1'b0;
+  // OLDEST IN THE POOL, FOR EVERY ELIGIBLE SET
+  // The session reset strobe and the patcher's range checks reach eligibility late, so the
+  // oldest slot is found from registers for each of the 16 eligible sets and the set selects.
+  // A slot passed over for lack of window is left out while another eligible slot is untried.
+  localparam integer SETS = 1 << SLOTS;
+
+  reg [SLOTS-1:0] set_slots;
+  reg [SLOTS-1:0] pool;
+  reg [SLOTS-1:0] candidate;
+  reg [SETS-1:0] set_any;
+  reg [SETS*2-1:0] set_tag;
+  reg [SETS*MST_SESSION_W-1:0] set_session;
+  integer set;
+  always @(*) begin
+    for (set = 0; set < SETS; set = set + 1) begin
+      set_slots = set[SLOTS-1:0];
+      pool = ((set_slots & ~skip) != {SLOTS{1'b0}}) ? (set_slots & ~skip) : set_slots;
+      set_any[set] = 1'b0;
+      set_tag[set*2+:2] = 2'd0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        candidate[i] = pool[i];
+        for (j = 0; j < SLOTS; j = j + 1) begin
+          if (j != i && pool[j] && older[j*SLOTS+i]) candidate[i] = 1'b0;
+        end
+        if (candidate[i]) begin
+          set_any[set] = 1'b1;
+          set_tag[set*2+:2] = i[1:0];
+        end
       end
-      if (candidate[i]) begin
-        candidate_any = 1'b1;
-        candidate_tag = i[1:0];
-      end
+      set_session[set*MST_SESSION_W+:MST_SESSION_W] =
+          session[set_tag[set*2+:2]*MST_SESSION_W+:MST_SESSION_W];
     end
+
+    candidate_any  = set_any[eligible];
+    candidate_tag  = set_tag[eligible*2+:2];
+    ord_uw_session = set_session[eligible*MST_SESSION_W+:MST_SESSION_W];
   end
 
   // WINDOW
-  reg [MST_PLEN_W-1:0] candidate_len;
-  always @(*) begin
-    ord_uw_session = {MST_SESSION_W{1'b0}};
-    candidate_len  = {MST_PLEN_W{1'b0}};
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (candidate_tag == i[1:0]) begin
-        ord_uw_session = session[i*MST_SESSION_W+:MST_SESSION_W];
-        candidate_len  = len[i*MST_PLEN_W+:MST_PLEN_W];
-      end
-    end
-  end
+  wire [MST_PLEN_W-1:0] candidate_len = len[candidate_tag*MST_PLEN_W+:MST_PLEN_W];
 
   assign window_ok = sqa_uw_bytes >= {8'd0, candidate_len};
 

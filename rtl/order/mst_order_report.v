@@ -7,18 +7,19 @@ module mst_order_report #(
     input wire clk,
     input wire rst,
 
-    // SLOT FINALS
-    input wire [ 3:0] final_valid,
-    input wire [15:0] final_code,   // slot i in bits 4i+3:4i
-    input wire [63:0] order_id,     // slot i in bits 16i+15:16i
-    input wire [23:0] session,      // slot i in bits 6i+5:6i
-    input wire [11:0] tmpl,         // slot i in bits 3i+2:3i
+    // SLOT FINALS OF EVERY OUTCOME
+    input wire [  2:0] outcome,              // the outcome that holds
+    input wire [ 31:0] outcome_final_valid,  // outcome k in bits 4k+3:4k
+    input wire [127:0] outcome_final_code,   // slot i of outcome k in bits 16k+4i+3:16k+4i
+    input wire [ 63:0] order_id,             // slot i in bits 16i+15:16i
+    input wire [ 23:0] session,              // slot i in bits 6i+5:6i
+    input wire [ 11:0] tmpl,                 // slot i in bits 3i+2:3i
 
     // BEAT
     input wire [ 1:0] tag,
     input wire        beat_rej_tag,
-    input wire        beat_protocol,
-    input wire        beat_commit,
+    input wire [ 7:0] outcome_beat_protocol,
+    input wire [ 7:0] outcome_beat_commit,
     input wire [ 5:0] beat_session,
     input wire [ 2:0] beat_template,
     input wire [15:0] order_count,
@@ -79,13 +80,22 @@ module mst_order_report #(
   localparam [2:0] EVT_SENT = 3'd4;
   localparam [2:0] EVT_REJECT = 3'd5;
 
-  // QUEUE LANES
-  reg [STATUS_PUSH-1:0] status_push;
-  reg [STATUS_PUSH*STATUS_W-1:0] status_data;
-  reg [EVT_PUSH-1:0] evt_push;
-  reg [EVT_PUSH*EVT_W-1:0] evt_data;
+  // QUEUE LANES OF EVERY OUTCOME
+  localparam integer OUTCOMES = 8;
+
+  reg [OUTCOMES*STATUS_PUSH-1:0] status_push;
+  reg [OUTCOMES*STATUS_PUSH*STATUS_W-1:0] status_data;
+  reg [OUTCOMES*EVT_PUSH-1:0] evt_push;
+  reg [OUTCOMES*EVT_PUSH*EVT_W-1:0] evt_data;
   reg [3:0] beat_code;
   reg [2:0] final_kind;
+  reg [SLOTS-1:0] final_valid;
+  reg [SLOTS*MST_STATUS_W-1:0] final_code;
+  reg beat_protocol;
+  reg beat_commit;
+  integer set;
+  integer status_base;
+  integer evt_base;
   integer i;
 
   // RECORDS OF THE BEAT'S SLOT AND THE ARMING SLOT
@@ -123,67 +133,87 @@ module mst_order_report #(
   wire [MST_ARM_TIME_W-1:0] arm_edge_time = cycle_count_low;
 
   always @(*) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      status_push[i] = final_valid[i];
-      status_data[i*STATUS_W+:STATUS_W] = {
-        i[1:0],
-        order_id[i*MST_ORDER_ID_W+:MST_ORDER_ID_W],
-        session[i*MST_SESSION_W+:MST_SESSION_W],
-        final_code[i*MST_STATUS_W+:MST_STATUS_W]
+    for (set = 0; set < OUTCOMES; set = set + 1) begin
+      final_valid = outcome_final_valid[set*SLOTS+:SLOTS];
+      final_code = outcome_final_code[set*SLOTS*MST_STATUS_W+:SLOTS*MST_STATUS_W];
+      beat_protocol = outcome_beat_protocol[set];
+      beat_commit = outcome_beat_commit[set];
+      status_base = set * STATUS_PUSH;
+      evt_base = set * EVT_PUSH;
+
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        status_push[status_base+i] = final_valid[i];
+        status_data[(status_base+i)*STATUS_W+:STATUS_W] = {
+          i[1:0],
+          order_id[i*MST_ORDER_ID_W+:MST_ORDER_ID_W],
+          session[i*MST_SESSION_W+:MST_SESSION_W],
+          final_code[i*MST_STATUS_W+:MST_STATUS_W]
+        };
+        case (final_code[i*MST_STATUS_W+:MST_STATUS_W])
+          MST_ST_SENT: final_kind = EVT_SENT;
+          MST_ST_LATE_MISS: final_kind = EVT_MISS;
+          MST_ST_ABORTED, MST_ST_RANGE, MST_ST_SESS_RESET: final_kind = EVT_ABORT;
+          default: final_kind = EVT_REJECT;
+        endcase
+        evt_push[evt_base+EVT_FINAL_LANE+i] = final_valid[i];
+        evt_data[(evt_base+EVT_FINAL_LANE+i)*EVT_W+:EVT_W] = {
+          arm_edge_time,
+          final_kind,
+          tmpl[i*MST_TMPL_W+:MST_TMPL_W],
+          status_data[(status_base+i)*STATUS_W+:STATUS_W]
+        };
+      end
+
+      beat_code = beat_rej_tag ? MST_ST_REJ_TAG : MST_ST_PROTOCOL;
+      status_push[status_base+SLOTS] = beat_rej_tag || beat_protocol;
+      status_data[(status_base+SLOTS)*STATUS_W+:STATUS_W] = {
+        tag, beat_rej_tag ? order_count : tag_order_id, beat_session, beat_code
       };
-      case (final_code[i*MST_STATUS_W+:MST_STATUS_W])
-        MST_ST_SENT: final_kind = EVT_SENT;
-        MST_ST_LATE_MISS: final_kind = EVT_MISS;
-        MST_ST_ABORTED, MST_ST_RANGE, MST_ST_SESS_RESET: final_kind = EVT_ABORT;
-        default: final_kind = EVT_REJECT;
-      endcase
-      evt_push[EVT_FINAL_LANE+i] = final_valid[i];
-      evt_data[(EVT_FINAL_LANE+i)*EVT_W+:EVT_W] = {
-        arm_edge_time, final_kind, tmpl[i*MST_TMPL_W+:MST_TMPL_W], status_data[i*STATUS_W+:STATUS_W]
+
+      evt_push[evt_base+EVT_BEAT_LANE] = status_push[status_base+SLOTS] || beat_commit;
+      evt_data[(evt_base+EVT_BEAT_LANE)*EVT_W+:EVT_W] = status_push[status_base+SLOTS] ?
+          {beat_edge_time, EVT_REJECT, beat_rej_tag ? beat_template : tag_tmpl,
+           status_data[(status_base+SLOTS)*STATUS_W+:STATUS_W]} :
+          {beat_edge_time, EVT_COMMIT, tag_tmpl, tag, tag_order_id, tag_session, MST_ST_SENT};
+
+      // A commit that rode on the ARM is an event of its own, after the arm, unless an abort
+      // rode with it.
+      evt_push[evt_base+EVT_ARM_LANE] = arm_event;
+      evt_data[(evt_base+EVT_ARM_LANE)*EVT_W+:EVT_W] = {
+        arm_edge_time,
+        EVT_ARM,
+        arming_tmpl,
+        arming_tag,
+        arming_order_id,
+        arming_session,
+        MST_ST_SENT
+      };
+      evt_push[evt_base+EVT_ARM_COMMIT_LANE] = arm_event && arm_commit[arming_tag] &&
+          !arm_abort[arming_tag];
+      evt_data[(evt_base+EVT_ARM_COMMIT_LANE)*EVT_W+:EVT_W] = {
+        arm_edge_time,
+        EVT_COMMIT,
+        arming_tmpl,
+        arming_tag,
+        arming_order_id,
+        arming_session,
+        MST_ST_SENT
       };
     end
-
-    beat_code = beat_rej_tag ? MST_ST_REJ_TAG : MST_ST_PROTOCOL;
-    status_push[SLOTS] = beat_rej_tag || beat_protocol;
-    status_data[SLOTS*STATUS_W+:STATUS_W] = {
-      tag, beat_rej_tag ? order_count : tag_order_id, beat_session, beat_code
-    };
-
-    evt_push[EVT_BEAT_LANE] = status_push[SLOTS] || beat_commit;
-    evt_data[EVT_BEAT_LANE*EVT_W+:EVT_W] = status_push[SLOTS] ?
-        {beat_edge_time, EVT_REJECT, beat_rej_tag ? beat_template : tag_tmpl,
-         status_data[SLOTS*STATUS_W+:STATUS_W]} :
-        {beat_edge_time, EVT_COMMIT, tag_tmpl, tag, tag_order_id, tag_session, MST_ST_SENT};
-
-    // A commit that rode on the ARM is an event of its own, after the arm, unless an abort rode
-    // with it.
-    evt_push[EVT_ARM_LANE] = arm_event;
-    evt_data[EVT_ARM_LANE*EVT_W+:EVT_W] = {
-      arm_edge_time, EVT_ARM, arming_tmpl, arming_tag, arming_order_id, arming_session, MST_ST_SENT
-    };
-    evt_push[EVT_ARM_COMMIT_LANE] = arm_event && arm_commit[arming_tag] && !arm_abort[arming_tag];
-    evt_data[EVT_ARM_COMMIT_LANE*EVT_W+:EVT_W] = {
-      arm_edge_time,
-      EVT_COMMIT,
-      arming_tmpl,
-      arming_tag,
-      arming_order_id,
-      arming_session,
-      MST_ST_SENT
-    };
   end
 
   // STATUS QUEUE
-  mst_order_mpq #(
+  mst_order_status_queue #(
       .WIDTH(STATUS_W),
       .DEPTH(STATUS_DEPTH),
-      .PUSH (STATUS_PUSH)
+      .PUSH (STATUS_PUSH),
+      .SETS (OUTCOMES)
   ) u_status (
       .clk(clk),
       .rst(rst),
       .push_valid(status_push),
       .push_data(status_data),
-      .hold(1'b0),
+      .push_set(outcome),
       .m_valid(m_strat_status_valid),
       .m_data({
         m_strat_status_tag, m_strat_status_order_id, m_strat_status_session, m_strat_status_code
@@ -200,14 +230,35 @@ module mst_order_report #(
       reg [EVT_PUSH-1:0] evt_push_reg;
       reg [EVT_PUSH*EVT_W-1:0] evt_data_reg;
       reg [EVT_COUNT_W-1:0] evt_staged_reg;
-      reg [EVT_COUNT_W-1:0] evt_staged_next;
+      reg [OUTCOMES*EVT_COUNT_W-1:0] evt_staged_next;
       wire [EVT_COUNT_W-1:0] evt_queue_count;
       integer lane;
 
+      // Every outcome is counted, and the outcome picks the lanes and the count last.
       always @(*) begin
-        evt_staged_next = {EVT_COUNT_W{1'b0}};
-        for (lane = 0; lane < EVT_PUSH; lane = lane + 1) begin
-          evt_staged_next = evt_staged_next + {{(EVT_COUNT_W - 1) {1'b0}}, evt_push[lane]};
+        for (set = 0; set < OUTCOMES; set = set + 1) begin
+          evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] = {EVT_COUNT_W{1'b0}};
+          for (lane = 0; lane < EVT_PUSH; lane = lane + 1) begin
+            evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] =
+                evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] +
+                {{(EVT_COUNT_W - 1) {1'b0}}, evt_push[set*EVT_PUSH+lane]};
+          end
+        end
+      end
+
+      reg [EVT_PUSH-1:0] evt_push_pick;
+      reg [EVT_PUSH*EVT_W-1:0] evt_data_pick;
+      reg [EVT_COUNT_W-1:0] evt_staged_pick;
+      always @(*) begin
+        evt_push_pick   = {EVT_PUSH{1'b0}};
+        evt_data_pick   = {EVT_PUSH * EVT_W{1'b0}};
+        evt_staged_pick = {EVT_COUNT_W{1'b0}};
+        for (set = 0; set < OUTCOMES; set = set + 1) begin
+          if (outcome == set[2:0]) begin
+            evt_push_pick   = evt_push[set*EVT_PUSH+:EVT_PUSH];
+            evt_data_pick   = evt_data[set*EVT_PUSH*EVT_W+:EVT_PUSH*EVT_W];
+            evt_staged_pick = evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W];
+          end
         end
       end
 
@@ -216,13 +267,13 @@ module mst_order_report #(
           evt_push_reg   <= {EVT_PUSH{1'b0}};
           evt_staged_reg <= {EVT_COUNT_W{1'b0}};
         end else begin
-          evt_push_reg   <= evt_push;
-          evt_staged_reg <= evt_staged_next;
+          evt_push_reg   <= evt_push_pick;
+          evt_staged_reg <= evt_staged_pick;
         end
       end
 
       always @(posedge clk) begin
-        evt_data_reg <= evt_data;
+        evt_data_reg <= evt_data_pick;
       end
 
       assign evt_count = evt_queue_count + evt_staged_reg;

@@ -19,6 +19,8 @@
 ../../../rtl/order/mst_order_spec.v
 ../../../rtl/order/mst_order_arm.v
 ../../../rtl/order/mst_order_pick.v
+../../../rtl/order/mst_order_slots.v
+../../../rtl/order/mst_order_status_queue.v
 ../../../rtl/order/mst_order_report.v
 ../../../rtl/order/mst_order_throttle.v
 ../../../rtl/order/mst_order_ctrl.v
