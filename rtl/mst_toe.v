@@ -361,7 +361,6 @@ module mst_toe #(
   wire [          15:0] ord_open_order_id;
   wire [           3:0] ord_slot_commit;
   wire [           3:0] ord_slot_kill;
-  wire [          15:0] ord_slot_kill_code;
 
   // THROTTLE
   wire [          15:0] cfg_thr_tick_cycles;
@@ -1307,7 +1306,6 @@ module mst_toe #(
       .ord_open_order_id      (ord_open_order_id),
       .ord_slot_commit        (ord_slot_commit),
       .ord_slot_kill          (ord_slot_kill),
-      .ord_slot_kill_code     (ord_slot_kill_code),
       .pt_rc_busy             (pt_rc_busy),
       .pt_rc_fail             (pt_rc_fail),
       .pt_done_valid          (pt_done_valid),
@@ -1369,7 +1367,6 @@ module mst_toe #(
       .ord_start_tag      (ord_start_tag),
       .ord_slot_commit    (ord_slot_commit),
       .ord_slot_kill      (ord_slot_kill),
-      .ord_slot_kill_code (ord_slot_kill_code),
       .pt_rc_busy         (pt_rc_busy),
       .pt_rc_fail         (pt_rc_fail),
       .pt_done_valid      (pt_done_valid),

@@ -90,13 +90,12 @@ module mst_order_ctrl #(
     output wire [ 1:0] ord_fld_tag,
     output wire [ 1:0] ord_fld_index,
     output wire [63:0] ord_fld_value,
-    output wire        ord_open_req,        // opens the slot with rtb_rsv_ok
+    output wire        ord_open_req,       // opens the slot with rtb_rsv_ok
     output wire [ 1:0] ord_open_tag,
     output wire [ 5:0] ord_open_session,
     output wire [15:0] ord_open_order_id,
     output wire [ 3:0] ord_slot_commit,
     output wire [ 3:0] ord_slot_kill,
-    output wire [15:0] ord_slot_kill_code,
     input  wire [ 3:0] pt_rc_busy,
     input  wire [ 3:0] pt_rc_fail,
     input  wire        pt_done_valid,
@@ -703,7 +702,6 @@ module mst_order_ctrl #(
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot_out
       assign ord_tmpl_busy[g] = state_reg[g] != SLOT_FREE;
       assign ord_tmpl_index[g*9+:9] = {session_reg[g], tmpl_reg[g]};
-      assign ord_slot_kill_code[g*4+:4] = kill_code_reg[g];
     end
   endgenerate
 

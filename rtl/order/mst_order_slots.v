@@ -142,7 +142,8 @@ module mst_order_slots (
         SLOT_ACTIVE: begin
           if (pt_done_valid && pt_done_tag == i[1:0]) begin
             end_internal[i] = 1'b1;
-            end_internal_code[i] = pt_done_good ? MST_ST_SENT : pt_done_code;
+            end_internal_code[i] = pt_done_good ? MST_ST_SENT :
+                kill[i] ? slot_kill_code[i] : pt_done_code;
           end
         end
         default: ;

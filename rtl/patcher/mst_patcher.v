@@ -33,17 +33,16 @@ module mst_patcher #(
     input wire [  7:0] tpl_meta_trl_off,
 
     // ORDER STATE
-    input  wire        ord_start,
-    input  wire [ 1:0] ord_start_tag,
-    input  wire [ 3:0] ord_slot_commit,
-    input  wire [ 3:0] ord_slot_kill,
-    input  wire [15:0] ord_slot_kill_code,
-    output wire [ 3:0] pt_rc_busy,
-    output wire [ 3:0] pt_rc_fail,
-    output wire        pt_done_valid,
-    output wire [ 1:0] pt_done_tag,
-    output wire        pt_done_good,
-    output wire [ 3:0] pt_done_code,
+    input  wire       ord_start,
+    input  wire [1:0] ord_start_tag,
+    input  wire [3:0] ord_slot_commit,
+    input  wire [3:0] ord_slot_kill,
+    output wire [3:0] pt_rc_busy,
+    output wire [3:0] pt_rc_fail,
+    output wire       pt_done_valid,
+    output wire [1:0] pt_done_tag,
+    output wire       pt_done_good,
+    output wire [3:0] pt_done_code,
 
     // BUILDER STREAM
     input wire        bld_valid,
@@ -776,21 +775,12 @@ module mst_patcher #(
   end
 
   assign pt_done_valid = abort_now || post_last_reg;
-  assign pt_done_tag   = ftag;
-  assign pt_done_good  = !abort_now;
+  assign pt_done_tag = ftag;
+  assign pt_done_good = !abort_now;
 
-  // The kill flags arrive late, so each slot's code is formed first and the frame tag picks one.
-  reg [3:0] slot_done_code[0:SLOTS-1];
-  integer slot;
-  always @(*) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (ord_slot_kill[slot]) slot_done_code[slot] = ord_slot_kill_code[slot*4+:4];
-      else if (rc_fail_reg[slot]) slot_done_code[slot] = MST_ST_RANGE;
-      else slot_done_code[slot] = MST_ST_LATE_MISS;
-    end
-  end
-
-  assign pt_done_code = slot_done_code[ftag];
+  // A killed order takes its code from order control, which holds it, so the kill flags stay off
+  // this output.
+  assign pt_done_code = rc_fail_reg[ftag] ? MST_ST_RANGE : MST_ST_LATE_MISS;
 
   // PATCH POINT
   assign pt_abort = abort_now;

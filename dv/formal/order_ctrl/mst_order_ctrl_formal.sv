@@ -110,7 +110,6 @@ module mst_order_ctrl_formal #(
   wire [15:0] ord_open_order_id;
   wire [ 3:0] ord_slot_commit;
   wire [ 3:0] ord_slot_kill;
-  wire [15:0] ord_slot_kill_code;
   wire        thr_rd_en;
   wire        thr_rd_host;
   wire [ 9:0] thr_rd_burst;

@@ -149,7 +149,6 @@ module tb_mst_order_path #(
   wire [15:0] ord_open_order_id;
   wire [3:0] ord_slot_commit;
   wire [3:0] ord_slot_kill;
-  wire [15:0] ord_slot_kill_code;
   wire [3:0] pt_rc_busy;
   wire [3:0] pt_rc_fail;
   wire pt_done_valid;
@@ -310,7 +309,6 @@ module tb_mst_order_path #(
       .ord_open_order_id      (ord_open_order_id),
       .ord_slot_commit        (ord_slot_commit),
       .ord_slot_kill          (ord_slot_kill),
-      .ord_slot_kill_code     (ord_slot_kill_code),
       .pt_rc_busy             (pt_rc_busy),
       .pt_rc_fail             (pt_rc_fail),
       .pt_done_valid          (pt_done_valid),
@@ -371,7 +369,6 @@ module tb_mst_order_path #(
       .ord_start_tag      (ord_start_tag),
       .ord_slot_commit    (ord_slot_commit),
       .ord_slot_kill      (ord_slot_kill),
-      .ord_slot_kill_code (ord_slot_kill_code),
       .pt_rc_busy         (pt_rc_busy),
       .pt_rc_fail         (pt_rc_fail),
       .pt_done_valid      (pt_done_valid),
