@@ -403,10 +403,19 @@ session only when it accepts an ARM on the free tag, on the edge after the
 final at the earliest, so the return still sees the old session. That ARM
 is checked one edge later and finds the hold bit clear.
 
-The clamp of a ``THR_BURST`` write needs the count of the written session
-only. It forms that count from the session's own registers, beside the
-per-session adders, so it does not wait for their results through a 64-way
-multiplexer.
+The scheduler's host pulses arrive late in the cycle. Each session therefore
+builds its next count, its zero and one flags and its room over the burst
+for every host move that can reach it: a return, a take from F or from C,
+and a host hold that stays or ends. The pulses only pick one of these
+finished results, through a few gates. The refill of the visited session
+likewise picks between counts that are built before it.
+
+The clamp of a ``THR_BURST`` write needs the written session only. It reads
+that session's count before the host moves through a 64-way multiplexer and
+builds the clamp for each of the six host cases, with and without an ARM
+take. The host pulses pick the case and ``chk_take`` then picks the result.
+Above the new burst the count is lowered to B less the credit and the holds,
+so the moved count meets one compare and no adder on its way.
 
 Host segments take tokens at the scheduler. A host candidate is checked
 against ``thr_host_ok`` of its session together with the window. A candidate

@@ -110,25 +110,22 @@ module mst_order_throttle #(
   wire [SLOTS-1:0] slot_return = end_reg & slot_held & ~end_sent_reg;
   wire [SLOTS-1:0] slot_kept = slot_held & ~end_reg;
 
-  wire host_back = host_hold_reg && host_return;
+  wire host_take_ok = en_reg[host_take_session] && host_en_reg[host_take_session];
+  wire host_grab = host_take && host_take_ok;
   wire host_kept = host_hold_reg && !host_return && !host_spend;
-  wire host_grab = host_take && en_reg[host_take_session] && host_en_reg[host_take_session];
   wire host_after = host_grab || host_kept;
   wire [SW-1:0] host_after_session = host_grab ? host_take_session : host_session_reg;
 
-  // Holds of one session after the edge, the ARM take of this edge left out.
-  function [2:0] kept_count;
+  // Slots of one session among the given slots.
+  function [2:0] slot_count;
     input [SW-1:0] session;
-    input [SLOTS-1:0] kept_slots;
-    input [SLOTS*SW-1:0] kept_sessions;
-    input host_bit;
-    input [SW-1:0] host_sess;
+    input [SLOTS-1:0] slots;
+    input [SLOTS*SW-1:0] sessions;
     integer n;
     begin
-      kept_count = {2'b00, host_bit && host_sess == session};
+      slot_count = 3'd0;
       for (n = 0; n < SLOTS; n = n + 1) begin
-        kept_count = kept_count +
-            {2'b00, kept_slots[n] && kept_sessions[n*SW+:SW] == session};
+        slot_count = slot_count + {2'b00, slots[n] && sessions[n*SW+:SW] == session};
       end
     end
   endfunction
@@ -177,21 +174,40 @@ module mst_order_throttle #(
 
   // LOADS
   // The open and the enable write may load two sessions on one edge. A load gives the level
-  // THR_BURST, or the holds where they exceed it.
-  wire [2:0] open_kept =
-      kept_count(open_session, slot_kept, slot_session, host_after, host_after_session);
-  wire [2:0] wr_kept =
-      kept_count(cfg_wr_session, slot_kept, slot_session, host_after, host_after_session);
+  // THR_BURST, or the holds where they exceed it. The load is built for both states of the
+  // host hold, and the late host inputs pick one.
+  wire [2:0] open_slots = slot_count(open_session, slot_kept, slot_session);
+  wire [2:0] wr_slots = slot_count(cfg_wr_session, slot_kept, slot_session);
+  wire wr_host_hold = host_grab ? host_take_session == cfg_wr_session :
+      host_kept && host_session_reg == cfg_wr_session;
   wire [CW-1:0] open_burst = burst_reg[open_session];
   wire [CW-1:0] wr_burst_old = burst_reg[cfg_wr_session];
-  wire [CW-1:0] open_load = (open_burst > {{(CW - 3) {1'b0}}, open_kept}) ?
-      open_burst - {{(CW - 3) {1'b0}}, open_kept} : {CW{1'b0}};
-  wire [CW-1:0] en_load_free = (wr_burst_old > {{(CW - 3) {1'b0}}, wr_kept}) ?
-      wr_burst_old - {{(CW - 3) {1'b0}}, wr_kept} : {CW{1'b0}};
+  wire [CW-1:0] open_load[0:1];
+  wire [CW-1:0] en_load_free[0:1];
+  wire [1:0] open_load_zero;
+  wire [1:0] open_load_one;
+  wire [1:0] en_load_zero;
+  wire [1:0] en_load_one;
+
+  genvar h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_load
+      localparam [2:0] HOST = h;
+      wire [2:0] open_kept = open_slots + HOST;
+      wire [2:0] wr_kept = wr_slots + HOST;
+      assign open_load[h] = (open_burst > {{(CW - 3) {1'b0}}, open_kept}) ?
+          open_burst - {{(CW - 3) {1'b0}}, open_kept} : {CW{1'b0}};
+      assign en_load_free[h] = (wr_burst_old > {{(CW - 3) {1'b0}}, wr_kept}) ?
+          wr_burst_old - {{(CW - 3) {1'b0}}, wr_kept} : {CW{1'b0}};
+      assign open_load_zero[h] = open_load[h] == {CW{1'b0}};
+      assign open_load_one[h] = open_load[h] == {{(CW - 1) {1'b0}}, 1'b1};
+      assign en_load_zero[h] = en_load_free[h] == {CW{1'b0}};
+      assign en_load_one[h] = en_load_free[h] == {{(CW - 1) {1'b0}}, 1'b1};
+    end
+  endgenerate
 
   // PER-SESSION UPDATE
-  wire [SESSIONS*CW-1:0] free_pre;  // after every change but the clamp of a BURST write
-  wire [SESSIONS-1:0] credit_pre;
+  wire [SESSIONS*CW-1:0] free_base;  // free_reg with the slot returns and the pending take
   wire [SESSIONS*CW-1:0] free_next;
   wire [SESSIONS-1:0] credit_next;
   wire [SESSIONS-1:0] phase_next;
@@ -202,58 +218,135 @@ module mst_order_throttle #(
   wire [SESSIONS*PW-1:0] period_next;
 
   // CLAMP OF A BURST WRITE
-  // The written session's free_pre and credit_pre are built again here from its own registers,
-  // so the clamp does not wait for a 64-way read behind the per-session adders. An enable load
-  // never meets the clamp, because both are writes. The take of this edge is still in
-  // clamp_free, so the floor of the written session is 1 when it takes and 0 otherwise. Both
-  // results are ready before chk_take selects one.
+  // The clamp reads the written session's count before the host moves through a 64-way
+  // multiplexer. An enable load never meets the clamp, because both are writes. Each case below
+  // fixes the host return, the host take and the host hold of the session, and is built from
+  // early inputs alone. The late host inputs pick a case, and chk_take then picks the result
+  // with or without the ARM take of this edge.
+  localparam integer CLAMP_CASES = 6;
+  localparam [2*CLAMP_CASES-1:0] CLAMP_CASE_STEP = {2'd1, 2'd1, 2'd1, 2'd2, 2'd2, 2'd0};
+  localparam [CLAMP_CASES-1:0] CLAMP_CASE_HOLD = 6'b011011;
+  localparam [CLAMP_CASES-1:0] CLAMP_CASE_TAKE = 6'b001011;
+
   wire [SW-1:0] clamp_session = cfg_wr_session;
   wire clamp_visit = scan_reg && scan_session_reg == clamp_session;
-  wire clamp_take_pending = take_reg && take_session_reg == clamp_session;
-  wire clamp_host_take = host_grab && host_take_session == clamp_session;
   wire clamp_credit_old = credit_reg[clamp_session];
+  wire clamp_open = open_valid && open_session == clamp_session;
+  wire clamp_over_old = over_reg[clamp_session];
+  wire clamp_refill = clamp_visit && refill_to_free;
+  wire [CW-1:0] clamp_base = free_base[clamp_session*CW+:CW];
+  wire [CW-1:0] clamp_base_down = clamp_base - 1'b1;
+  wire [CW-1:0] clamp_base_up = clamp_base + 1'b1;
+  wire [CW-1:0] clamp_base_up_two = clamp_base + {{(CW - 2) {1'b0}}, 2'd2};
+  wire clamp_burst_small = wr_burst_old[CW-1:3] == {(CW - 3) {1'b0}};
 
-  reg [2:0] clamp_returns;
-  always @(*) begin : b_clamp_returns
+  // host events of the written session
+  wire clamp_host_take = host_grab && host_take_session == clamp_session;
+  wire clamp_host_back = host_return && host_hold_reg && host_session_reg == clamp_session;
+  wire clamp_from_free = clamp_host_take && !clamp_credit_old;
+  wire clamp_step_up = clamp_host_back && !clamp_from_free;
+  wire clamp_step_down = clamp_from_free && !clamp_host_back;
+  wire clamp_step_none = !clamp_step_up && !clamp_step_down;
+
+  wire [CLAMP_CASES-1:0] clamp_case;
+  assign clamp_case[0] = clamp_step_down;
+  assign clamp_case[1] = clamp_step_up && wr_host_hold;
+  assign clamp_case[2] = clamp_step_up && !wr_host_hold;
+  assign clamp_case[3] = clamp_step_none && clamp_host_take;
+  assign clamp_case[4] = clamp_step_none && !clamp_host_take && wr_host_hold;
+  assign clamp_case[5] = clamp_step_none && !wr_host_hold;
+
+  wire [CW-1:0] case_free_idle[0:CLAMP_CASES-1];
+  wire [CW-1:0] case_free_take[0:CLAMP_CASES-1];
+  wire [CLAMP_CASES-1:0] case_zero_idle;
+  wire [CLAMP_CASES-1:0] case_zero_take;
+  wire [CLAMP_CASES-1:0] case_one_idle;
+  wire [CLAMP_CASES-1:0] case_one_take;
+  wire [CLAMP_CASES-1:0] case_credit_idle;
+  wire [CLAMP_CASES-1:0] case_credit_take;
+
+  genvar c;
+  generate
+    for (c = 0; c < CLAMP_CASES; c = c + 1) begin : g_clamp_case
+      localparam [1:0] STEP = CLAMP_CASE_STEP[2*c+:2];
+      localparam [2:0] HOST = {2'b00, CLAMP_CASE_HOLD[c]};
+      localparam TAKE = CLAMP_CASE_TAKE[c];
+
+      wire [2:0] kept = wr_slots + HOST;
+      wire [CW-1:0] moved_idle = (STEP == 2'd0) ? clamp_base_down :
+          (STEP == 2'd1) ? clamp_base : clamp_base_up;
+      wire [CW-1:0] moved_refill = (STEP == 2'd0) ? clamp_base :
+          (STEP == 2'd1) ? clamp_base_up : clamp_base_up_two;
+      wire [CW-1:0] moved = moved_idle ^ ({CW{clamp_refill}} & (moved_idle ^ moved_refill));
+      wire [2:0] room = (clamp_burst_small && wr_burst_old[2:0] > kept) ?
+          wr_burst_old[2:0] - kept : 3'd0;
+      wire room_short = clamp_burst_small && moved < {{(CW - 3) {1'b0}}, room};
+      wire [CW-1:0] over_free = (!clamp_burst_small || room_short) ? moved :
+          {{(CW - 3) {1'b0}}, room};
+      wire [CW-1:0] free = clamp_open ? open_load[CLAMP_CASE_HOLD[c]] :
+          clamp_over_old ? over_free : moved;
+      wire credit = !clamp_open && ((clamp_credit_old && !TAKE) ||
+          (clamp_visit && refill_to_credit));
+
+      // Above the new burst the count is lowered to THR_BURST less the credit and the holds.
+      // The level exceeds THR_BURST exactly when the count exceeds that lowered count, or the
+      // credit and the holds alone do, so the moved count meets one compare and no adder.
+      wire [2:0] need = kept + {2'b00, credit};
+      wire fit_idle = new_burst >= {{(CW - 3) {1'b0}}, need};
+      wire fit_take = new_burst > {{(CW - 3) {1'b0}}, need};
+      wire [CW-1:0] lowered = new_burst - {{(CW - 3) {1'b0}}, need};
+      wire over_burst = !fit_idle || free > lowered;
+      wire lowered_zero = lowered == {CW{1'b0}};
+      wire lowered_one = lowered == {{(CW - 1) {1'b0}}, 1'b1};
+      wire free_zero = free == {CW{1'b0}};
+      wire free_one = free == {{(CW - 1) {1'b0}}, 1'b1};
+
+      assign case_free_idle[c] = !over_burst ? free : fit_idle ? lowered : {CW{1'b0}};
+      assign case_free_take[c] = !over_burst ? free : fit_take ? lowered :
+          {{(CW - 1) {1'b0}}, 1'b1};
+      assign case_zero_idle[c] = !over_burst ? free_zero : !fit_idle || lowered_zero;
+      assign case_zero_take[c] = !over_burst ? free_zero : fit_take && lowered_zero;
+      assign case_one_idle[c] = !over_burst ? free_one : fit_idle && lowered_one;
+      assign case_one_take[c] = !over_burst ? free_one : !fit_take || lowered_one;
+      assign case_credit_idle[c] = credit && (!over_burst || fit_idle);
+      assign case_credit_take[c] = credit && (!over_burst || fit_take);
+    end
+  endgenerate
+
+  reg [CW-1:0] clamp_free_idle;
+  reg [CW-1:0] clamp_free_take;
+  always @(*) begin : b_clamp_case
     integer n;
-    clamp_returns = {2'b00, host_back && host_session_reg == clamp_session};
-    for (n = 0; n < SLOTS; n = n + 1) begin
-      clamp_returns = clamp_returns + {2'b00, slot_return[n] && slot_sess[n] == clamp_session};
+    clamp_free_idle = {CW{1'b0}};
+    clamp_free_take = {CW{1'b0}};
+    for (n = 0; n < CLAMP_CASES; n = n + 1) begin
+      clamp_free_idle = clamp_free_idle | ({CW{clamp_case[n]}} & case_free_idle[n]);
+      clamp_free_take = clamp_free_take | ({CW{clamp_case[n]}} & case_free_take[n]);
     end
   end
 
-  wire [2:0] clamp_up = clamp_returns + {2'b00, clamp_visit && refill_to_free};
-  wire [1:0] clamp_down = {1'b0, clamp_take_pending} + {1'b0, clamp_host_take && !clamp_credit_old};
-  wire [CW-1:0] clamp_moved = free_reg[clamp_session] + {{(CW - 3) {1'b0}}, clamp_up} -
-      {{(CW - 2) {1'b0}}, clamp_down};
-  wire clamp_burst_small = wr_burst_old[CW-1:3] == {(CW - 3) {1'b0}};
-  wire [2:0] clamp_room = (clamp_burst_small && wr_burst_old[2:0] > wr_kept) ?
-      wr_burst_old[2:0] - wr_kept : 3'd0;
-  wire clamp_room_short = clamp_burst_small && clamp_moved < {{(CW - 3) {1'b0}}, clamp_room};
-  wire [CW-1:0] clamp_over_free = (!clamp_burst_small || clamp_room_short) ? clamp_moved :
-      {{(CW - 3) {1'b0}}, clamp_room};
-  wire clamp_open = open_valid && open_session == clamp_session;
-  wire [CW-1:0] clamp_free = clamp_open ? open_load :
-      over_reg[clamp_session] ? clamp_over_free : clamp_moved;
-  wire clamp_credit = !clamp_open && ((clamp_credit_old && !clamp_host_take) ||
-      (clamp_visit && refill_to_credit));
+  wire clamp_zero_idle = |(clamp_case & case_zero_idle);
+  wire clamp_zero_take = |(clamp_case & case_zero_take);
+  wire clamp_one_idle = |(clamp_case & case_one_idle);
+  wire clamp_one_take = |(clamp_case & case_one_take);
+  wire clamp_credit_idle = |(clamp_case & case_credit_idle);
+  wire clamp_credit_take = |(clamp_case & case_credit_take);
 
-  wire [CW+1:0] clamp_level = {2'b00, clamp_free} + {{(CW + 1) {1'b0}}, clamp_credit} +
-      {{(CW - 1) {1'b0}}, wr_kept};
-  wire clamp_over_burst = clamp_level > {2'b00, new_burst};
-  wire [CW+1:0] clamp_excess = clamp_level - {2'b00, new_burst};
-  wire clamp_take = take_now && chk_session == clamp_session;
-  wire clamp_fit_idle = {2'b00, clamp_free} >= clamp_excess;
-  wire clamp_fit_take = {2'b00, clamp_free} > clamp_excess;
-  wire clamp_fit = clamp_take ? clamp_fit_take : clamp_fit_idle;
-  wire [CW-1:0] clamp_lowered = clamp_free - clamp_excess[CW-1:0];
-  wire [CW-1:0] clamp_free_next = clamp_fit ? clamp_lowered : {{(CW - 1) {1'b0}}, clamp_take};
-  wire clamp_credit_next = clamp_fit && clamp_credit;
-  wire clamp_zero = clamp_fit ? clamp_lowered == {CW{1'b0}} : !clamp_take;
-  wire clamp_one = clamp_fit ? clamp_lowered == {{(CW - 1) {1'b0}}, 1'b1} : clamp_take;
-  wire clamp_over_idle = {{(CW - 3) {1'b0}}, wr_kept} > new_burst;
-  wire clamp_over_take = {{(CW - 3) {1'b0}}, wr_kept} >= new_burst;
-  wire clamp_over = clamp_take ? clamp_over_take : clamp_over_idle;
+  // written session after the edge
+  wire clamp_take_ready = chk_valid && en_reg[chk_session] && chk_session == clamp_session;
+  wire clamp_take = chk_take && clamp_take_ready;
+  wire [CW-1:0] clamp_free_next = clamp_take ? clamp_free_take : clamp_free_idle;
+  wire clamp_zero_next = clamp_take ? clamp_zero_take : clamp_zero_idle;
+  wire clamp_one_next = clamp_take ? clamp_one_take : clamp_one_idle;
+  wire clamp_credit_next = clamp_take ? clamp_credit_take : clamp_credit_idle;
+
+  wire [2:0] clamp_kept_less = wr_slots;
+  wire [2:0] clamp_kept_more = wr_slots + 3'd1;
+  wire clamp_over_idle = wr_host_hold ? {{(CW - 3) {1'b0}}, clamp_kept_more} > new_burst :
+      {{(CW - 3) {1'b0}}, clamp_kept_less} > new_burst;
+  wire clamp_over_take = wr_host_hold ? {{(CW - 3) {1'b0}}, clamp_kept_more} >= new_burst :
+      {{(CW - 3) {1'b0}}, clamp_kept_less} >= new_burst;
+  wire clamp_over_next = clamp_take ? clamp_over_take : clamp_over_idle;
 
   generate
     for (g = 0; g < SESSIONS; g = g + 1) begin : g_session
@@ -262,55 +355,108 @@ module mst_order_throttle #(
       // events of this session
       wire take_pending = take_reg && take_session_reg == INDEX;
       wire visit = scan_reg && scan_session_reg == INDEX;
+      wire [2:0] slot_returns = slot_count(INDEX, slot_return, slot_session);
+      wire [2:0] slot_holds = slot_count(INDEX, slot_kept, slot_session);
+
+      // host events
       wire host_take_here = host_grab && host_take_session == INDEX;
+      wire host_back_here = host_return && host_hold_reg && host_session_reg == INDEX;
+      wire host_hold_here = host_grab ? host_take_session == INDEX :
+          host_kept && host_session_reg == INDEX;
       wire host_from_credit = host_take_here && credit_reg[g];
       wire host_from_free = host_take_here && !credit_reg[g];
-
-      reg [2:0] returns;
-      reg [2:0] kept;
-      always @(*) begin : b_count
-        integer n;
-        returns = {2'b00, host_back && host_session_reg == INDEX};
-        kept = {2'b00, host_after && host_after_session == INDEX};
-        for (n = 0; n < SLOTS; n = n + 1) begin
-          returns = returns + {2'b00, slot_return[n] && slot_sess[n] == INDEX};
-          kept = kept + {2'b00, slot_kept[n] && slot_sess[n] == INDEX};
-        end
-      end
+      wire step_up = host_back_here && !host_from_free;
+      wire step_down = host_from_free && !host_back_here;
 
       // moves
-      wire [2:0] up = returns + {2'b00, visit && refill_to_free};
-      wire [1:0] down = {1'b0, take_pending} + {1'b0, host_from_free};
-      wire [CW-1:0] free_moved = free_reg[g] + {{(CW - 3) {1'b0}}, up} -
-          {{(CW - 2) {1'b0}}, down};
+      // The count is built for every host move and the host inputs pick one, so that they
+      // reach the registers through a few gates. The refill toggles the bits in which two
+      // counts built before it differ. A plain select of the two is folded back into the adder
+      // by synthesis, which puts the refill at the start of its carry chain.
+      wire refill_here = visit && refill_to_free;
+      wire [CW-1:0] base = free_reg[g] + {{(CW - 3) {1'b0}}, slot_returns} -
+          {{(CW - 1) {1'b0}}, take_pending};
+      wire [CW-1:0] base_down = base - 1'b1;
+      wire [CW-1:0] base_up = base + 1'b1;
+      wire [CW-1:0] base_up_two = base + {{(CW - 2) {1'b0}}, 2'd2};
+      wire [CW-1:0] moved_down = base_down ^ ({CW{refill_here}} & (base_down ^ base));
+      wire [CW-1:0] moved_same = base ^ ({CW{refill_here}} & (base ^ base_up));
+      wire [CW-1:0] moved_up = base_up ^ ({CW{refill_here}} & (base_up ^ base_up_two));
+      wire same_zero = moved_same == {CW{1'b0}};
+      wire same_one = moved_same == {{(CW - 1) {1'b0}}, 1'b1};
+      wire same_two = moved_same == {{(CW - 2) {1'b0}}, 2'b10};
+      wire same_full = moved_same == {CW{1'b1}};
       wire credit_moved = (credit_reg[g] && !host_from_credit) || (visit && refill_to_credit);
+      assign free_base[g*CW+:CW] = base;
 
       // Over the burst, F and C are 0 and only returns reach F, up to THR_BURST less the holds.
       // THR_BURST is below the holds, so at most 4, and every term fits in three bits.
       wire burst_small = burst_reg[g][CW-1:3] == {(CW - 3) {1'b0}};
       wire [2:0] burst_low = burst_reg[g][2:0];
-      wire [2:0] over_room = (burst_small && burst_low > kept) ? burst_low - kept : 3'd0;
-      wire room_short = burst_small && free_moved < {{(CW - 3) {1'b0}}, over_room};
-      wire [CW-1:0] free_over = (!burst_small || room_short) ? free_moved :
-          {{(CW - 3) {1'b0}}, over_room};
+      wire [2:0] kept_less = slot_holds;
+      wire [2:0] kept_more = slot_holds + 3'd1;
+      wire [2:0] room_less = (burst_small && burst_low > kept_less) ? burst_low - kept_less : 3'd0;
+      wire [2:0] room_more = (burst_small && burst_low > kept_more) ? burst_low - kept_more : 3'd0;
+      wire over_less = burst_small && kept_less > burst_low;
+      wire over_more = burst_small && kept_more > burst_low;
+
+      // The room caps the moved count where it is the smaller.
+      wire room_over = over_reg[g] && burst_small;
+      wire down_low = moved_down[CW-1:3] == {(CW - 3) {1'b0}};
+      wire same_low = moved_same[CW-1:3] == {(CW - 3) {1'b0}};
+      wire up_low = moved_up[CW-1:3] == {(CW - 3) {1'b0}};
+      wire cap_down = room_over && !(down_low && moved_down[2:0] < room_more);
+      wire cap_same_less = room_over && !(same_low && moved_same[2:0] < room_less);
+      wire cap_same_more = room_over && !(same_low && moved_same[2:0] < room_more);
+      wire cap_up_less = room_over && !(up_low && moved_up[2:0] < room_less);
+      wire cap_up_more = room_over && !(up_low && moved_up[2:0] < room_more);
 
       // loads
       wire load_open = open_valid && open_session == INDEX;
       wire load_en = en_load && cfg_wr_session == INDEX;
       wire load = load_open || load_en;
+      wire [CW-1:0] load_less = load_open ? open_load[0] : en_load_free[0];
+      wire [CW-1:0] load_more = load_open ? open_load[1] : en_load_free[1];
+      wire load_less_zero = load_open ? open_load_zero[0] : en_load_zero[0];
+      wire load_more_zero = load_open ? open_load_zero[1] : en_load_zero[1];
+      wire load_less_one = load_open ? open_load_one[0] : en_load_one[0];
+      wire load_more_one = load_open ? open_load_one[1] : en_load_one[1];
 
-      assign free_pre[g*CW+:CW] = load_open ? open_load : load_en ? en_load_free :
-          over_reg[g] ? free_over : free_moved;
-      assign credit_pre[g] = !load && credit_moved;
+      // pick by the host inputs
+      wire pick_down = !load && step_down;
+      wire pick_same_less = !load && !step_up && !step_down && !host_hold_here;
+      wire pick_same_more = !load && !step_up && !step_down && host_hold_here;
+      wire pick_up_less = !load && step_up && !host_hold_here;
+      wire pick_up_more = !load && step_up && host_hold_here;
+
+      wire use_down = pick_down && !cap_down;
+      wire use_same = (pick_same_less && !cap_same_less) || (pick_same_more && !cap_same_more);
+      wire use_up = (pick_up_less && !cap_up_less) || (pick_up_more && !cap_up_more);
+      wire use_room_less = (pick_same_less && cap_same_less) || (pick_up_less && cap_up_less);
+      wire use_room_more = (pick_down && cap_down) || (pick_same_more && cap_same_more) ||
+          (pick_up_more && cap_up_more);
+      wire use_load_less = load && !host_hold_here;
+      wire use_load_more = load && host_hold_here;
+
+      wire [CW-1:0] free_pre = ({CW{use_down}} & moved_down) | ({CW{use_same}} & moved_same) |
+          ({CW{use_up}} & moved_up) | {{(CW - 3) {1'b0}}, {3{use_room_less}} & room_less} |
+          {{(CW - 3) {1'b0}}, {3{use_room_more}} & room_more} |
+          ({CW{use_load_less}} & load_less) | ({CW{use_load_more}} & load_more);
+      wire zero_pre = (use_down && same_one) || (use_same && same_zero) || (use_up && same_full) ||
+          (use_room_less && room_less == 3'd0) || (use_room_more && room_more == 3'd0) ||
+          (use_load_less && load_less_zero) || (use_load_more && load_more_zero);
+      wire one_pre = (use_down && same_two) || (use_same && same_one) || (use_up && same_zero) ||
+          (use_room_less && room_less == 3'd1) || (use_room_more && room_more == 3'd1) ||
+          (use_load_less && load_less_one) || (use_load_more && load_more_one);
+      wire credit_pre = !load && credit_moved;
+      wire over_pre = host_hold_here ? over_more : over_less;
 
       wire clamp_here = wr_burst && cfg_wr_session == INDEX;
-      wire clamp_apply = clamp_here && clamp_over_burst;
-      assign free_next[g*CW+:CW] = clamp_apply ? clamp_free_next : free_pre[g*CW+:CW];
-      assign credit_next[g] = clamp_apply ? clamp_credit_next : credit_pre[g];
-      assign zero_next[g] = clamp_apply ? clamp_zero : free_pre[g*CW+:CW] == {CW{1'b0}};
-      assign one_next[g] = clamp_apply ? clamp_one :
-          free_pre[g*CW+:CW] == {{(CW - 1) {1'b0}}, 1'b1};
-      assign over_next[g] = clamp_here ? clamp_over : burst_small && kept > burst_low;
+      assign free_next[g*CW+:CW] = clamp_here ? clamp_free_next : free_pre;
+      assign credit_next[g] = clamp_here ? clamp_credit_next : credit_pre;
+      assign zero_next[g] = clamp_here ? clamp_zero_next : zero_pre;
+      assign one_next[g] = clamp_here ? clamp_one_next : one_pre;
+      assign over_next[g] = clamp_here ? clamp_over_next : over_pre;
       assign phase_next[g] = !load && (phase_reg[g] ^ (visit && phase_toggle));
 
       // countdown
