@@ -91,25 +91,41 @@ module mst_rtx_copy #(
   reg [1:0] next_count_reg;
 
   // ALIGNMENT
-  wire start = pt_valid && pt_first && pt_copy && !pt_abort;
+  // pt_abort is the latest input of the tap and reaches every row buffer bit. The words, counts
+  // and shifts of a start and of a frame in progress are formed without it, and pt_abort only
+  // picks among them at the end.
+  wire start_kept = pt_valid && pt_first && pt_copy;
+  wire word_kept = active_reg && pt_valid;
+  wire start = start_kept && !pt_abort;
   wire [5:0] word = start ? 6'd0 : word_reg;
-  wire [2:0] lane = start ? pt_payload_pos[2:0] : lane_reg;
   wire [3:0] start_word = start ? pt_payload_pos[6:3] : start_word_reg;
   wire [8:0] left = start ? pt_payload_len : left_reg;
-  wire in_frame = start || (active_reg && pt_valid && !pt_abort);
+  wire in_frame = start || (word_kept && !pt_abort);
   wire at_start_word = in_frame && word == {2'd0, start_word};
   // The first word of a frame is never past its start word, so these read registers only.
-  wire past_start = !start && active_reg && pt_valid && !pt_abort
-      && word_reg > {2'd0, start_word_reg};
-  wire emit_data = past_start && left_reg != 9'd0;
+  wire past_start_kept = !start_kept && word_kept && word_reg > {2'd0, start_word_reg};
+  wire past_start = past_start_kept && !pt_abort;
   wire emit_flush = flush_reg && left_reg != 9'd0;
-  wire emit = emit_data || emit_flush;
+  wire emit_data_kept = past_start_kept && left_reg != 9'd0;
+  wire emit_data = emit_data_kept && !pt_abort;
+  wire emit = pt_abort ? emit_flush : emit_data_kept || emit_flush;
+  wire take_word_kept = start_kept ? pt_payload_pos[6:3] == 4'd0
+      : word_kept && word_reg >= {2'd0, start_word_reg};
+  wire take_word = take_word_kept && !pt_abort;
+
+  // A start emits only a flush of the frame before, so its shift reads prev_reg alone.
   wire [127:0] window = emit_flush ? {64'd0, prev_reg} : {pt_data, prev_reg};
   /* verilator lint_off UNUSEDSIGNAL */  // upper half holds bytes of the next payload word
-  wire [127:0] shifted = window >> {lane, 3'b000};
+  wire [127:0] shifted_held = window >> {lane_reg, 3'b000};
+  wire [127:0] shifted_start = {64'd0, prev_reg} >> {pt_payload_pos[2:0], 3'b000};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [63:0] shifted = start ? shifted_start[63:0] : shifted_held[63:0];
+
   wire [8:0] emit_bytes = (left > 9'd8) ? 9'd8 : left;
-  wire last_emit = emit && (emit_flush ? left_reg : left) == emit_bytes;
+  wire [8:0] start_bytes = (pt_payload_len > 9'd8) ? 9'd8 : pt_payload_len;
+  wire [8:0] held_bytes = (left_reg > 9'd8) ? 9'd8 : left_reg;
+  wire [8:0] left_after = start ? left_reg - start_bytes : left_reg - held_bytes;
+  wire last_emit = emit && (start ? left_reg == start_bytes : left_reg == held_bytes);
   wire frame_end = in_frame && pt_last;
   wire abort_now = active_reg && pt_abort;
 
@@ -216,9 +232,9 @@ module mst_rtx_copy #(
       end
       if (in_frame) begin
         word_reg <= word + 6'd1;
-        if (at_start_word || past_start) begin
-          prev_reg <= pt_data;
-        end
+      end
+      if (take_word) begin
+        prev_reg <= pt_data;
       end
       if (frame_end) begin
         psum_reg <= pt_payload_sum;
@@ -228,12 +244,12 @@ module mst_rtx_copy #(
 
       // payload words into the row
       if (emit) begin
-        left_reg <= (emit_flush ? left_reg : left) - emit_bytes;
+        left_reg <= left_after;
         out_index_reg <= out_index_reg + 5'd1;
         if (fill_target) begin
-          row_buf1_reg[{out_index_reg[1:0], 6'd0}+:64] <= shifted[63:0];
+          row_buf1_reg[{out_index_reg[1:0], 6'd0}+:64] <= shifted;
         end else begin
-          row_buf0_reg[{out_index_reg[1:0], 6'd0}+:64] <= shifted[63:0];
+          row_buf0_reg[{out_index_reg[1:0], 6'd0}+:64] <= shifted;
         end
         if (out_index_reg[1:0] == 2'd3 || last_emit) begin
           row_full_reg  <= 1'b1;
