@@ -408,14 +408,20 @@ Unmet targets
   on every one of these layouts, and the instrumentation's layout meets
   every check (setup 247.6 ps at WC, hold 11.0 ps at BC).
 * The retransmit buffer met every check on ``13abd71`` with 0.8 ps of
-  setup slack at WC. Since it reads the lanes that the patcher does not
-  change from the builder, under their budgets, its layout misses setup at
-  WC by 30.0 ps from ``sch_host_session`` to ``rtb_host_head_len`` and by
-  16.4 ps from ``ord_rsv_count`` to ``rtb_rsv_ok``. Neither path nor its
-  budget changed. The new netlist got a clock tree of 18 levels instead of
-  12, and a port path is launched at the late and captured at the early
-  arrival of the clock at the reference register, which the deeper tree
-  puts 46 ps apart instead of 24 ps.
+  setup slack at WC. Once it read the lanes that the patcher does not
+  change from the builder, its layout missed setup at WC by 30.0 ps from
+  ``sch_host_session`` to ``rtb_host_head_len`` and by 16.4 ps from
+  ``ord_rsv_count`` to ``rtb_rsv_ok``. The layout had delayed the copy
+  unit's registers to meet the paths from ``pt_abort``, which grew the
+  clock tree from 12 to 18 levels. A port path is launched at the late and
+  captured at the early arrival of the clock at the reference register,
+  and the deeper tree put them 46 ps apart instead of 24 ps. The copy unit
+  now forms its words, counts and shifts without ``pt_abort``, which only
+  selects among them. The layout on ``74b0db0`` has a tree of 12 levels
+  and meets every check, with setup slack of 28.9 ps at WC (at
+  ``rtb_host_head_len``, and 52.4 ps at ``rtb_rsv_ok``) and 124.3 ps at
+  BC, and hold slack of 26.5 ps at WC and 13.8 ps at BC. The head-length
+  lookup is the only port path left with less than 30 ps at WC.
 * The whole block misses setup on its reset paths after placement and
   repair (``place-mst_toe`` on ``13abd71``): -1,583.6 ps at WC and
   -447.4 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path
