@@ -23,12 +23,11 @@ and reports it if one starts to pass.
   holds, so the model and the RTL may differ in what such a commit
   takes.
 * ``test-top-thr-host-spend-edge``: with ``THR_HOST`` on, burst 1 and a
-  host segment whose frame starts before a refill visit, about half of the
-  probe ARMs on the visit edge are refused with ``REJ_THROTTLED`` and
-  ``THR_TOKENS`` reads 0, where the throttle model adds the visit's token
-  to the free count whenever the frame started before the visit. The
-  refill appears to go to the host credit, as if the segment were still
-  waiting after its frame started.
+  host frame whose start word leaves on the edge of a refill visit, the
+  probe ARM on that edge is taken. The frame's hold counts in the level
+  until that edge, so the model loses the refill and refuses the probe.
+  The throttle spends the token on the scheduler's start, one edge before
+  the start word leaves.
 
 Failing under Verilator only
 ----------------------------
@@ -342,6 +341,15 @@ Known limits and weaknesses
 * The host credit's phase bit cannot be followed at the ports, because a
   host preparation is not seen there. ``test-top-thr-host-share`` checks
   only that the host queue gets at least half the refills while it waits.
+* A host segment that is queued behind one that is prepared or being sent
+  does not count as waiting until the buffer takes the first one off its
+  pending list, and neither does a new head during the two or three cycles
+  in which the buffer loads it. The throttle sees one pending flag for the
+  whole list and the scheduler's mask of its head, and has no count of the
+  segments behind it. A refill in that time goes to F and leaves the phase
+  bit as it is, where the specification counts the waiting segment. No test
+  places a refill there, because the top does not show where a host
+  preparation falls.
 * ``test-top-thr-burst-drop`` ends four orders with one session reset while
   their holds exceed a lowered ``THR_BURST``, and two tokens are kept. Four
   returns on one edge and four on four edges both keep two, so the test does

@@ -503,6 +503,8 @@ signal                    dir         width  meaning
 ``sch_thr_return``        sch to thr  1      comb pulse: the prepared host frame is cancelled or its
                                              lookup is dropped on this edge
 ``sch_thr_spend``         sch to thr  1      comb pulse: the prepared host frame starts on this edge
+``sch_host_served``       sch to thr  64     registered: the session's head host segment is prepared
+                                             or sent, and its pending flag has not yet fallen
 ========================  ==========  =====  =========================================================
 
 The scheduler prepares one frame at a time, so at most one host frame holds
@@ -510,6 +512,13 @@ a token, and every take is followed by exactly one return or spend. The
 scheduler has no other path that prepares or starts a host frame. A frame
 that took no token (the session is not throttled for host segments) still
 gives the pulses, and the unit ignores them.
+
+A host segment waits for the refill's phase rule while ``rtb_host_pending``
+of its session is set and ``sch_host_served`` is clear. The pending flag
+stays set while the head segment is prepared and sent, until the buffer
+takes it off the pending list after its transmit event. The served mask is
+the scheduler's own mask of that head, so a segment that is prepared or
+started neither toggles the phase bit nor sends a refill to the credit.
 
 Order events can be held back by the instrumentation. While ``ins_evt_hold``
 is high the instrumentation does not take the event on ``ord_evt_valid``,

@@ -381,6 +381,7 @@ module mst_toe #(
   wire [           5:0] sch_thr_take_session;
   wire                  sch_thr_return;
   wire                  sch_thr_spend;
+  wire [  SESSIONS-1:0] sch_host_served;
   wire                  ins_evt_hold;
 
   // PATCHER
@@ -1331,6 +1332,7 @@ module mst_toe #(
       .sch_thr_take_session   (sch_thr_take_session),
       .sch_thr_return         (sch_thr_return),
       .sch_thr_spend          (sch_thr_spend),
+      .sch_host_served        (sch_host_served),
       .ins_evt_hold           (ins_evt_hold)
   );
 
@@ -1412,6 +1414,7 @@ module mst_toe #(
       .sch_thr_take_session (sch_thr_take_session),
       .sch_thr_return       (sch_thr_return),
       .sch_thr_spend        (sch_thr_spend),
+      .sch_host_served      (sch_host_served),
       .sch_uw_session       (sch_uw_session),
       .sqa_uw_bytes         (sqa_sch_uw_bytes),
       .sqa_uw_idle          (sqa_sch_uw_idle),

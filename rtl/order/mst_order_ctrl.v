@@ -123,6 +123,7 @@ module mst_order_ctrl #(
     input  wire [ 5:0] sch_thr_take_session,
     input  wire        sch_thr_return,
     input  wire        sch_thr_spend,
+    input  wire [63:0] sch_host_served,
 
     // INSTRUMENTATION
     input wire ins_evt_hold  // the presented event is not taken in this cycle
@@ -670,7 +671,8 @@ module mst_order_ctrl #(
       .host_take        (sch_thr_take),
       .host_take_session(sch_thr_take_session),
       .host_return      (sch_thr_return),
-      .host_spend       (sch_thr_spend)
+      .host_spend       (sch_thr_spend),
+      .host_served      (sch_host_served)
   );
 
   // OUTPUTS

@@ -40,7 +40,8 @@ module mst_order_throttle #(
     input  wire                        host_take,
     input  wire [$clog2(SESSIONS)-1:0] host_take_session,
     input  wire                        host_return,
-    input  wire                        host_spend
+    input  wire                        host_spend,
+    input  wire [        SESSIONS-1:0] host_served         // prepared or sent, still pending
 );
 
   `include "mst_defs.vh"
@@ -158,8 +159,10 @@ module mst_order_throttle #(
   wire [PW-1:0] visit_countdown_next = visit_reload ? visit_period : visit_countdown - 1'b1;
   wire refill = visit_en && visit_reload;
   wire refill_added = refill && visit_level < {1'b0, visit_burst};
+  // host_pending still shows a segment that is prepared or on the wire until the buffer takes it
+  // off its list, so the scheduler's served mask takes it out of the wait.
   wire host_waiting = en_reg[visit_session] && host_en_reg[visit_session] &&
-      host_pending[visit_session] && !visit_credit;
+      host_pending[visit_session] && !host_served[visit_session] && !visit_credit;
   wire refill_to_credit = refill_added && host_waiting && phase_reg[visit_session];
   wire refill_to_free = refill_added && !refill_to_credit;
   wire phase_toggle = refill && host_waiting;

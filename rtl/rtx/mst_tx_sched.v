@@ -31,6 +31,7 @@ module mst_tx_sched (
     output wire [ 5:0] sch_thr_take_session,
     output wire        sch_thr_return,
     output wire        sch_thr_spend,
+    output wire [63:0] sch_host_served,
 
     // SEQUENCE ACCOUNTING
     output wire [ 5:0] sch_uw_session,
@@ -255,6 +256,7 @@ module mst_tx_sched (
   assign sch_thr_take_session = host_fit_session_reg;
   assign sch_thr_return       = prep_host_class && (cancel_now || prep_valid_reg && bld_prep_drop);
   assign sch_thr_spend        = prep_host_class && start_now;
+  assign sch_host_served      = host_wait_reg;
 
   // HOLDOFF AFTER A SERVED FRAME
   reg [HOLDOFF_W-1:0] holdoff_count_reg;

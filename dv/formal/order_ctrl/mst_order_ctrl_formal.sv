@@ -59,6 +59,7 @@ module mst_order_ctrl_formal #(
     input wire [ 5:0] sch_thr_take_session,
     input wire        sch_thr_return,
     input wire        sch_thr_spend,
+    input wire [63:0] sch_host_served,
     input wire        ins_evt_hold
 );
 

@@ -40,7 +40,8 @@ module mst_order_throttle #(
     input  wire                        host_take,
     input  wire [$clog2(SESSIONS)-1:0] host_take_session,
     input  wire                        host_return,
-    input  wire                        host_spend
+    input  wire                        host_spend,
+    input  wire [        SESSIONS-1:0] host_served
 );
 
   // FREE OUTPUTS

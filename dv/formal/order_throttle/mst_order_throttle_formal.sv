@@ -26,7 +26,8 @@ module mst_order_throttle_formal #(
     input wire        host_take,
     input wire        host_take_session,
     input wire        host_return,
-    input wire        host_spend
+    input wire        host_spend,
+    input wire [ 1:0] host_served
 );
 
   localparam integer SESSIONS = 2;
@@ -74,7 +75,8 @@ module mst_order_throttle_formal #(
       .host_take        (host_take),
       .host_take_session(host_take_session),
       .host_return      (host_return),
-      .host_spend       (host_spend)
+      .host_spend       (host_spend),
+      .host_served      (host_served)
   );
 
   // ENVIRONMENT

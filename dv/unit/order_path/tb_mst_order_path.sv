@@ -187,6 +187,7 @@ module tb_mst_order_path #(
   logic [5:0] sch_thr_take_session;
   logic sch_thr_return;
   logic sch_thr_spend;
+  logic [63:0] sch_host_served;
   logic ins_evt_hold;
   wire evt_taken = ord_evt_valid && !ins_evt_hold;  // the instrumentation takes the head
 
@@ -334,6 +335,7 @@ module tb_mst_order_path #(
       .sch_thr_take_session   (sch_thr_take_session),
       .sch_thr_return         (sch_thr_return),
       .sch_thr_spend          (sch_thr_spend),
+      .sch_host_served        (sch_host_served),
       .ins_evt_hold           (ins_evt_hold)
   );
 
@@ -1856,6 +1858,7 @@ module tb_mst_order_path #(
     sch_thr_take_session = 6'd0;
     sch_thr_return = 1'b0;
     sch_thr_spend = 1'b0;
+    sch_host_served = 64'd0;
     ins_evt_hold = 1'b0;
     for (int s = 0; s < 64; s++) begin
       uw[s] = 65535;

@@ -77,7 +77,8 @@ module tb_mst_order_throttle;
       .host_take        (host_take),
       .host_take_session(host_take_session),
       .host_return      (host_return),
-      .host_spend       (host_spend)
+      .host_spend       (host_spend),
+      .host_served      ({SESSIONS{1'b0}})
   );
 
   int checks = 0;

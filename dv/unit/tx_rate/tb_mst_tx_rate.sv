@@ -171,6 +171,7 @@ module tb_mst_tx_rate;
       .sch_thr_take_session (),
       .sch_thr_return       (),
       .sch_thr_spend        (),
+      .sch_host_served      (),
       .sch_uw_session       (sch_uw_session),
       .sqa_uw_bytes         (17'h1ffff),
       .sqa_uw_idle          (1'b0),

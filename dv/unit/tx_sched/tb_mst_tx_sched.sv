@@ -87,6 +87,7 @@ module tb_mst_tx_sched;
   wire [5:0] sch_thr_take_session;
   wire sch_thr_return;
   wire sch_thr_spend;
+  wire [63:0] sch_host_served;
 
   mst_tx_sched u_dut (.*);
 
