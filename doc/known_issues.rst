@@ -22,12 +22,6 @@ and reports it if one starts to pass.
   selected template or are one set for every template, which the store
   holds, so the model and the RTL may differ in what such a commit
   takes.
-* ``test-top-thr-host-spend-edge``: with ``THR_HOST`` on, burst 1 and a
-  host frame whose start word leaves on the edge of a refill visit, the
-  probe ARM on that edge is taken. The frame's hold counts in the level
-  until that edge, so the model loses the refill and refuses the probe.
-  The throttle spends the token on the scheduler's start, one edge before
-  the start word leaves.
 
 Failing under Verilator only
 ----------------------------

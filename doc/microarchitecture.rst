@@ -426,8 +426,9 @@ The throttle (``mst_order_throttle``) sits inside order control in every
 build, because the ARM check needs its answer in the same cycle. Its
 configuration comes from the session table and the global registers, and the
 host side of it is used by the scheduler. Order control passes those ports
-through unchanged. The unit keeps every count, countdown, credit and hold, so
-all token accounting is in one module.
+through unchanged, except the host spend, which it registers (see below).
+The unit keeps every count, countdown, credit and hold, so all token
+accounting is in one module.
 
 Order control drives the check from the arming slot on the edge after the
 ARM, beside the other checks of ``mst_order_arm``. ``chk_throttled`` comes
@@ -512,6 +513,13 @@ a token, and every take is followed by exactly one return or spend. The
 scheduler has no other path that prepares or starts a host frame. A frame
 that took no token (the session is not throttled for host segments) still
 gives the pulses, and the unit ignores them.
+
+The scheduler starts a frame one edge before its start word leaves. The
+specification spends the host token on the start word's edge and counts the
+hold in the level until then, so order control registers ``sch_thr_spend``
+and the unit sees the spend on that edge. A new host frame can be prepared
+on the same edge, and the unit then ends the old hold and takes the new one
+together, as it does for a return.
 
 A host segment waits for the refill's phase rule while ``rtb_host_pending``
 of its session is set and ``sch_host_served`` is clear. The pending flag

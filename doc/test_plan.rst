@@ -1022,6 +1022,13 @@ test-top-thr-host-share           ``THR_HOST``, burst 2, a refill every 64   hos
                                   cycles. Twelve host segments queued and    visits less one while the queue waits,
                                   ARMs on every free tag until the queue is  at least one order, the frame bound (T3)
                                   empty or 40 refills have passed
+test-top-thr-host-spend-edge      ``THR_HOST``, burst 1, a refill every 64   the probe is taken exactly when the start
+                                  cycles. With the bucket full, a host       word left before the visit, in the engine
+                                  segment is queued so that its start word   and in the model, ``THR_TOKENS`` read
+                                  leaves from 24 edges before a refill       after the probe agrees with the model, and
+                                  visit to 1 edge after it, twice for each   the sweep has start words on the edge
+                                  edge, and a probe ARM goes on the visit's  before the visit, on its edge and on the
+                                  edge                                       edge after it
 test-top-thr-from-reset           ``THR_TICK_CYCLES`` at its reset value.    the refill edge case of
                                   The refill edge case with period 1, again  test-top-thr-last-token each time, so the
                                   after a period write of 3, then ``rst``    refills follow the tick from ``rst`` and

@@ -640,6 +640,17 @@ module mst_order_ctrl #(
 
   wire thr_chk_take = arming_any && arm_ok && !final_valid[arming_tag];
 
+  // The scheduler starts a host frame one edge before its start word leaves, and the frame's
+  // token is spent on the start word's edge, so the spend is held for one edge.
+  reg  thr_host_spend_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      thr_host_spend_reg <= 1'b0;
+    end else begin
+      thr_host_spend_reg <= sch_thr_spend;
+    end
+  end
+
   mst_order_throttle #(
       .SESSIONS(MST_SESSIONS)
   ) u_throttle (
@@ -671,7 +682,7 @@ module mst_order_ctrl #(
       .host_take        (sch_thr_take),
       .host_take_session(sch_thr_take_session),
       .host_return      (sch_thr_return),
-      .host_spend       (sch_thr_spend),
+      .host_spend       (thr_host_spend_reg),
       .host_served      (sch_host_served)
   );
 
