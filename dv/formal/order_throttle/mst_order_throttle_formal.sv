@@ -26,8 +26,7 @@ module mst_order_throttle_formal #(
     input wire        host_take,
     input wire        host_take_session,
     input wire        host_return,
-    input wire        host_spend,
-    input wire [ 1:0] host_served
+    input wire        host_spend
 );
 
   localparam integer SESSIONS = 2;
@@ -76,7 +75,7 @@ module mst_order_throttle_formal #(
       .host_take_session(host_take_session),
       .host_return      (host_return),
       .host_spend       (host_spend),
-      .host_served      (host_served)
+      .host_served      (2'b00)  // the unit only masks the free host_pending with it
   );
 
   // ENVIRONMENT
