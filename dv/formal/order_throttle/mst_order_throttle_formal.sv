@@ -74,7 +74,8 @@ module mst_order_throttle_formal #(
       .host_take        (host_take),
       .host_take_session(host_take_session),
       .host_return      (host_return),
-      .host_spend       (host_spend)
+      .host_spend       (host_spend),
+      .host_served      (2'b00)  // the unit only masks the free host_pending with it
   );
 
   // ENVIRONMENT
