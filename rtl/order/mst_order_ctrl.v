@@ -446,33 +446,63 @@ module mst_order_ctrl #(
   endgenerate
 
   // OUTCOME SELECT
+  // The throttle's slot ends are formed for every outcome as well, so that the done answer
+  // reaches them through the select alone.
+  reg [OUTCOMES*SLOTS-1:0] outcome_thr_end;
+  reg [OUTCOMES*SLOTS-1:0] outcome_thr_end_sent;
+  reg [OUTCOMES-1:0] outcome_chk_take;
+  integer set;
+  always @(*) begin
+    for (set = 0; set < OUTCOMES; set = set + 1) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        outcome_thr_end[set*SLOTS+i] = outcome_final_valid[set*SLOTS+i] &&
+            (state_reg[i] == SLOT_OPEN || state_reg[i] == SLOT_ACTIVE);
+        outcome_thr_end_sent[set*SLOTS+i] = outcome_thr_end[set*SLOTS+i] &&
+            outcome_final_code[(set*SLOTS+i)*MST_STATUS_W+:MST_STATUS_W] == MST_ST_SENT;
+      end
+      outcome_chk_take[set] = arming_any && arm_ok &&
+          !outcome_final_valid[set*SLOTS+{30'd0, arming_tag}];
+    end
+  end
+
   wire start_now = outcome_start_now[outcome];
   wire arm_event = outcome_arm_event[outcome];
+  wire thr_chk_take = outcome_chk_take[outcome];
+  wire [SLOTS-1:0] thr_slot_end = outcome_thr_end[outcome*SLOTS+:SLOTS];
+  wire [SLOTS-1:0] thr_slot_end_sent = outcome_thr_end_sent[outcome*SLOTS+:SLOTS];
 
-  reg [SLOTS-1:0] final_valid;
-  reg [3:0] final_code[0:SLOTS-1];
+  // Read only by the bound checker, because every reader takes its own outcome's copy.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOTS-1:0] final_valid = outcome_final_valid[outcome*SLOTS+:SLOTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   reg [3:0] release_sum;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       state_next[i] = outcome_state_next[(outcome*SLOTS+i)*2+:2];
       present_next[i] = outcome_present_next[(outcome*SLOTS+i)*MST_FIELDS+:MST_FIELDS];
       kill_code_next[i] = outcome_kill_code_next[(outcome*SLOTS+i)*MST_STATUS_W+:MST_STATUS_W];
-      final_code[i] = outcome_final_code[(outcome*SLOTS+i)*MST_STATUS_W+:MST_STATUS_W];
     end
     committed_next = outcome_committed_next[outcome*SLOTS+:SLOTS];
     wnd_wait_next = outcome_wnd_wait_next[outcome*SLOTS+:SLOTS];
     blocked_sent_next = outcome_blocked_sent_next[outcome*SLOTS+:SLOTS];
     kill_next = outcome_kill_next[outcome*SLOTS+:SLOTS];
-    final_valid = outcome_final_valid[outcome*SLOTS+:SLOTS];
     release_sum = outcome_release_sum[outcome*4+:4];
   end
 
   // The field write is lost only where the late miss takes the beat's slot, so the window
-  // answer meets it in the last gates.
-  wire field_base = outcome_field_ok[{1'b0, pt_done_valid, pt_done_good}];
-  wire field_miss = outcome_field_ok[{1'b1, pt_done_valid, pt_done_good}];
-  wire field_lost = candidate_any && !start_reg && late_due[candidate_tag] && !field_miss;
-  assign ord_fld_wr = field_base && !(field_lost && window_ok && sch_order_ok);
+  // answer meets it in the last gates. The done answer picks both terms just before, from
+  // results built for each of its values.
+  wire late_pending = candidate_any && !start_reg && late_due[candidate_tag] && sch_order_ok;
+  reg [1:0] field_base;
+  reg [1:0] field_lost;
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      field_base[i] = outcome_field_ok[{1'b0, pt_done_valid, i[0]}];
+      field_lost[i] = late_pending && !outcome_field_ok[{1'b1, pt_done_valid, i[0]}];
+    end
+  end
+  assign ord_fld_wr = field_base[pt_done_good] && !(field_lost[pt_done_good] && window_ok);
 
   // WINDOW SKIP
   always @(*) begin
@@ -628,17 +658,6 @@ module mst_order_ctrl #(
   // THROTTLE
   // The arming slot takes a token only when its order outlives the check edge, and the slots
   // that end hand back or spend theirs. An ARMING slot that ends was never given one.
-  reg [SLOTS-1:0] thr_slot_end;
-  reg [SLOTS-1:0] thr_slot_end_sent;
-  always @(*) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      thr_slot_end[i] = final_valid[i] && (state_reg[i] == SLOT_OPEN || state_reg[i] == SLOT_ACTIVE);
-      thr_slot_end_sent[i] = thr_slot_end[i] && final_code[i] == MST_ST_SENT;
-    end
-  end
-
-  wire thr_chk_take = arming_any && arm_ok && !final_valid[arming_tag];
-
   mst_order_throttle #(
       .SESSIONS(MST_SESSIONS)
   ) u_throttle (

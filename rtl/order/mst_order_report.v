@@ -234,14 +234,22 @@ module mst_order_report #(
       wire [EVT_COUNT_W-1:0] evt_queue_count;
       integer lane;
 
-      // Every outcome is counted, and the outcome picks the lanes and the count last.
+      // Every outcome is counted, and the outcome picks the lanes and the count last. The lanes
+      // are counted as a thermometer and decoded with gates, because synthesis would share one
+      // adder among the outcomes and put it behind the select.
+      reg [EVT_PUSH+1:0] evt_fill;  // bit n: n or more lanes pushed
       always @(*) begin
         for (set = 0; set < OUTCOMES; set = set + 1) begin
-          evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] = {EVT_COUNT_W{1'b0}};
+          evt_fill = {{(EVT_PUSH + 1) {1'b0}}, 1'b1};
           for (lane = 0; lane < EVT_PUSH; lane = lane + 1) begin
-            evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] =
-                evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] +
-                {{(EVT_COUNT_W - 1) {1'b0}}, evt_push[set*EVT_PUSH+lane]};
+            if (evt_push[set*EVT_PUSH+lane]) evt_fill = {evt_fill[EVT_PUSH:0], 1'b1};
+          end
+          evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] = {EVT_COUNT_W{1'b0}};
+          for (lane = 1; lane <= EVT_PUSH; lane = lane + 1) begin
+            if (evt_fill[lane] && !evt_fill[lane+1]) begin
+              evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] =
+                  evt_staged_next[set*EVT_COUNT_W+:EVT_COUNT_W] | lane[EVT_COUNT_W-1:0];
+            end
           end
         end
       end

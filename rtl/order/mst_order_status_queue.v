@@ -20,8 +20,8 @@ module mst_order_status_queue #(
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer COUNT_W = $clog2(DEPTH + 1);
   localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
-  localparam integer NEXT_W = 1 + COUNT_W + PTR_W + DEPTH * WIDTH;  // drop, count, pointer, storage
-  localparam integer SUMS = 1 << COUNT_W;  // every value of an accepted count
+  localparam integer LANES_W = PUSH * WIDTH;
+  localparam integer NEXT_W = 1 + COUNT_W + PTR_W + DEPTH * PUSH;  // drop, count, pointer, lanes
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_reg;
@@ -34,65 +34,101 @@ module mst_order_status_queue #(
   wire pop = count_reg != {COUNT_W{1'b0}};
 
   // ENTRY OFFSETS AND SUMS
-  // Everything that adds to the pointer or the count is done here once, ahead of the lanes.
-  reg [PTR_W-1:0] offset[0:DEPTH-1];
+  // The pointer and count after every number of taken entries are decoded from the registers
+  // here. The sets below use no adder or compare of their own, because synthesis would share
+  // one among the sets and put it behind the late select.
+  reg [PTR_W-1:0] offset;
+  reg [DEPTH*DEPTH-1:0] offset_hot;  // bit e*DEPTH+o: entry e is o entries past the pointer
   reg [DEPTH-1:0] writable;
-  reg [SUMS*PTR_W-1:0] ptr_after;
-  reg [SUMS*COUNT_W-1:0] count_after;
+  reg [(PUSH+1)*PTR_W-1:0] ptr_after;
+  reg [(PUSH+1)*COUNT_W-1:0] count_after;
+  reg [PUSH:0] fits;  // bit t: t entries fit
+  reg [PUSH:0] room_hot;  // bit t: exactly t entries fit
   reg [COUNT_W-1:0] room;
+  reg [PTR_W-1:0] ptr_value;
+  reg [COUNT_W-1:0] count_value;
   integer entry;
   integer taken;
+  integer value;
   always @(*) begin
     room = FULL - count_reg;
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      offset[entry]   = entry[PTR_W-1:0] - wr_ptr_reg;
-      writable[entry] = {1'b0, offset[entry]} < room;
+      offset = entry[PTR_W-1:0] - wr_ptr_reg;
+      writable[entry] = {1'b0, offset} < room;
+      for (value = 0; value < DEPTH; value = value + 1) begin
+        offset_hot[entry*DEPTH+value] = offset == value[PTR_W-1:0];
+      end
     end
-    for (taken = 0; taken < SUMS; taken = taken + 1) begin
-      ptr_after[taken*PTR_W+:PTR_W] = wr_ptr_reg + taken[PTR_W-1:0];
-      count_after[taken*COUNT_W+:COUNT_W] = count_reg + taken[COUNT_W-1:0] -
-          {{(COUNT_W - 1) {1'b0}}, pop};
+    ptr_after   = {(PUSH + 1) * PTR_W{1'b0}};
+    count_after = {(PUSH + 1) * COUNT_W{1'b0}};
+    for (taken = 0; taken <= PUSH; taken = taken + 1) begin
+      fits[taken] = taken[COUNT_W-1:0] <= room;
+      room_hot[taken] = taken[COUNT_W-1:0] == room;
+      for (value = 0; value < DEPTH; value = value + 1) begin
+        ptr_value = value[PTR_W-1:0] + taken[PTR_W-1:0];
+        if (wr_ptr_reg == value[PTR_W-1:0]) ptr_after[taken*PTR_W+:PTR_W] = ptr_value;
+      end
+      for (value = 0; value < (1 << COUNT_W); value = value + 1) begin
+        count_value = value[COUNT_W-1:0] + taken[COUNT_W-1:0] -
+            {{(COUNT_W - 1) {1'b0}}, value != 0};
+        if (count_reg == value[COUNT_W-1:0]) count_after[taken*COUNT_W+:COUNT_W] = count_value;
+      end
     end
   end
 
   // WRITES OF EVERY LANE SET
-  // Each set is written into its own next state, because push_set comes late in the cycle and
-  // must only pick between finished results. The valid lanes of a set fill the entries from
-  // the write pointer on, in lane order, and pushes past a full queue are dropped. An entry is
-  // matched to a lane by its offset from the pointer, and the sums come from the table above,
-  // so that no adder is left for synthesis to share among the sets behind the late select.
+  // Each set decodes its own next pointer, count and entry lanes, because push_set comes late
+  // in the cycle and must only pick between finished results. The valid lanes of a set fill the
+  // entries from the write pointer on, in lane order, and pushes past a full queue are dropped.
+  // The lanes ahead of each one are counted as a thermometer, so that the decode is gates only.
+  // The lane data go through the same select, where every bit that the sets share collapses.
   reg [NEXT_W-1:0] set_next[0:2*SETS-2];  // the sets, then each level of the select
-  reg [WIDTH-1:0] lane_entry[0:DEPTH-1];
-  reg [COUNT_W-1:0] rank;
-  reg [COUNT_W-1:0] accepted;
+  reg [LANES_W-1:0] set_lanes[0:2*SETS-2];
+  reg [PUSH+1:0] prior;  // bit n: n or more valid lanes ahead of this one
+  reg [PUSH:0] rank_hot;  // bit n: exactly n valid lanes
+  reg [PUSH:0] taken_hot;
+  reg [DEPTH*PUSH-1:0] entry_lane;  // bit e*PUSH+k: entry e takes lane k
+  reg overflowed;
   integer set;
   integer k;
   integer bit_index;
   always @(*) begin
     for (set = 0; set < SETS; set = set + 1) begin
-      rank = {COUNT_W{1'b0}};
-      for (entry = 0; entry < DEPTH; entry = entry + 1) lane_entry[entry] = mem_reg[entry];
+      prior = {{(PUSH + 1) {1'b0}}, 1'b1};
+      entry_lane = {DEPTH * PUSH{1'b0}};
       for (k = 0; k < PUSH; k = k + 1) begin
-        if (push_valid[set*PUSH+k]) begin
-          for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-            if (writable[entry] && rank == {1'b0, offset[entry]}) begin
-              lane_entry[entry] = push_data[(set*PUSH+k)*WIDTH+:WIDTH];
+        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+          for (value = 0; value <= k && value < DEPTH; value = value + 1) begin
+            if (push_valid[set*PUSH+k] && writable[entry] && offset_hot[entry*DEPTH+value] &&
+                prior[value] && !prior[value+1]) begin
+              entry_lane[entry*PUSH+k] = 1'b1;
             end
           end
-          rank = rank + 1'b1;
+        end
+        if (push_valid[set*PUSH+k]) prior = {prior[PUSH:0], 1'b1};
+      end
+
+      overflowed = 1'b0;
+      for (taken = 0; taken <= PUSH; taken = taken + 1) begin
+        rank_hot[taken] = prior[taken] && !prior[taken+1];
+        if (rank_hot[taken] && !fits[taken]) overflowed = 1'b1;
+      end
+      for (taken = 0; taken <= PUSH; taken = taken + 1) begin
+        taken_hot[taken] = (rank_hot[taken] && fits[taken]) || (room_hot[taken] && overflowed);
+      end
+
+      set_next[set] = {NEXT_W{1'b0}};
+      set_next[set][NEXT_W-1] = overflowed;
+      for (taken = 0; taken <= PUSH; taken = taken + 1) begin
+        if (taken_hot[taken]) begin
+          set_next[set][DEPTH*PUSH+PTR_W+:COUNT_W] =
+              set_next[set][DEPTH*PUSH+PTR_W+:COUNT_W] | count_after[taken*COUNT_W+:COUNT_W];
+          set_next[set][DEPTH*PUSH+:PTR_W] =
+              set_next[set][DEPTH*PUSH+:PTR_W] | ptr_after[taken*PTR_W+:PTR_W];
         end
       end
-      accepted = (rank < room) ? rank : room;
-      set_next[set][NEXT_W-1] = rank > room;
-      for (taken = 0; taken < SUMS; taken = taken + 1) begin
-        if (accepted == taken[COUNT_W-1:0]) begin
-          set_next[set][DEPTH*WIDTH+PTR_W+:COUNT_W] = count_after[taken*COUNT_W+:COUNT_W];
-          set_next[set][DEPTH*WIDTH+:PTR_W] = ptr_after[taken*PTR_W+:PTR_W];
-        end
-      end
-      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        set_next[set][entry*WIDTH+:WIDTH] = lane_entry[entry];
-      end
+      set_next[set][DEPTH*PUSH-1:0] = entry_lane;
+      set_lanes[set] = push_data[set*LANES_W+:LANES_W];
     end
 
     // The select is taken bit by bit from the bottom, so that its top bit meets only the last
@@ -102,6 +138,9 @@ module mst_order_status_queue #(
         set_next[2*SETS-(SETS>>bit_index)+set] = push_set[bit_index] ?
             set_next[2*SETS-(2*SETS>>bit_index)+2*set+1] :
             set_next[2*SETS-(2*SETS>>bit_index)+2*set];
+        set_lanes[2*SETS-(SETS>>bit_index)+set] = push_set[bit_index] ?
+            set_lanes[2*SETS-(2*SETS>>bit_index)+2*set+1] :
+            set_lanes[2*SETS-(2*SETS>>bit_index)+2*set];
       end
     end
   end
@@ -109,10 +148,36 @@ module mst_order_status_queue #(
   wire [NEXT_W-1:0] picked = set_next[2*SETS-2];
   wire dropped = picked[NEXT_W-1];
 
+  // ENTRIES OF THE LAST TWO SETS
+  // The entries are built from both inputs of the last level, and the top select bit picks
+  // finished entries, because an entry's lane bits would otherwise fan out to every data bit
+  // behind that late bit.
+  reg [WIDTH-1:0] half_entry[0:1][0:DEPTH-1];
+  reg [WIDTH-1:0] entry_next[0:DEPTH-1];
+  integer half;
+  always @(*) begin
+    for (half = 0; half < 2; half = half + 1) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        half_entry[half][entry] =
+            set_next[2*SETS-4+half][entry*PUSH+:PUSH] == {PUSH{1'b0}} ? mem_reg[entry] :
+            {WIDTH{1'b0}};
+        for (k = 0; k < PUSH; k = k + 1) begin
+          if (set_next[2*SETS-4+half][entry*PUSH+k]) begin
+            half_entry[half][entry] = half_entry[half][entry] |
+                set_lanes[2*SETS-4+half][k*WIDTH+:WIDTH];
+          end
+        end
+      end
+    end
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      entry_next[entry] = push_set[SET_W-1] ? half_entry[1][entry] : half_entry[0][entry];
+    end
+  end
+
   // STORAGE
   always @(posedge clk) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      mem_reg[entry] <= picked[entry*WIDTH+:WIDTH];
+      mem_reg[entry] <= entry_next[entry];
     end
     if (pop) out_data_reg <= mem_reg[rd_ptr_reg];
   end
@@ -126,9 +191,9 @@ module mst_order_status_queue #(
       out_valid_reg <= 1'b0;
       overflow_reg  <= 1'b0;
     end else begin
-      wr_ptr_reg    <= picked[DEPTH*WIDTH+:PTR_W];
+      wr_ptr_reg    <= picked[DEPTH*PUSH+:PTR_W];
       rd_ptr_reg    <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
-      count_reg     <= picked[DEPTH*WIDTH+PTR_W+:COUNT_W];
+      count_reg     <= picked[DEPTH*PUSH+PTR_W+:COUNT_W];
       out_valid_reg <= pop;
       overflow_reg  <= dropped;
     end
