@@ -131,8 +131,11 @@ patcher's done answer with its good flag. We build the slot next state, the
 beat decode and the queue lanes for each of the eight outcomes of the three
 (``mst_order_slots``, one instance each) from signals that are known early,
 and the answers only select between the results at the registers. The
-status queue decodes every lane set into its own next storage, pointer and
-count, and the select passes none of its write decode. The candidate itself
+status queue decodes every lane set into its own pointer, count and the lane
+that each entry takes, with no adder that synthesis could share behind the
+select, and the late miss picks between entries already built for both of
+its values. The throttle's slot ends are selected in the same way. The
+candidate itself
 is found for each of the 16 sets of eligible slots from registers alone, and
 the eligible set, which the session reset and the patcher's range checks
 reach late, selects one of them.
@@ -276,7 +279,7 @@ signal                   dir         width  meaning
                                             builder presents the first word of the order frame at
                                             the patch point in this cycle, combinationally
 ``ord_start_tag``        ord to bld  2      slot
-``ord_start_session``    ord to bld  6
+``ord_start_session``    ord to bld  6      session of the slot, valid with ``ord_start``
 ``ord_start_tmpl``       ord to bld  3
 ``ord_start_len``        ord to bld  9      template payload length
 ``ord_start_psum``       ord to bld  16     template placeholder payload sum

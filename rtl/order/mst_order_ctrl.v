@@ -180,6 +180,7 @@ module mst_order_ctrl #(
   // START OUTPUT REGISTERS
   reg start_reg;
   reg [1:0] start_tag_reg;
+  reg [MST_SESSION_W-1:0] start_session_reg;
   reg pending_reg;
   reg start_lane4_reg;
   reg release_reg;
@@ -561,6 +562,7 @@ module mst_order_ctrl #(
       order_count_reg     <= {MST_ORDER_ID_W{1'b0}};
       start_reg           <= 1'b0;
       start_tag_reg       <= 2'd0;
+      start_session_reg   <= {MST_SESSION_W{1'b0}};
       pending_reg         <= 1'b0;
       start_lane4_reg     <= 1'b0;
       release_reg         <= 1'b0;
@@ -591,6 +593,7 @@ module mst_order_ctrl #(
 
       start_reg         <= start_now;
       start_tag_reg     <= candidate_tag;
+      start_session_reg <= session_reg[candidate_tag];
       pending_reg       <= candidate_any && window_ok;
       start_lane4_reg   <= mtx_next_lane4;
       release_reg       <= release_sum != 4'd0;
@@ -697,7 +700,9 @@ module mst_order_ctrl #(
   assign ord_pending = pending_reg;
   assign ord_start = start_reg;
   assign ord_start_tag = start_tag_reg;
-  assign ord_start_session = session_reg[start_tag_reg];
+  // A started slot keeps its session until it ends, so in a cycle of ord_start this register
+  // equals session_reg[start_tag_reg]. It spares the output the select behind a wide net.
+  assign ord_start_session = start_session_reg;
   assign ord_start_tmpl = tmpl_reg[start_tag_reg];
   assign ord_start_len = len_reg[start_tag_reg];
   assign ord_start_psum = psum_reg[start_tag_reg];
