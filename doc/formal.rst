@@ -394,7 +394,10 @@ ARM check sees it. The properties are:
   or lost,
 * a refill is added only while the ghost count is below ``THR_BURST``.
 
-``order_throttle.prove`` passes by k-induction at depth 1. The helper
+``order_throttle.prove`` passes by k-induction at depth 1 with bitwuzla.
+With yices the induction step of the throttle, whose bucket logic builds
+every host move ahead of the late pulses, gave no answer in 15 minutes,
+where bitwuzla answers in under two. The helper
 invariants that make it inductive are proved with it: the unit's hold bits,
 registered ends, host hold and configuration equal the harness's copies, a
 registered take belongs to an open slot of its session that has no hold bit
@@ -503,8 +506,9 @@ axi_iso.cover8            ``rst`` with eight write bursts   eight write bursts o
                           open, and all of them drained     up to 2 beats
 seq_acct.prove            sequence accounting checker       2 sessions, 8-bit       smtbmc           proved       692 s
                                                             sequence space          k-induction, 2
-order_throttle.prove      bounds, token conservation,       2 sessions, 4 slots,    smtbmc           proved       112 s
-                          refill below the burst            bursts up to 1,023      k-induction, 1
+order_throttle.prove      bounds, token conservation,       2 sessions, 4 slots,    smtbmc           proved       96 s
+                          refill below the burst            bursts up to 1,023      bitwuzla,
+                                                                                    k-induction, 1
 order_throttle.cover      take at a lowering write, lost    2 sessions, bursts      smtbmc, 24       all reached  9 s
                           refill, returns over the burst,   up to 3
                           refill and take of the credit,

@@ -10,7 +10,8 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 prove: read_slang --std 1800-2017 -I . mst_order_throttle.v mst_order_throttle_formal.sv --top mst_order_throttle_formal
