@@ -446,70 +446,66 @@ reference model at 64 sessions:
 Results
 -------
 
-The table gives the results of ``make formal-unit-<job>`` for every job of
-``make formal``. The receive FIFO rows are from runs on the current RTL and
-harness at a load of 40 to 75, the order control rows from a run on the
-current RTL with the throttle cut out, at a load of 10 to 51, and the other rows from the run after the ``rst_bus`` change,
-whose RTL and harnesses have not changed since. Every run shared the 8 cores
-with other work (a load of 25 to 75), so the run times are far above those
-of an idle machine. ``rx_fifo.prove`` took 183 s of processor time for its
-210 s. The throttle rows are from one run of both jobs on ``a6a9dbd``, whose
-throttle applies an order's end on the next edge, beside other work on the
-machine.
+The table gives the results of ``make formal`` with three jobs at a time
+on ``c825ce9``, 1,327 s in all. The run shared the 8 cores with layouts and
+tests (a load of 10 to 30), so the run times are above those of an idle
+machine. ``order_ctrl.bmc`` took 1,205 s of its 1,800 s limit, most of it
+in its last step, because order control now forms its slot logic once for
+every outcome of the late answers.
 
 ========================  ================================  ======================  ===============  ===========  ===========
 job                       properties                        size                    engine, depth    result       run time
 ========================  ================================  ======================  ===============  ===========  ===========
-fifo.flop3                all FIFO properties               flops, depth 3          ``abc pdr``      proved       2 s
-fifo.flop4                all FIFO properties               flops, depth 4          ``abc pdr``      proved       5 s
-fifo.ram4                 all FIFO properties               RAM form, depth 4       ``abc pdr``      proved       30 s
-fifo.flop4_cover          pop when full, push and pop one   flops, depth 4          smtbmc, 16       all reached  1 s
+fifo.flop3                all FIFO properties               flops, depth 3          ``abc pdr``      proved       under 1 s
+fifo.flop4                all FIFO properties               flops, depth 4          ``abc pdr``      proved       under 1 s
+fifo.ram4                 all FIFO properties               RAM form, depth 4       ``abc pdr``      proved       5 s
+fifo.flop4_cover          pop when full, push and pop one   flops, depth 4          smtbmc, 16       all reached  under 1 s
                           below full, deepest entry out
-fifo.ram4_cover           the same                          RAM form, depth 4       smtbmc, 16       all reached  2 s
-order_ctrl.prove          ARM opens only a free tag, busy   4 tags, 2 sessions      ``abc pdr``      proved       50 s
+fifo.ram4_cover           the same                          RAM form, depth 4       smtbmc, 16       all reached  under 1 s
+order_ctrl.prove          ARM opens only a free tag, busy   4 tags, 2 sessions      ``abc pdr``      proved       52 s
                           only after an ARM, no status
                           drop, ready rule, queue plus
                           busy tags at most 8, token
                           take and owners, event hold
-order_ctrl.bmc            all order control properties,     4 tags, 2 sessions      ``abc bmc3``,    bounded      272 s
+order_ctrl.bmc            all order control properties,     4 tags, 2 sessions      ``abc bmc3``,    bounded      1,205 s
                           with owed counts, 10-cycle                                13
                           latency and the tracked id
-order_ctrl.cover          tracked order done, queue at 5,   4 tags, 2 sessions      smtbmc, 16       all reached  110 s
+order_ctrl.cover          tracked order done, queue at 5,   4 tags, 2 sessions      smtbmc, 16       all reached  62 s
                           four busy tags and a start, a
                           ``REJ_THROTTLED`` beat
-order_ctrl.spec_protocol  ``PROTOCOL`` id of a tag unused   4 tags, 2 sessions      smtbmc           proved       57 s
+order_ctrl.spec_protocol  ``PROTOCOL`` id of a tag unused   4 tags, 2 sessions      smtbmc           proved       23 s
                           since reset is 0                                          k-induction, 6
-rx_fifo.rows              rows freed once, retire order,    128 rows, 2 slots       smtbmc           proved       14 s
+rx_fifo.rows              rows freed once, retire order,    128 rows, 2 slots       smtbmc           proved       5 s
                           retire after decision, release                            k-induction, 6
                           behind read and after answer
-rx_fifo.bmc               all receive FIFO properties,      128 rows, 2 slots,      ``abc bmc3``,    bounded      144 s
+rx_fifo.bmc               all receive FIFO properties,      128 rows, 2 slots,      ``abc bmc3``,    bounded      67 s
                           with beats, the kept byte and     lanes 5 and 21          13
                           rewinds
-rx_fifo.cover             kept byte in a third beat, odd    128 rows, 2 slots,      smtbmc, 24       all reached  14 s
+rx_fifo.cover             kept byte in a third beat, odd    128 rows, 2 slots,      smtbmc, 24       all reached  13 s
                           trim on the fourth allocation     lanes 5 and 21
-rx_fifo.prove             all receive FIFO properties and   8 rows, 2 slots,        smtbmc           proved       210 s
+rx_fifo.prove             all receive FIFO properties and   8 rows, 2 slots,        smtbmc           proved       159 s
                           the pipeline helpers              63-byte segments        k-induction, 3
-rx_fifo.small_cover       four-beat segment, hand-over,     8 rows, 2 slots,        smtbmc, 40       all reached  16 s
+rx_fifo.small_cover       four-beat segment, hand-over,     8 rows, 2 slots,        smtbmc, 40       all reached  15 s
                           replay after ``rst_bus``, ring    63-byte segments
                           wrap, rewind of two entries
-axi_iso.prove             all stage properties except the   full burst length       smtbmc           proved       2 s
+axi_iso.prove             all stage properties except the   full burst length       smtbmc           proved       1 s
                           quiet bound, ``rst_bus`` in any                           k-induction, 4
                           cycle
-axi_iso.len3              the same, and quiet within 11     bursts up to 4 beats    ``abc pdr``      proved       13 s
-axi_iso.len7              the same, and quiet within 19     bursts up to 8 beats    ``abc pdr``      proved       57 s
-axi_iso.open8             the same, and quiet within 40,    eight write bursts of   ``abc pdr``      proved       39 s
+axi_iso.len3              the same, and quiet within 11     bursts up to 4 beats    ``abc pdr``      proved       5 s
+axi_iso.len7              the same, and quiet within 19     bursts up to 8 beats    ``abc pdr``      proved       7 s
+axi_iso.open8             the same, and quiet within 40,    eight write bursts of   ``abc pdr``      proved       68 s
                           with eight write bursts open      up to 2 beats
-axi_iso.cover             quiet after open bursts, filler   bursts up to 4 beats    smtbmc, 20       all reached  3 s
+axi_iso.cover             quiet after open bursts, filler   bursts up to 4 beats    smtbmc, 20       all reached  1 s
                           WLAST, drained read, ``rst_bus``
                           during a write
-axi_iso.cover8            ``rst`` with eight write bursts   eight write bursts of   smtbmc, 48       all reached  8 s
+axi_iso.cover8            ``rst`` with eight write bursts   eight write bursts of   smtbmc, 48       all reached  5 s
                           open, and all of them drained     up to 2 beats
-seq_acct.prove            sequence accounting checker       2 sessions, 8-bit       smtbmc           proved       692 s
+seq_acct.prove            sequence accounting checker       2 sessions, 8-bit       smtbmc           proved       120 s
                                                             sequence space          k-induction, 2
-order_throttle.prove      bounds, token conservation,       2 sessions, 4 slots,    smtbmc           proved       96 s
+order_throttle.prove      bounds, token conservation,       2 sessions, 4 slots,    smtbmc           proved       122 s
                           refill below the burst            bursts up to 1,023      bitwuzla,
                                                                                     k-induction, 1
-order_throttle.cover      take at a lowering write, lost    2 sessions, bursts      smtbmc, 24       all reached  9 s
+order_throttle.cover      take at a lowering write, lost    2 sessions, bursts      smtbmc, 24       all reached  20 s
                           refill, returns over the burst,   up to 3
                           refill and take of the credit,
                           refill lost on a spend, early
