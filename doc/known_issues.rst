@@ -100,9 +100,9 @@ Known limits and weaknesses
 
 * A single-session order stream gives the slot after each order to a waiting
   host segment, because the next order of the session is held until its
-  predecessor has been decided. ``test-top-host-sustained`` measures 46.77
-  edges per order beside host segments with ``STARVE_LIMIT`` 16 and 48.71
-  with 0 (seed 1 on ``9fe9cc8``). Such an order does not count as waiting
+  predecessor has been decided. ``test-top-host-sustained`` measures 46.52
+  edges per order beside host segments with ``STARVE_LIMIT`` 16 and 48.53
+  with 0 (seed 1 on ``7fa3a95``). Such an order does not count as waiting
   for the starvation guard. If it did, 19 order frames could leave in a row
   at ``STARVE_LIMIT`` 16, because the guard holds orders back only once the
   host frame is prepared, and a lookup takes several cycles.
@@ -320,8 +320,8 @@ Known limits and weaknesses
   it the unit port delays on a virtual clock and gives the reference pin to
   the router alone, telling the two apart by the router's design database.
   A constraint line that synthesis cannot run is only a warning there, and
-  ``make synth`` does not fail on it. No layout target on ``13abd71``
-  logged one.
+  ``make synth`` does not fail on it. No synthesis run of ``make synth``
+  or ``make pnr`` on ``c825ce9`` logged one.
 * ``syn/signoff.tcl`` records the earliest register clock arrival at BC and
   the latest at WC, not the spread of each corner, so the physical design
   note cannot show where each reference register lies within one corner.
@@ -344,6 +344,21 @@ Known limits and weaknesses
   bit as it is, where the specification counts the waiting segment. No test
   places a refill there, because the top does not show where a host
   preparation falls.
+* Some units' ports changed so that the chains across units meet their
+  budgets, with the same transfers on the same edges at the block's ports.
+  ``ord_evt_valid`` stays high under ``ins_evt_hold``, a slot opens where
+  ``ord_open_req`` and ``rtb_rsv_ok`` are both high, the readers take the
+  lanes that the patcher does not change from the builder, the template
+  store's macros follow ``bld_tpl_rd_req``, and ``ord_start_session`` is
+  valid only with ``ord_start``. When the patcher's abort withdraws a
+  template read, the store's SRAM port stays busy for that cycle, so a
+  template window access or commit that wanted the port waits one cycle
+  more. The interface does not bound that region's answer time.
+* Several layouts keep little margin on ``c825ce9``: the frame builder
+  14.0 ps of setup slack at WC and 8.3 ps of hold slack at BC, and the
+  retransmit buffer 28.9 ps at WC on its head-length lookup. Synthesis meets
+  by 0 ps in the DMA and the retransmit buffer by its estimate. A small
+  change in one of them may tip its layout.
 * ``test-top-thr-burst-drop`` ends four orders with one session reset while
   their holds exceed a lowered ``THR_BURST``, and two tokens are kept. Four
   returns on one edge and four on four edges both keep two, so the test does
@@ -392,58 +407,9 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-* ``make pnr`` does not pass under the port budgets (Physical design,
-  Layout results, all on ``13abd71``). Order control misses the clock in
-  synthesis by 203 ps (293 ps without speculation, 236 ps without
-  instrumentation), and its layouts miss setup by 120.3 ps at WC and
-  23.3 ps at BC (252.8 ps and 27.7 ps without speculation, 154.5 ps and
-  2.2 ps without instrumentation). The patcher misses synthesis by 140 ps in
-  both builds, and its layouts miss setup by 162.9 ps at WC and 132.7 ps at
-  BC (163.7 ps and 133.3 ps without speculation). The sequence
-  accounting's layout misses setup at WC by 0.6 ps. Every routed layout has
-  every net routed and no DRC violation, and both of its proofs pass.
-* Nearly every failing path lies on a chain of combinational paths through
-  three or four units: the host window into order control's throttle, the
-  order window into its status queue and field write and on into the
-  patcher's field images, and the transmit start through the builder to
-  the patcher's abort. The same chains meet in the placed
-  whole block (``place-mst_toe`` on ``13abd71``), where every data path
-  keeps 120.8 ps or more at WC, so the budgets split those chains worse
-  than the block needs. Closing them needs a register on each chain, which
-  moves an edge of the start, the window check or the token accounting at
-  the ports, or a split of the period measured on the placed block.
-* Order control's two feed-throughs of ``13abd71`` are gone. The
-  instrumentation qualifies ``ord_evt_valid`` with its own
-  ``ins_evt_hold``, and the patcher and the instrumentation open a slot
-  with ``rtb_rsv_ok`` from the buffer themselves. In the layouts of order
-  control on ``93892d3`` no path from ``ins_evt_hold`` or ``rtb_rsv_ok``
-  fails, and every build meets setup at BC (136.2 ps, 137.6 ps without
-  speculation, 130.2 ps without instrumentation). At WC they still miss by
-  170.7 ps (240.6 ps without speculation, 142.4 ps without
-  instrumentation) on the window and throttle chains above. The layout
-  without speculation also misses by 15.9 ps from ``session_reg`` to
-  ``ord_start_session``, and the one without instrumentation by 6.7 ps
-  from ``tpl_meta_len`` to ``ord_rsv_count``, paths whose logic did not
-  change. Synthesis misses by 248 ps (282 ps and 213 ps). Both proofs pass
-  on every one of these layouts, and the instrumentation's layout meets
-  every check (setup 247.6 ps at WC, hold 11.0 ps at BC).
-* The retransmit buffer met every check on ``13abd71`` with 0.8 ps of
-  setup slack at WC. Once it read the lanes that the patcher does not
-  change from the builder, its layout missed setup at WC by 30.0 ps from
-  ``sch_host_session`` to ``rtb_host_head_len`` and by 16.4 ps from
-  ``ord_rsv_count`` to ``rtb_rsv_ok``. The layout had delayed the copy
-  unit's registers to meet the paths from ``pt_abort``, which grew the
-  clock tree from 12 to 18 levels. A port path is launched at the late and
-  captured at the early arrival of the clock at the reference register,
-  and the deeper tree put them 46 ps apart instead of 24 ps. The copy unit
-  now forms its words, counts and shifts without ``pt_abort``, which only
-  selects among them. The layout on ``74b0db0`` has a tree of 12 levels
-  and meets every check, with setup slack of 28.9 ps at WC (at
-  ``rtb_host_head_len``, and 52.4 ps at ``rtb_rsv_ok``) and 124.3 ps at
-  BC, and hold slack of 26.5 ps at WC and 13.8 ps at BC. The head-length
-  lookup is the only port path left with less than 30 ps at WC.
 * The whole block misses setup on its reset paths after placement and
-  repair (``place-mst_toe`` on ``13abd71``): -1,583.6 ps at WC and
+  repair (``place-mst_toe`` on ``13abd71``, not run again since the RTL
+  changes that closed the unit layouts): -1,583.6 ps at WC and
   -447.4 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path
   meets (setup 120.8 ps at WC, hold 2.5 ps at BC with ideal clocks).
   ``rst`` crosses the die to every unit and ``rst_bus`` to the five that
@@ -481,6 +447,21 @@ Unrun checks
   whose testbench raises it at random for at most one cycle in two and
   checks that every event arrives once and in order. We did not check that
   a top-level test raises the hold while order events wait.
+* The changes that closed the unit layouts were proved equal to the RTL
+  before them only where they kept every register: the sequence
+  accounting, the retransmit copy, the patcher's abort and patch selects,
+  order control's slot outcomes, status lanes, pick and status pointers
+  (each against a reference synthesized before the change), and the
+  throttle's bucket results alone (by eqy, with registers paired by name;
+  the whole of order control with it gave no answer in 1,800 s). The
+  patcher's staged field beats, the decimal formatter's carry-save rows,
+  the template metadata's registered valid and copy selects, the start
+  session register and the changed unit ports rest on the tests alone. A
+  search from reset for the first difference of the patcher found one that
+  the block cannot reach: the old patcher still wrote a field beat that
+  arrived while ``rst`` was high, which order control never sends.
+* The full campaign (``make campaign``) was not run on the RTL of
+  ``c825ce9``. CI runs its 3,000-frame slice.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
 * ``make coverage-full`` and its ``select.py --check`` were not run to the

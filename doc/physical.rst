@@ -69,7 +69,9 @@ sets the threads of a layout run (all cores by default). A layout run of a
 small unit takes 1 to 4 minutes on 8 cores. A layout target stops at a
 missed clock in synthesis and at a failed sign-off check, so a unit that
 misses is laid out and proved with ``make -i``, which goes on past both
-into the proofs.
+into the proofs. On ``c825ce9``, from a clean checkout on 8 cores,
+``make -j4 synth SYNTH_THREADS=2`` took 386 s and then
+``make -j4 pnr PNR_THREADS=2 SYNTH_THREADS=2`` 2,172 s.
 
 Constraints
 -----------
@@ -250,33 +252,33 @@ register at the same corner.
 ========================  =====================================  =======  =========  =======  =========
 block                     reference register                     tree BC  reference  tree WC  reference
 ========================  =====================================  =======  =========  =======  =========
-mst_mac_tx                ``tx_data_reg[0]``                     36       38         75       73
+mst_mac_tx                ``tx_data_reg[0]``                     34       35         74       72
 mst_mac_rx                ``out_data_reg[0]``                    39       42         83       83
 mst_axil_regs             ``rdata_reg[0]``                       44       47         91       89
 mst_dma                   ``u_h2c.len_reg[0]``                   76       78         154      149
-mst_tx_sched              ``prep_session_reg[0]``                50       51         98       95
-mst_frame_builder         ``out_tcp_sum_reg[0]``                 71       77         140      140
+mst_tx_sched              ``prep_session_reg[0]``                50       50         103      95
+mst_frame_builder         ``out_tcp_sum_reg[0]``                 77       79         145      144
 mst_tcp_engine            ``u_results.eng_rsp_seq[0]``           140      147        281      270
 mst_session_table         ``stb_peer_ip[0]``                     118      129        251      231
 mst_timers                ``tmr_now[0]``                         33       34         71       71
-mst_order_ctrl            ``u_report.u_status.out_data_reg[0]``  90       92         180      172
+mst_order_ctrl            ``u_report.u_status.out_data_reg[0]``  102      108        203      193
 mst_rx_fifo               ``out_data_reg[0]``                    135      139        271      260
-mst_patcher               ``payload_sum_reg[0]``                 77       80         156      149
-mst_seq_acct              ``snd_nxt_reg[0][0]``                  92       99         185      178
+mst_patcher               ``payload_sum_reg[0]``                 79       83         158      153
+mst_seq_acct              ``snd_nxt_reg[0][0]``                  98       106        193      190
 mst_rx_parser             ``u_verdict.v_ack_reg[0]``             100      106        199      197
-mst_tmpl_store            ``bld_row_reg[0]``                     346      378        704      702
-mst_instr                 ``rec_out_reg[0]``                     187      189        367      352
-mst_rtx_buf               ``u_lookup.rtb_seg_seq[0]``            239      255        489      456
-mst_order_ctrl (nospec)   ``u_report.u_status.out_data_reg[0]``  82       86         172      165
-mst_patcher (nospec)      ``payload_sum_reg[0]``                 81       85         161      157
-mst_order_ctrl (noinstr)  ``u_report.u_status.out_data_reg[0]``  77       80         160      151
+mst_tmpl_store            ``bld_row_reg[0]``                     282      289        543      541
+mst_instr                 ``rec_out_reg[0]``                     158      163        318      296
+mst_rtx_buf               ``u_lookup.rtb_seg_seq[0]``            228      248        465      439
+mst_order_ctrl (nospec)   ``u_report.u_status.out_data_reg[0]``  110      114        215      208
+mst_patcher (nospec)      ``payload_sum_reg[0]``                 79       82         158      152
+mst_order_ctrl (noinstr)  ``u_report.u_status.out_data_reg[0]``  103      108        205      197
 mst_axil_regs (noinstr)   ``rdata_reg[0]``                       44       44         92       87
 ========================  =====================================  =======  =========  =======  =========
 
 The arrivals are in picoseconds, from the extracted final layouts of the
-layout results below. Every reference lies within 32.1 ps of the earliest
-arrival at BC (the template store) and within 33.3 ps of the latest at WC
-(the retransmit buffer). ``signoff.txt``
+layout results below. Every reference lies within 20.9 ps of the earliest
+arrival at BC and within 25.8 ps of the latest at WC, both in the
+retransmit buffer. ``signoff.txt``
 does not give the latest arrival at BC or the earliest at WC, so the table
 does not show where the reference lies within the spread of one corner.
 
@@ -362,9 +364,9 @@ arrival at the reference register, for the table above.
 Blocks past 40,000 cells
 ------------------------
 
-Five units are past 40,000 cells: the session table, the TCP engine, the
-retransmit buffer, the sequence accounting and the receive parser. We lay
-them out whole, as units, and the top is laid out unit by unit in the same
+Six units are past 40,000 cells: the session table, the TCP engine, the
+retransmit buffer, order control, the sequence accounting and the receive
+parser. We lay them out whole, as units, and the top is laid out unit by unit in the same
 way. ``PNR_PARAMS_<block>`` can set top parameters for a reduced size, but
 the session table must not be reduced this way. With ``SESSIONS`` below 64
 the 6-bit session index reads past the end of its arrays, which gives x in
@@ -374,7 +376,7 @@ Synthesis results
 -----------------
 
 Every unit and build below was synthesized by the first step of its layout
-target on ``13abd71``. Slack is synthesis's estimate of the layout (wires,
+target in ``make pnr`` on ``c825ce9``. Slack is synthesis's estimate of the layout (wires,
 clock tree and port buffers), which is the figure that the synthesis check
 reads. Area is in square microns and includes macros. The timers unit sits
 inside the TCP engine and is also counted there.
@@ -386,22 +388,22 @@ mst_mac_tx                1,891   239        259.4      5           ``pnr-mst_ma
 mst_mac_rx                2,211   379        311.2      24          ``pnr-mst_mac_rx``
 mst_axil_regs             3,467   790        469.5      19          ``pnr-mst_axil_regs``
 mst_dma                   14,189  3,613      2,033.3    0           ``pnr-mst_dma``
-mst_tx_sched              7,862   885        948.7      1           ``pnr-mst_tx_sched``
-mst_frame_builder         12,409  2,286      1,719.8    6           ``pnr-mst_frame_builder``
+mst_tx_sched              7,975   885        954.5      3           ``pnr-mst_tx_sched``
+mst_frame_builder         12,356  2,286      1,725.2    2           ``pnr-mst_frame_builder``
 mst_tcp_engine            73,360  16,001     14,882.4   22          ``pnr-mst_tcp_engine``
 mst_session_table         71,003  14,250     10,147.2   7           ``pnr-mst_session_table``
 mst_timers                836     153        106.0      3           ``pnr-mst_timers``
-mst_order_ctrl            36,935  5,802      5,093.9    -203        ``pnr-mst_order_ctrl``
+mst_order_ctrl            54,914  5,813      6,811.0    15          ``pnr-mst_order_ctrl``
 mst_rx_fifo               15,682  4,007      7,772.3    46          ``pnr-mst_rx_fifo``
-mst_patcher               29,505  5,384      4,147.0    -140        ``pnr-mst_patcher``
-mst_seq_acct              43,457  6,144      6,230.0    2           ``pnr-mst_seq_acct``
+mst_patcher               28,862  5,430      4,020.4    12          ``pnr-mst_patcher``
+mst_seq_acct              42,391  6,144      5,927.4    13          ``pnr-mst_seq_acct``
 mst_rx_parser             48,989  12,073     7,053.5    1           ``pnr-mst_rx_parser``
-mst_tmpl_store            16,836  1,602      68,219.0   5           ``pnr-mst_tmpl_store``
-mst_instr                 32,601  8,218      27,702.3   58          ``pnr-mst_instr``
-mst_rtx_buf               60,195  12,128     123,385.5  2           ``pnr-mst_rtx_buf``
-mst_order_ctrl (nospec)   36,093  5,766      4,991.2    -293        ``pnr-nospec-mst_order_ctrl``
-mst_patcher (nospec)      30,053  5,332      4,122.2    -140        ``pnr-nospec-mst_patcher``
-mst_order_ctrl (noinstr)  30,612  4,565      4,121.6    -236        ``pnr-noinstr-mst_order_ctrl``
+mst_tmpl_store            17,442  1,610      68,230.3   2           ``pnr-mst_tmpl_store``
+mst_instr                 32,635  8,218      27,696.2   1           ``pnr-mst_instr``
+mst_rtx_buf               60,553  12,128     123,408.3  0           ``pnr-mst_rtx_buf``
+mst_order_ctrl (nospec)   49,637  5,777      6,246.6    21          ``pnr-nospec-mst_order_ctrl``
+mst_patcher (nospec)      28,845  5,378      3,995.1    17          ``pnr-nospec-mst_patcher``
+mst_order_ctrl (noinstr)  48,370  4,576      5,871.4    13          ``pnr-noinstr-mst_order_ctrl``
 mst_axil_regs (noinstr)   3,463   790        469.1      8           ``pnr-noinstr-mst_axil_regs``
 ========================  ======  =========  =========  ==========  ==============================
 
@@ -422,42 +424,53 @@ mst_rtx_buf        32 ``fakeram7_256x256``, 8                 114,891.1
 The instrumentation's order counters take one RAM of 240-bit rows in four
 ``fakeregfile_64x64``, and register reads share that RAM's port.
 
-Order control and the patcher miss the clock in every build. Each miss
-lies on a chain of combinational paths through three or four units, which
-meets when the whole block is timed flat (see the whole block below) but
-not once every boundary takes its own port budget:
+Three chains of combinational paths run through three or four units, and
+each boundary on them takes its own port budget. Each unit on a chain
+therefore forms what it can from its registers, and its late inputs only
+select among finished results at the end:
 
 * The host window and the throttle. The scheduler's session
   (``sch_uw_session``) goes through the window check of the sequence
   accounting (``sqa_uw_bytes_sch``), then through the scheduler's take,
   spend and return (``sch_thr_take``, ``sch_thr_spend``,
-  ``sch_thr_return``) to the token counts of order control's throttle.
-  Order control misses by 203 ps from ``sch_thr_return`` to
-  ``u_throttle.zero_reg[24]``.
+  ``sch_thr_return``) to the token counts of order control's throttle. The
+  accounting forms every session's idle flag and usable window from its
+  registers, so the session is only a select. The throttle builds each
+  session's next count, its zero and one flags and its room over the burst
+  for every host move that can reach the session, and the three pulses
+  pick one. The spend is registered in order control, because the token is
+  spent on the edge on which the start word leaves.
 * The order window. Order control sends the session of its start candidate
   (``ord_uw_session``) to the sequence accounting and takes the usable
-  window back (``sqa_uw_bytes``) in the same cycle. The start decision then
-  reaches the status queue, the field write (``ord_fld_wr``) and the
-  patcher's field images. Order control misses by 119 ps from
-  ``sqa_uw_bytes`` to ``ord_fld_wr``, and the patcher by 140 ps from
-  ``ord_fld_wr`` to ``image_reg[14][0]``.
+  window back (``sqa_uw_bytes``) in the same cycle. Order control forms the
+  next state of its slots, the status queue's lanes, pointer and count and
+  the throttle's slot ends for every outcome of the window check, the done
+  answer and the late miss (``mst_order_slots`` once per outcome), and the
+  oldest slot for every set of eligible slots. The window answer and the
+  done answer then select among them, and reach ``ord_fld_wr`` in its last
+  gates. The patcher takes a field beat into its images one edge later from
+  registers that already hold it, and every reader of the images sees the
+  held beat where it hits, so ``ord_fld_wr`` reaches seven flops.
 * The transmit start. Order control's start goes through the builder's
   payload position (``bld_payload_pos``) and the patcher's abort and done
   answer (``pt_abort``, ``pt_done_good``) to the MAC transmitter, the
-  retransmit buffer, order control and, through the builder's
-  ``bld_tpl_rd_en``, the row register of the template store. The store's
-  payload macros follow the builder's earlier request (``bld_tpl_rd_req``),
-  so the chain ends at a flop there. The patcher misses by 129 ps from
-  ``bld_payload_pos`` to ``pt_abort``.
+  retransmit buffer, order control and the template store. The readers of
+  the lanes that the patcher does not change take them from the builder.
+  The patcher's abort compares the payload position with targets formed
+  from its slot registers. The retransmit buffer's copy unit forms its
+  start, row shift and byte count without ``pt_abort``, which only masks
+  them. The store's payload macros follow the builder's request
+  (``bld_tpl_rd_req``), which leaves a register, and ``bld_tpl_rd_en``,
+  which the abort withdraws, loads only the store's row register.
 
-Order control also misses by 139 ps from its slot state to
-``ord_open_valid``, an output behind 1.4 ns of logic whose budget leaves it
-1,350 ps before the setup uncertainty, and the estimate gives 86 ps short inside its event queue
-(``u_report.g_events.u_events``), a path that the layout meets. These
-figures are from synthesis's layout estimate (``estimate.txt`` in the
-synthesis folder). The latest path of order control runs from
-``sch_thr_return`` to ``u_throttle.zero_reg[28]`` without speculation, and
-from the slot state to ``ord_open_valid`` without instrumentation.
+Two handshakes that crossed order control in the same cycle no longer do.
+The instrumentation takes the order event queue's head only while it does
+not hold the queue (``ins_evt_hold``), and the patcher and the
+instrumentation open a slot where order control's request
+(``ord_open_req``) and the buffer's answer (``rtb_rsv_ok``) are both high.
+A killed order takes its status code from order control, which holds it,
+so the patcher's done code no longer reads the kill flags. The latest
+paths by the estimate are in ``estimate.txt`` in each synthesis folder.
 
 Builds
 ~~~~~~
@@ -501,86 +514,50 @@ itself read no state. No other unit reads the parameter.
 Layout results
 --------------
 
-Every unit and build in the table was laid out whole, at full size, by its
-layout target on ``13abd71`` (``make -i`` for the units that miss), with
-``PNR_THREADS=3`` (4 for order control in the default and no-speculation
-builds) and two layouts at a time on 8 cores. The frame builder and the
-template store were laid out on ``29e68ab``, one at a time with
-``PNR_THREADS=2``. Slacks are in
-picoseconds, from the extracted final layout. Cells after layout count
-standard cells without fill and taps, as ``syn/figures.py`` prints them.
-The equal column says whether both proofs of the target passed, the routed
-netlist against the synthesized one and that one against the RTL. The log
-lines behind these figures are kept in ``tools/logs``.
+Every unit and build in the table was laid out whole, at full size, by
+``make pnr`` on ``c825ce9`` from a clean checkout, with ``-j4`` and
+``PNR_THREADS=2`` on 8 cores. Slacks are in picoseconds, from the extracted
+final layout. Cells after layout count standard cells without fill and
+taps, as ``syn/figures.py`` prints them. The equal column says whether both
+proofs of the target passed, the routed netlist against the synthesized one
+and that one against the RTL. The log lines behind these figures are kept
+in ``tools/logs``.
 
 ========================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
 block                     synthesized  after   setup WC  setup BC  hold WC  hold BC  unrouted  DRC  equal
 ========================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
-mst_mac_tx                1,891        2,086   173.9     269.3     23.9     9.5      0         0    yes
+mst_mac_tx                1,891        2,080   157.9     269.5     25.7     10.4     0         0    yes
 mst_mac_rx                2,211        2,419   301.1     648.2     24.0     9.9      0         0    yes
 mst_axil_regs             3,467        4,714   82.5      131.6     27.2     10.1     0         0    yes
 mst_dma                   14,189       16,057  31.0      92.9      19.2     10.3     0         0    yes
-mst_tx_sched              7,862        9,075   26.5      79.2      30.5     10.3     0         0    yes
-mst_frame_builder         12,371       17,559  0.6       73.3      31.8     11.1     0         0    yes
+mst_tx_sched              7,975        9,288   28.5      82.7      27.5     9.7      0         0    yes
+mst_frame_builder         12,356       17,633  14.0      69.1      26.3     8.3      0         0    yes
 mst_tcp_engine            73,360       85,102  21.1      77.5      24.4     9.1      0         0    yes
 mst_session_table         71,003       80,393  98.0      140.4     31.9     10.1     0         0    yes
 mst_timers                836          1,093   151.1     625.0     26.9     11.1     0         0    yes
-mst_order_ctrl            36,935       41,420  -120.3    -23.3     28.5     12.8     0         0    yes
+mst_order_ctrl            54,914       59,726  33.1      146.5     26.1     12.4     0         0    yes
 mst_rx_fifo               15,682       16,973  184.5     271.0     39.5     14.4     0         0    yes
-mst_patcher               29,505       32,401  -162.9    -132.7    19.2     9.0      0         0    yes
-mst_seq_acct              43,457       51,057  -0.6      246.8     74.5     30.5     0         0    yes
+mst_patcher               28,862       31,582  70.8      133.5     19.1     9.5      0         0    yes
+mst_seq_acct              42,391       48,282  34.9      249.4     62.4     25.5     0         0    yes
 mst_rx_parser             48,989       53,267  299.3     510.4     46.1     12.0     0         0    yes
-mst_tmpl_store            16,647       24,713  116.9     377.8     14.6     18.2     0         0    yes
-mst_instr                 32,601       36,585  304.2     574.4     6.2      13.6     0         0    yes
-mst_rtx_buf               60,195       71,938  0.8       93.8      13.8     11.4     0         0    yes
-mst_order_ctrl (nospec)   36,093       40,086  -252.8    -27.7     28.7     12.8     0         0    yes
-mst_patcher (nospec)      30,053       32,920  -163.7    -133.3    17.9     8.2      0         0    yes
-mst_order_ctrl (noinstr)  30,612       34,427  -154.5    -2.2      28.9     12.9     0         0    yes
+mst_tmpl_store            17,442       25,116  184.4     363.9     54.8     22.7     0         0    yes
+mst_instr                 32,635       36,942  259.2     590.5     24.2     11.0     0         0    yes
+mst_rtx_buf               60,553       71,820  28.9      124.3     26.5     13.8     0         0    yes
+mst_order_ctrl (nospec)   49,637       53,982  29.4      143.6     29.4     12.4     0         0    yes
+mst_patcher (nospec)      28,845       31,063  81.6      140.3     25.2     9.2      0         0    yes
+mst_order_ctrl (noinstr)  48,370       52,522  57.8      155.0     29.0     12.6     0         0    yes
 mst_axil_regs (noinstr)   3,463        4,713   48.0      109.8     35.0     9.9      0         0    yes
 ========================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
 
-Every net is routed, the router reports no DRC violation, and both proofs
-pass on every layout. Order control in every build, the patcher in both
-builds and the sequence accounting miss setup, and every other unit meets
-every check. Among the passing layouts the least setup slack at WC is
-0.6 ps (the frame builder, from ``ord_start`` to ``bld_data``), and the
-least hold slack is 6.2 ps at WC (the instrumentation) and 9.1 ps at BC (the TCP
-engine), where repair aims at 10 ps. Over every layout the least hold slack
-at BC is 8.2 ps (the patcher without speculation).
-
-Every failing path starts at an input or ends at an output of its unit,
-and every path between two registers meets. The misses, from
-``6_failing_paths.txt`` of each layout:
-
-* Order control fails 1,081 endpoints at WC. The order window
-  (``sqa_uw_bytes`` into the status queue, -120.3 ps on 231 endpoints, and
-  into the field write, the release count and the event queue) and the host
-  window (``sch_thr_take``, ``sch_thr_spend`` and ``sch_thr_return`` into
-  the throttle, -116.5 ps on 832 endpoints) hold nearly all of them. The
-  rest are the window session (``eng_reset_session`` to
-  ``ord_uw_session``, -62.2 ps) and two feed-throughs, from ``ins_evt_hold``
-  to ``ord_evt_valid`` (-78.7 ps) and from ``rtb_rsv_ok`` to
-  ``ord_open_valid`` (-57.5 ps). Their budgets leave them 32 ps and 50 ps
-  after the setup uncertainty, so they fail at BC as well (-23.3 ps and
-  -2.0 ps). The latest path between registers meets with 130.8 ps.
-* Without speculation order control fails 1,079 endpoints at WC. The host
-  window into the throttle misses by 252.8 ps on 832 endpoints, and the
-  done answer of the patcher (``pt_done_valid``, the transmit start chain)
-  into the status queue and the release count by up to 144.2 ps. The
-  latest path between registers meets with 86.0 ps.
-* Without instrumentation order control fails 1,076 endpoints at WC, by up
-  to 154.5 ps on the host window and 139.1 ps on the order window, and
-  ``rtb_rsv_ok`` to ``ord_open_valid`` by 2.2 ps at BC. The latest path
-  between registers meets with 67.2 ps.
-* The patcher fails 2,357 endpoints at WC, nearly all from ``ord_fld_wr``
-  into the field images (-79.8 ps on 2,172 endpoints). Its worst path,
-  -162.9 ps at WC and -132.7 ps at BC, is the wire from ``bld_payload_pos``
-  to ``pt_payload_pos``. The budget table gives ``pt_payload_pos`` an
-  arrival of 1,000 ps at the retransmit buffer, before ``bld_payload_pos``
-  reaches the patcher at 1,050 ps, so no layout can meet it. The
-  no-speculation build misses by the same paths (-163.7 ps and -133.3 ps).
-* The sequence accounting misses by 0.6 ps at WC from ``ord_uw_session``
-  to ``sqa_uw_idle`` on the order window.
+Every net is routed, the router reports no DRC violation, both proofs pass
+and setup and hold are met at both corners on every layout. The least setup
+slack at WC is 14.0 ps (the frame builder, from ``ord_start`` to
+``bld_payload_pos``), then 21.1 ps (the TCP engine). The retransmit buffer keeps
+28.9 ps at its head-length lookup, from ``sch_host_session`` to
+``rtb_host_head_len``. The least hold slack is 19.1 ps at WC (the patcher)
+and 8.3 ps at BC (the frame builder), where repair aims at 10 ps. Synthesis
+meets the clock by its estimate with 1 or 2 ps to spare in four units, and
+with 0 ps in the DMA and the retransmit buffer, so those margins are thin.
 
 Hold buffers
 ~~~~~~~~~~~~
@@ -592,35 +569,34 @@ netlist. Each share is of the cells of its own layout.
 ========================  ======  ============  ======
 block                     cells   hold buffers  share
 ========================  ======  ============  ======
-mst_mac_tx                2,086   2             0.1 %
+mst_mac_tx                2,080   0             0.0 %
 mst_mac_rx                2,419   0             0.0 %
 mst_axil_regs             4,714   90            1.9 %
 mst_dma                   16,057  293           1.8 %
-mst_tx_sched              9,075   17            0.2 %
-mst_frame_builder         17,559  632           3.6 %
+mst_tx_sched              9,288   37            0.4 %
+mst_frame_builder         17,633  778           4.4 %
 mst_tcp_engine            85,102  2,018         2.4 %
 mst_session_table         80,393  301           0.4 %
 mst_timers                1,093   0             0.0 %
-mst_order_ctrl            41,420  269           0.6 %
+mst_order_ctrl            59,726  203           0.3 %
 mst_rx_fifo               16,973  73            0.4 %
-mst_patcher               32,401  507           1.6 %
-mst_seq_acct              51,057  0             0.0 %
+mst_patcher               31,582  662           2.1 %
+mst_seq_acct              48,282  4             0.0 %
 mst_rx_parser             53,267  292           0.5 %
-mst_tmpl_store            24,713  3,021         12.2 %
-mst_instr                 36,585  638           1.7 %
-mst_rtx_buf               71,938  748           1.0 %
-mst_order_ctrl (nospec)   40,086  247           0.6 %
-mst_patcher (nospec)      32,920  522           1.6 %
-mst_order_ctrl (noinstr)  34,427  176           0.5 %
+mst_tmpl_store            25,116  2,957         11.8 %
+mst_instr                 36,942  618           1.7 %
+mst_rtx_buf               71,820  883           1.2 %
+mst_order_ctrl (nospec)   53,982  234           0.4 %
+mst_patcher (nospec)      31,063  518           1.7 %
+mst_order_ctrl (noinstr)  52,522  178           0.3 %
 mst_axil_regs (noinstr)   4,713   92            2.0 %
 ========================  ======  ============  ======
 
 With the reference register a port path needs padding only for the skew
 between its register and the reference. Every unit but the template store
-and the frame builder (3.6 %) keeps under 3 % of its cells as hold buffers.
-The template store keeps 3,021 (12.2 %), and its reference lies 32 ps after
-the earliest register at BC, the widest gap of any unit. Where its hold
-buffers sit was not analysed.
+and the frame builder (4.4 %) keeps under 3 % of its cells as hold buffers.
+The template store keeps 2,957 (11.8 %). Where its hold buffers sit was not
+analysed.
 
 Whole block
 -----------
@@ -633,30 +609,29 @@ libraries and constraints of the units and without any timing exception.
 The whole block has no reference register, so its ports stay at the ideal
 edge of ``clk_port``, and ``rst`` and ``rst_bus`` are timed like the data
 inputs. ``make gate`` runs ``synth-mst_toe`` first and then the gate-level
-checks on its netlist. The figures below are from ``make gate`` on
-``13abd71``.
+checks on its netlist. The figures below are from ``make synth`` and the
+gate-level checks of ``make pnr`` on ``c825ce9``.
 
 =======================================  =============  =================
-figure                                   ``13abd71``    target
+figure                                   ``c825ce9``    target
 =======================================  =============  =================
-cells                                    511,115        ``synth-mst_toe``
-registers                                101,717        ``synth-mst_toe``
-area, macros included                    285,990.0 um2  ``synth-mst_toe``
+cells                                    525,713        ``synth-mst_toe``
+registers                                101,785        ``synth-mst_toe``
+area, macros included                    287,385.7 um2  ``synth-mst_toe``
 macros                                   98             ``synth-mst_toe``
-slack by the layout estimate             20 ps          ``synth-mst_toe``
-worst path of the path report            -331.9 ps      ``synth-mst_toe``
-total negative slack of the path report  -514,408 ps    ``synth-mst_toe``
+slack by the layout estimate             31 ps          ``synth-mst_toe``
+worst path of the path report            -429.0 ps      ``synth-mst_toe``
+total negative slack of the path report  -637,845 ps    ``synth-mst_toe``
 gate-level checks                        passed         ``gate``
 =======================================  =============  =================
 
-The latest path by the estimate runs from ``rst`` through its buffer tree
-to ``s_axil_awready``, one of the block outputs that the resets gate, and
-the block's budgets for those outputs (1,300 ps for the AXI4-Lite readies,
-1,200 ps for ``m_axi_rready``, ``m_axi_wvalid`` and ``m_axi_bready``) leave
-it 20 ps. The worst path of the path report lies in the receive parser's
-option parser (``u_rx_parser.u_opts.cursor_reg`` to ``busy_reg``), through
-unbuffered nets of high fan-out, and the parser's own layout meets every
-path with 299.3 ps to spare at WC. The gate-level checks found every
+The latest path by the estimate runs inside the TCP engine, from
+``u_tcp_engine.p_event_reg`` to its ISS choice
+(``u_tcp_engine.u_compare.iss_choice[31]``), with 31 ps to spare. The worst
+path of the path report lies in the instrumentation
+(``g_instr.u_instr.frame_head_reg`` to ``hold_last_reg``), through
+unbuffered nets of high fan-out, and the instrumentation's own layout meets
+every path with 259.2 ps to spare at WC. The gate-level checks found every
 control output known after reset, and ``order_conservative`` sent 64 good
 frames, 56 of them orders, with no checksum, length or decimal error and
 no retransmission flagged.
@@ -700,7 +675,8 @@ figures do not include the skew of a tree. The target fails on any negative
 figure of the four in ``place_timing.txt``. ``place_paths.rpt`` and
 ``place_reset_paths.rpt`` beside it give the worst endpoints and paths.
 The figures below are from ``make place-mst_toe`` on ``13abd71``, with
-PNR_THREADS=6.
+PNR_THREADS=6. It was not run again after the RTL changes that closed the
+unit layouts.
 
 ===========================  ===========  =================
 figure                       ``13abd71``  target
@@ -719,8 +695,7 @@ die area                     726,110 um2  ``place-mst_toe``
 
 Every data path meets. The latest runs to the TCP engine's ISS choice
 (``u_tcp_engine.u_compare.iss_choice[31]``) with 120.8 ps at WC. The three
-chains that order control and the patcher miss under the port budgets meet
-as well: the latest endpoints in order control's status queue and throttle
+chains that cross several units meet there as well: the latest endpoints in order control's status queue and throttle
 keep 160.5 ps and 162.1 ps at WC, and the patcher's latest (its decimal
 formatter) 160.3 ps. The least hold slack at BC, 2.5 ps with ideal clocks, is below
 the 10 ps that the layouts' hold repair aims at, which runs only after
@@ -731,9 +706,8 @@ The reset nets are the one miss. ``rst`` and ``rst_bus`` enter the block at
 After repair a reset reaches the far registers up to 3.3 ns after it
 enters, and the latest reset path ends at the retransmit buffer's DMA
 input registers (``u_rtx_buf.u_dma_in.pend_data_reg``). A unit is small,
-so its own reset paths are short, and in the unit layouts only one reset
-path fails, ``rst`` to ``s_strat_ready`` in order control without
-speculation, by 4.8 ps. It needs a reset that is registered near the units it drives,
+so its own reset paths are short, and every reset path meets in the unit
+layouts. The whole block needs a reset that is registered near the units it drives,
 or a multicycle rule for the reset that the requirements would have to
 allow, and is listed as a known issue.
 
@@ -849,7 +823,7 @@ issues list this.
 Gate-level checks
 -----------------
 
-``make gate`` passed on ``13abd71`` with the whole-block netlist of
+``make gate`` passed in ``make pnr`` on ``c825ce9`` with the whole-block netlist of
 ``synth-mst_toe`` (see the whole block below). Every register and every macro word of a netlist starts
 unknown, because the kit's cell models and our macro models have no initial
 values.

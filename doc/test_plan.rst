@@ -906,6 +906,38 @@ race-spec                       Its orders (conservative, and speculative  order
                                 model, at most one pure ACK may leave per
                                 raise, and the new ACK must reach the
                                 peer
+counter-read-events             Back-to-back counter reads against ARMs    a counter read while the event   R4
+                                at one per minimum frame time, then        queue holds
+                                against host aborts that each end four
+                                open orders on one edge. Each low-word
+                                read must be answered in 4 to 6 edges and
+                                every other counter read in 2, order
+                                events must reach the trace once, in
+                                queue order, and every ARM must have one
+                                event-ring record equal to the model
+reserve-same-edge               The retransmit buffer is filled with host  reservation refused beside       R3
+                                segments until 3 blocks remain, then six   opens on the next edges
+                                ARMs on consecutive edges ask for 2, 2,
+                                2, 1, 1 and 1 blocks. The opens and
+                                REJ_BLOCKS refusals, the order of the
+                                checks, the records and the counters must
+                                equal the model
+reload-beside-abort             An order waits on template 6 while the     template write and commit        R2, R4
+                                host writes a new descriptor and payload   beside an abort
+                                into it, and is then aborted mid-frame
+                                with a commit write placed from 6 edges
+                                before to 4 after the abort. Every write
+                                to the held template must get SLVERR, and
+                                the next frames must equal the model.
+                                Template 7, which no order holds, must
+                                reload
+field-deadline-abort            A late field that carries the abort, or    abort on the deadline edge       C, R2
+                                the commit and the abort, on its deadline
+                                edge and one edge after, binary with and
+                                without a balance slot and ASCII, on both
+                                sessions. Every case must end ABORTED
+                                with an error-terminated frame and no
+                                change of SND.NXT
 ==============================  =========================================  ===============================  ===============
 
 Message-rate throttle

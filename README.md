@@ -104,10 +104,13 @@ testbench per build configuration that holds only those tests
 (`doc/coverage.rst`). `make coverage-full` chooses that list so that it
 reaches every line, branch and cover point that the whole suite reaches.
 The list was chosen on `d5cfffb` and holds none of the tests added since.
-Synthesis
-and layout run unit by unit from one configuration and constraint file
-(`syn/config.mk`, `syn/mst_toe.sdc`), and the whole block is synthesized and
-placed as well. `doc/physical.rst` has the details.
+`make synth` synthesizes every unit, the units of each build option and the
+whole block at full size. `make pnr` lays out and proves every unit and the
+units of each build option one by one, from one configuration and
+constraint file (`syn/config.mk`, `syn/mst_toe.sdc`), because the whole
+block is far past 40,000 cells, and then runs `make gate`. The whole block
+is also placed and timed by `make place-mst_toe`. `doc/physical.rst` has the
+details.
 
 Release 1.0 is commit `1f829a5`. The message-rate throttle, the first item
 of the later work, is built on it with its unit test, bound checker, formal
@@ -120,13 +123,13 @@ no answer on it.
 
 The constraint file splits the period between the driver and the reader of
 every net between two units (`make check-budgets`), and every build option
-has its own synthesis, proof and layout targets. Under these budgets not
-every layout closes. Order control and the patcher miss the clock in
-synthesis and in layout, the sequence accounting misses setup at WC in
-layout, and the placed whole block misses on its reset
-paths. Every routed layout has every net routed and no DRC violation, and
-is proved equal to its RTL. The known limits, the unmet targets and the
-checks not run are listed in `doc/known_issues.rst`.
+has its own synthesis, proof and layout targets. Every unit meets the clock
+in synthesis and in layout under these budgets, at both corners, with every
+net routed, no DRC violation and both proofs passing. The units on a chain
+of combinational paths through several units let the late input of each
+unit select among results formed from its registers. The placed whole block
+still misses on its reset paths. The known limits, the unmet targets and
+the checks not run are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -134,24 +137,24 @@ Every figure names the make target that measured it and the commit it ran on.
 
 | figure | make target | measured | required |
 |---|---|---|---|
-| arm to start word, speculative, idle link | `test-top-latency-targets` | 3 edges on `9fe9cc8` | 3 or fewer |
-| commit to start word, conservative, idle link | `test-top-latency-targets` | 2 edges on `9fe9cc8` | 8 or fewer |
-| late field accepted before its word leaves | `test-top-field-deadline`, `test-top-lane4-deadline` | binary 2 edges, ASCII 6 edges: a field of every kind on its last edge is sent, one edge later ends `LATE_MISS`, on `9fe9cc8` | binary 2 cycles, ASCII 6 |
-| sustained 64-byte orders on one session | `test-top-sustained-rate` | 10.50 edges per order, no arm lost, on `9fe9cc8` | one per minimum frame time (10.5) |
-| arm to start and sustained rate with the throttle on, a token always free | `test-top-latency-targets-throttled`, `test-top-sustained-rate-throttled` | 3 edges arm to start word, 2 edges commit to start word, 10.50 edges per order over 200 orders, every ARM checked and none refused, seeds 1 to 3 on `9fe9cc8` | unchanged from the throttle off (3 edges, 10.5) |
-| throttled stream at twice the refill rate, against the model | `test-top-throttle-stream` | 4,000 ARMs on four sessions (bursts 1, 4, 12 and 2): `SENT` 571, 356, 723, 238 and `REJ_THROTTLED` 670, 267, 494, 234, each equal to the model, every ARM's status equal to the model's, with seed 1 on `9fe9cc8`, and seeds 2 and 3 equal to the model as well | bit-exact to the model |
-| the same beside queued host segments | `test-top-host-sustained` | with seed 1 on `9fe9cc8`, 46.77 edges per order with `STARVE_LIMIT` 16 (48.71 with 0) and 15.22 Gb/s of host payload, no arm lost. Seeds 2 and 3 give 44.89 to 48.05 edges per order | not specified |
-| order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700, on `9fe9cc8` | up to 625 cycles (specification) |
-| back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame on `9fe9cc8` | 10.5 |
+| arm to start word, speculative, idle link | `test-top-latency-targets` | 3 edges on `7fa3a95` | 3 or fewer |
+| commit to start word, conservative, idle link | `test-top-latency-targets` | 2 edges on `7fa3a95` | 8 or fewer |
+| late field accepted before its word leaves | `test-top-field-deadline`, `test-top-lane4-deadline` | binary 2 edges, ASCII 6 edges: a field of every kind on its last edge is sent, one edge later ends `LATE_MISS`, on `7fa3a95` | binary 2 cycles, ASCII 6 |
+| sustained 64-byte orders on one session | `test-top-sustained-rate` | 10.50 edges per order, no arm lost, on `7fa3a95` | one per minimum frame time (10.5) |
+| arm to start and sustained rate with the throttle on, a token always free | `test-top-latency-targets-throttled`, `test-top-sustained-rate-throttled` | 3 edges arm to start word, 2 edges commit to start word, 10.50 edges per order over 200 orders, every ARM checked and none refused, seeds 1 to 3 on `9fe9cc8` and seed 1 on `7fa3a95` | unchanged from the throttle off (3 edges, 10.5) |
+| throttled stream at twice the refill rate, against the model | `test-top-throttle-stream` | 4,000 ARMs on four sessions (bursts 1, 4, 12 and 2): `SENT` 586, 353, 706, 224 and `REJ_THROTTLED` 700, 263, 535, 183, each equal to the model, every ARM's status equal to the model's, with seed 1 on `7fa3a95`. On `9fe9cc8`, before the host wait and spend rules were mended, seeds 1 to 3 were equal to the model as well | bit-exact to the model |
+| the same beside queued host segments | `test-top-host-sustained` | with seed 1 on `7fa3a95`, 46.52 edges per order with `STARVE_LIMIT` 16 (48.53 with 0) and 15.17 Gb/s of host payload, no arm lost. On `9fe9cc8` seeds 2 and 3 gave 44.89 to 48.05 edges per order | not specified |
+| order records kept at one order per 10.5 cycles | `test-dma-order-rate` | every record up to an event ring write round trip of 640 cycles, 94 of 2,000 lost at 700, on `7fa3a95` | up to 625 cycles (specification) |
+| back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame on `7fa3a95` | 10.5 |
 | checksum, length, decimal and stream errors | `campaign` | measured with seed 1 on `6dea4d3`: 0 in 100,004 order frames, and 0 stream errors, in both directions: 17,481,537 committed bytes compared with the peer's stream, and 10,264,305 bytes from the peer reached host memory exactly once. Statuses: `SENT` 99,708, `ABORTED` 7,990, `LATE_MISS` 392, `RANGE` 7,308, `REJ_WAITING` 7,208, `PROTOCOL` 7,483, none of the others. The engine's retransmit counters, 2,325, equal the data segments that tshark flags as retransmitted. With seed 2 on `6c6f18b`: 0 in 100,004 order frames, 0 stream errors, 17,706,446 bytes compared and 10,010,534 bytes to host memory, 2,161 retransmissions. CI runs the 3,000-frame slice `test-top-campaign-short`, which places an abort in each phase of a frame on purpose and passes with seeds 1, 2 and 3 on `6dea4d3`, both in the simulator and under Verilator (`COVERAGE=1`, in the model of all top-level groups) | 0 in 100,000 |
-| RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level and 40,002 checks of the unit test on `9fe9cc8`; in the campaign, 48,316 of 49,474 predicted samples (seed 1, `6dea4d3`) and 44,462 of 45,480 (seed 2, `6c6f18b`) confirmed by SRTT and RTO reads, no read unmatched, and 6,433 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
+| RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level and 40,002 checks of the unit test on `7fa3a95`; in the campaign, 48,316 of 49,474 predicted samples (seed 1, `6dea4d3`) and 44,462 of 45,480 (seed 2, `6c6f18b`) confirmed by SRTT and RTO reads, no read unmatched, and 6,433 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
 | tests | `test` | 272 tests (154 unit, 118 top-level), all passing in the simulator in `.ci/run` on `695115b` (6 cores) and on `13abd71` (2 cores), with every unit checker bound at the top level. `test-top-campaign-short`, which places an abort in each phase of a frame, passes under Verilator with seeds 1, 2 and 3 on `6dea4d3` | all pass |
 | mutants | `mutants` | 39 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `695115b` | none surviving |
 | line and branch coverage | `coverage`, `coverage-full` | 99.1 % lines (5,985 of 6,041), 98.1 % branches (2,992 of 3,050), 90 of 90 cover points hit, by `make coverage` in `.ci/run` on `695115b` (every unit test, the 28 chosen top-level tests and every throttle test, all passing under Verilator). `make coverage-full` has not been run on the current RTL; on `1f829a5` it gave 99.1 % lines, 98.0 % branches and 82 of 82 cover points (known issues) | 90 %, every cover point hit |
-| synthesis of the whole block, slow corner | `synth-mst_toe` | on `13abd71`, under the port budgets with the resets timed: 511,115 cells (101,717 registers), 285,990.0 um2, 98 macros, met with 20 ps to spare by the layout estimate, which decides; the path report gives -331.9 ps in the receive parser's option parser, which the parser's own layout (`pnr-mst_rx_parser` on `13abd71`) meets with 299.3 ps | meet 2.56 ns |
-| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr-<unit>`, `pnr-<build>-<unit>` | on `13abd71`, the 17 units and 4 option builds (order control without speculation and without instrumentation, the patcher without speculation, the register front end without instrumentation), every net routed with no DRC violation and each proved equal to its RTL. The frame builder and the template store were laid out again on `29e68ab`. 14 units and the front end without instrumentation meet every check, with the least setup slack 0.6 ps at WC (frame builder) and the least hold slack 6.2 ps at WC (instrumentation) and 9.1 ps at BC (TCP engine). Setup misses at WC: order control -120.3 ps (-252.8 ps without speculation, -154.5 ps without instrumentation), the patcher -162.9 ps (-163.7 ps) and the sequence accounting -0.6 ps; at BC order control -23.3 ps (-27.7 ps, -2.2 ps) and the patcher -132.7 ps (-133.3 ps). Synthesis misses the clock for order control (-203 ps, -293 ps, -236 ps) and the patcher (-140 ps in both builds) | every unit |
-| whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `13abd71`, 511,115 cells: every data path meets (setup 120.8 ps at WC and 388.2 ps at BC, hold 37.8 ps at WC and 2.5 ps at BC), and with `rst` and `rst_bus` timed setup misses by 1,583.6 ps at WC and 447.4 ps at BC (known issues) | meet 2.56 ns |
-| synthesized netlist from unknown state, one top-level test | `gate` | passed on the whole-block netlist of `13abd71`: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
+| synthesis of every unit and build, and of the whole block, slow corner | `synth` | on `c825ce9`: every unit and the 4 option builds meet the clock by the layout estimate (0 to 46 ps to spare), and the whole block has 525,713 cells (101,785 registers), 287,385.7 um2 and 98 macros, met with 31 ps to spare by the estimate, which decides; the path report gives -429.0 ps in the instrumentation, which the instrumentation's own layout meets with 259.2 ps | meet 2.56 ns |
+| layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr` | on `c825ce9` from a clean checkout, the 17 units and 4 option builds (order control without speculation and without instrumentation, the patcher without speculation, the register front end without instrumentation) meet every check: every net routed, no DRC violation, no negative setup or hold slack at WC or BC, and both proofs equal. Least setup slack 14.0 ps at WC (frame builder), least hold slack 19.1 ps at WC (patcher) and 8.3 ps at BC (frame builder) | every unit |
+| whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `13abd71`, before the RTL changes that closed the unit layouts, and not run since: 511,115 cells, every data path meets (setup 120.8 ps at WC and 388.2 ps at BC, hold 37.8 ps at WC and 2.5 ps at BC), and with `rst` and `rst_bus` timed setup misses by 1,583.6 ps at WC and 447.4 ps at BC (known issues) | meet 2.56 ns |
+| synthesized netlist from unknown state, one top-level test | `gate` | passed in `make pnr` on `c825ce9` on the whole-block netlist: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
 | formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts, throttle) | `formal` | 23 jobs, all passed in `.ci/run` on `695115b` (1,167 s beside the other stages on 6 cores), the throttle's proof of its level bounds and token conservation at 2 sessions among them; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
 | CI time | `bash .ci/run` | on `695115b`, 3,201 s (53.4 minutes) on 6 cores (`taskset -c 2-7`) beside the two-core run: lint 30 s, elab 4 s, mutants 90 s, test 464 s, coverage 2,613 s, formal 1,167 s beside. On `13abd71`, 6,012 s (100.2 minutes) on 2 cores (`taskset -c 0,1`): lint 31 s, elab 3 s, mutants 160 s, test 854 s, coverage 4,964 s, formal 1,297 s beside | an aim of 30 minutes on 8 cores, and 120 minutes on 2 at most |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) on `9fe9cc8` | pass |
