@@ -482,12 +482,14 @@ Unrun checks
   testbench's throttle process are the candidates. On a machine loaded with
   two CI runs the campaign slice passed the 30 minutes that
   ``dv/coverage/sim.sh`` allowed one test, so the limit is now an hour.
-* ``.ci/run`` misses its aim of 30 minutes on 8 cores. On ``695115b`` it
-  passed in 3,201 s (53.4 minutes) on 6 cores (``taskset -c 2-7``), beside a
-  run on the other two, and the coverage stage took 2,613 s of it. On
-  ``13abd71`` it passed in 6,012 s (100.2 minutes) on 2 cores
-  (``taskset -c 0,1``), inside the limit of 120 minutes, with 4,964 s of
-  coverage. No run on 8 idle cores was made.
+* ``.ci/run`` misses its aim of 30 minutes on 8 cores. On ``7d99535`` it
+  passed in 2,279 s (38.0 minutes) on 8 cores, beside layouts that were
+  finishing, and the coverage stage took 1,802 s of it. On ``13abd71``,
+  before the RTL changes that closed the unit layouts, it passed in 6,012 s
+  (100.2 minutes) on 2 cores (``taskset -c 0,1``), inside the limit of 120
+  minutes. It was not run on 2 cores since, and ``order_ctrl.bmc`` now
+  takes 991 s of the formal stage (1,205 s on a loaded machine) against
+  272 s before.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.
