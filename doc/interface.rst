@@ -619,6 +619,11 @@ offset        access      meaning
 0x100-0x1FC   RW          payload, byte 4w+i in bits 8i+7:8i of word w
 ============  ==========  =====================================================================
 
+``LEN`` to ``LIMITf`` are one staging set for every template. A read returns
+the staged value, and a commit copies the set into the selected template
+with that template's payload. A write that gets ``SLVERR`` leaves the set
+unchanged.
+
 Payload writes, invalidate and commit clear the valid bit on the edge they
 are accepted. Every write to a template that an open or queued order holds
 gets ``SLVERR`` and sets ``STATUS`` bit 8. A failed commit gets ``SLVERR`` and

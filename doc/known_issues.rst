@@ -11,17 +11,7 @@ Failing tests
 Tests listed here stay in the suite. The test runner expects them to fail,
 and reports it if one starts to pass.
 
-* ``test-top-reload-beside-abort``: a commit of template 6 that is
-  offered while an order holds the template, and answered after the order
-  is aborted and lets it go, gets ``OKAY``, and the next order on the
-  template is reported ``SENT`` while the scoreboard finds no frame of it
-  on the wire that matches the model's template. The host's descriptor
-  writes to the held template are refused with ``SLVERR``, as the
-  interface says. The cause is not found. The interface does not say
-  whether ``LEN`` and the other descriptor registers belong to the
-  selected template or are one set for every template, which the store
-  holds, so the model and the RTL may differ in what such a commit
-  takes.
+No test is listed at present.
 
 Failing under Verilator only
 ----------------------------

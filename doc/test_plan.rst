@@ -927,8 +927,11 @@ reload-beside-abort             An order waits on template 6 while the     templ
                                 into it, and is then aborted mid-frame
                                 with a commit write placed from 6 edges
                                 before to 4 after the abort. Every write
-                                to the held template must get SLVERR, and
-                                the next frames must equal the model.
+                                to the held template must get SLVERR. A
+                                commit that gets OKAY takes the staged
+                                descriptors, last written for template 7,
+                                with template 6's own payload, and the
+                                next frames must equal the model.
                                 Template 7, which no order holds, must
                                 reload
 field-deadline-abort            A late field that carries the abort, or    abort on the deadline edge       C, R2

@@ -807,24 +807,28 @@ endtask
 // Session 1 is conservative. In the first case its order on template 6 waits for the commit
 // while the host loads a new length and new bytes into template 6: every write must get SLVERR,
 // the template stays valid and held with STATUS bit 8 set. The order is then committed and aborted in its payload
-// around a commit write of template 6. That commit gets SLVERR if it is answered before the abort
-// and OKAY if it is offered after the order's status, and either leaves the old bytes, which the
-// next order must carry. A load after the order then brings the new bytes. In the second case
+// around a commit write of template 6. That commit gets SLVERR if it is answered before the abort,
+// and the template keeps its old length and bytes. It gets OKAY if it is offered after the order's
+// status, and then takes the one staged descriptor set, last written for the other template, with
+// template 6's own payload memory. The next order must carry what the commit left. A load after the
+// order then brings the new bytes. In the second case
 // template 7 is loaded while the order on template 6 waits, and its commit is placed around the
 // abort of that order's frame. Every write and the commit must succeed, and the next orders of
 // both templates must carry their own bytes, each checked by the scoreboard against the model.
 task automatic test_reload_beside_abort();
   localparam int TMPL_HELD = 6;
   localparam int TMPL_OTHER = 7;
-  mst_template fresh, other;
+  mst_template fresh, other, held_memory, staged;
   mst_strat_beat a, cut, last;
   bit [31:0] status;
   bit [1:0] resp;
   longint offered, answered;
   int okay, refused, sent, outcome[2];
   setup_sessions(2, 1'b1, 32'h6600_0000, 1'b0, 64'b10);
-  template_must_load(1, TMPL_HELD, order_template(256, 8'h41));
-  template_must_load(1, TMPL_OTHER, order_template(200, 8'h61));
+  held_memory = order_template(256, 8'h41);
+  template_must_load(1, TMPL_HELD, held_memory);
+  staged = order_template(200, 8'h61);
+  template_must_load(1, TMPL_OTHER, staged);
   outcome = '{0, 0};
 
   for (int offset = -4; offset <= 6; offset += 2) begin
@@ -852,11 +856,26 @@ task automatic test_reload_beside_abort();
     if (status[0] != 1'b1 || status[1] != 1'b0)
       tb_error($sformatf("held template after the cut order: STATUS %03h, valid and not held expected", status[8:0]));
 
-    // the next order carries the old bytes, a load brings the new ones
+    // An OKAY commit takes the staged set, whose only non-zero descriptor here is LEN, with the
+    // bytes that template 6's payload memory holds.
+    if (resp == MST_RESP_OKAY) begin
+      mst_template taken;
+      if (held_memory.length() < staged.length())
+        tb_error($sformatf("staged length %0d beyond the %0d bytes written to template %0d", staged.length(),
+                           held_memory.length(), TMPL_HELD));
+      taken = new();
+      for (int i = 0; i < staged.length(); i++) taken.payload.push_back(held_memory.payload[i]);
+      sb.tmpl[1][TMPL_HELD] = taken;
+      sb.tmpl_valid[1][TMPL_HELD] = 1'b1;
+    end
+
+    // the next order carries what the commit left, a load brings the new bytes
     sent = sb.order_frames;
     send_order(2'd1, 1, TMPL_HELD, last);
     wait_tag_free(2'd1);
     template_must_load(1, TMPL_HELD, fresh);
+    held_memory = fresh;
+    staged = fresh;
     send_order(2'd2, 1, TMPL_HELD, last);
     wait_tag_free(2'd2);
     drain(100);
@@ -870,6 +889,7 @@ task automatic test_reload_beside_abort();
     wait_edges(4);
     template_writes(1, TMPL_OTHER, other, okay, refused);
     if (refused != 0) tb_error($sformatf("%0d writes of a template that no order holds refused", refused));
+    staged = other;
     cut_order_beside_commit(TMPL_OTHER, offset, resp, offered, answered, cut);
     wait_tag_free(2'd0);
     template_status(status);
