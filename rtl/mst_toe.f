@@ -9,6 +9,7 @@ common/mst_prio_enc.v
 common/mst_rr_arb.v
 common/mst_fifo.v
 common/mst_rate_limit.v
+common/mst_reset_copies.v
 checksum/mst_csum_add16.v
 checksum/mst_csum_csa.v
 checksum/mst_csum_acc64.v

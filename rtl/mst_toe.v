@@ -101,6 +101,58 @@ module mst_toe #(
   localparam [2:0] AXI_SIZE_16 = 3'd4;
   localparam [1:0] AXI_BURST_INCR = 2'b01;
 
+  // RESETS
+  // Both resets are registered once, in a copy for each unit, before any logic sees them. The
+  // whole block therefore enters and leaves each reset one edge after the port.
+  localparam integer RST_REGS          = 0;
+  localparam integer RST_MAC_TX        = 1;
+  localparam integer RST_MAC_RX        = 2;
+  localparam integer RST_RX_ENABLE     = 3;
+  localparam integer RST_RX_PARSER     = 4;
+  localparam integer RST_RST_REPLY     = 5;
+  localparam integer RST_RX_REGS       = 6;
+  localparam integer RST_RX_FIFO       = 7;
+  localparam integer RST_TCP_ENGINE    = 8;
+  localparam integer RST_SESSION_TABLE = 9;
+  localparam integer RST_TMPL_STORE    = 10;
+  localparam integer RST_ORDER_CTRL    = 11;
+  localparam integer RST_PATCHER       = 12;
+  localparam integer RST_TX_SCHED      = 13;
+  localparam integer RST_FRAME_BUILDER = 14;
+  localparam integer RST_SEQ_ACCT      = 15;
+  localparam integer RST_RTX_BUF       = 16;
+  localparam integer RST_SEND_MSS      = 17;
+  localparam integer RST_HOST_COUNT    = 18;
+  localparam integer RST_DMA           = 19;
+  localparam integer RST_AXI_ISO       = 20;
+  localparam integer RST_INSTR         = 21;
+  localparam integer RST_COPIES        = (INSTR_EN != 0) ? 22 : 21;
+  localparam integer BUS_REGS          = 0;
+  localparam integer BUS_RX_FIFO       = 1;
+  localparam integer BUS_RTX_BUF       = 2;
+  localparam integer BUS_DMA           = 3;
+  localparam integer BUS_AXI_ISO       = 4;
+  localparam integer BUS_COPIES        = 5;
+
+  wire [RST_COPIES-1:0] rst_copy;
+  wire [BUS_COPIES-1:0] rst_bus_copy;
+
+  mst_reset_copies #(
+      .COPIES(RST_COPIES)
+  ) u_rst_copies (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_copy)
+  );
+
+  mst_reset_copies #(
+      .COPIES(BUS_COPIES)
+  ) u_rst_bus_copies (
+      .clk    (clk),
+      .rst_in (rst_bus),
+      .rst_out(rst_bus_copy)
+  );
+
   // REGISTER BUS
   wire                  reg_req;
   wire                  reg_we;
@@ -585,8 +637,8 @@ module mst_toe #(
       .TRACE_PRESENT  (INSTR_EN)
   ) u_regs (
       .clk               (clk),
-      .rst               (rst),
-      .rst_bus           (rst_bus),
+      .rst               (rst_copy[RST_REGS]),
+      .rst_bus           (rst_bus_copy[BUS_REGS]),
       .s_axil_awaddr     (s_axil_awaddr),
       .s_axil_awprot     (s_axil_awprot),
       .s_axil_awvalid    (s_axil_awvalid),
@@ -671,7 +723,7 @@ module mst_toe #(
   // MAC TRANSMIT
   mst_mac_tx u_mac_tx (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (rst_copy[RST_MAC_TX]),
       .s_tx_valid    (bld_valid),
       .s_tx_data     (pt_data),
       .s_tx_keep     (bld_keep),
@@ -694,7 +746,7 @@ module mst_toe #(
   // MAC RECEIVE
   mst_mac_rx u_mac_rx (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_copy[RST_MAC_RX]),
       .s_mii_rx_data(s_mii_rx_data),
       .s_mii_rx_ctrl(s_mii_rx_ctrl),
       .mrx_valid    (mrx_valid),
@@ -712,7 +764,7 @@ module mst_toe #(
   wire rx_valid = mrx_valid && rx_frame_on;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_copy[RST_RX_ENABLE]) begin
       rx_frame_on_reg <= 1'b0;
     end else if (mrx_valid && mrx_first) begin
       rx_frame_on_reg <= cfg_rx_enable;
@@ -755,7 +807,7 @@ module mst_toe #(
 
   mst_rx_parser u_rx_parser (
       .clk                  (clk),
-      .rst                  (rst),
+      .rst                  (rst_copy[RST_RX_PARSER]),
       .mrx_valid            (rx_valid),
       .mrx_data             (mrx_data),
       .mrx_keep             (mrx_keep),
@@ -845,7 +897,7 @@ module mst_toe #(
       .SESSIONS(SESSIONS)
   ) u_rst_reply (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst_copy[RST_RST_REPLY]),
       .tick              (tmr_tick),
       .cfg_rst_limit     (cfg_rst_limit),
       .cfg_rst_interval  (cfg_rst_interval),
@@ -895,7 +947,7 @@ module mst_toe #(
   // RECEIVE REGISTERS
   mst_rx_regs u_rx_regs (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (rst_copy[RST_RX_REGS]),
       .reg_req             (reg_req),
       .reg_we              (reg_we),
       .reg_addr            (reg_addr),
@@ -940,8 +992,8 @@ module mst_toe #(
   // RX FIFO
   mst_rx_fifo u_rx_fifo (
       .clk                (clk),
-      .rst                (rst),
-      .rst_bus            (rst_bus),
+      .rst                (rst_copy[RST_RX_FIFO]),
+      .rst_bus            (rst_bus_copy[BUS_RX_FIFO]),
       .prs_rxf_wr_valid   (prs_rxf_wr_valid),
       .prs_rxf_wr_offset  (prs_rxf_wr_offset),
       .prs_rxf_wr_data    (prs_rxf_wr_data),
@@ -976,7 +1028,7 @@ module mst_toe #(
       .SESSIONS(SESSIONS)
   ) u_tcp_engine (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (rst_copy[RST_TCP_ENGINE]),
       .cfg_tick_cycles     (cfg_tick_cycles),
       .cfg_ts_prescale     (cfg_ts_prescale),
       .cfg_rto_init        (cfg_rto_init),
@@ -1112,7 +1164,7 @@ module mst_toe #(
       .SESSIONS(SESSIONS)
   ) u_session_table (
       .clk                  (clk),
-      .rst                  (rst),
+      .rst                  (rst_copy[RST_SESSION_TABLE]),
       .cfg_local_ip         (cfg_local_ip),
       .reg_req              (reg_req),
       .reg_we               (reg_we),
@@ -1190,7 +1242,7 @@ module mst_toe #(
   // TEMPLATE STORE
   mst_tmpl_store u_tmpl_store (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst_copy[RST_TMPL_STORE]),
       .reg_req            (reg_req),
       .reg_we             (reg_we),
       .reg_addr           (reg_addr),
@@ -1232,7 +1284,7 @@ module mst_toe #(
       .INSTR_EN(INSTR_EN)
   ) u_order_ctrl (
       .clk                    (clk),
-      .rst                    (rst),
+      .rst                    (rst_copy[RST_ORDER_CTRL]),
       .s_strat_valid          (s_strat_valid),
       .s_strat_ready          (s_strat_ready),
       .s_strat_op             (s_strat_op),
@@ -1341,7 +1393,7 @@ module mst_toe #(
       .SPEC_EN(SPEC_EN)
   ) u_patcher (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst_copy[RST_PATCHER]),
       .ord_fld_wr         (ord_fld_wr),
       .ord_fld_tag        (ord_fld_tag),
       .ord_fld_index      (ord_fld_index),
@@ -1394,7 +1446,7 @@ module mst_toe #(
   // TRANSMIT SCHEDULER
   mst_tx_sched u_tx_sched (
       .clk                  (clk),
-      .rst                  (rst),
+      .rst                  (rst_copy[RST_TX_SCHED]),
       .cfg_starve_limit     (cfg_starve_limit),
       .ord_pending          (ord_pending),
       .ord_start            (ord_start),
@@ -1448,7 +1500,7 @@ module mst_toe #(
   // FRAME BUILDER
   mst_frame_builder u_frame_builder (
       .clk                  (clk),
-      .rst                  (rst),
+      .rst                  (rst_copy[RST_FRAME_BUILDER]),
       .ts_clock             (ts_clock),
       .ord_start            (ord_start),
       .ord_start_tag        (ord_start_tag),
@@ -1580,7 +1632,7 @@ module mst_toe #(
       .SESSIONS(SESSIONS)
   ) u_seq_acct (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (rst_copy[RST_SEQ_ACCT]),
       .eng_una_valid       (eng_una_valid),
       .eng_una_session     (eng_una_session),
       .eng_una             (eng_una),
@@ -1613,8 +1665,8 @@ module mst_toe #(
       .SESSIONS(SESSIONS)
   ) u_rtx_buf (
       .clk(clk),
-      .rst(rst),
-      .rst_bus(rst_bus),
+      .rst(rst_copy[RST_RTX_BUF]),
+      .rst_bus(rst_bus_copy[BUS_RTX_BUF]),
       .cfg_order_reserve(cfg_order_reserve),
       .ord_rsv_req(ord_rsv_req),
       .ord_rsv_count(ord_rsv_count),
@@ -1683,7 +1735,7 @@ module mst_toe #(
       .SESSIONS(SESSIONS)
   ) u_send_mss (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst_copy[RST_SEND_MSS]),
       .eng_mss_wr_valid  (eng_mss_wr_valid),
       .eng_mss_wr_session(eng_mss_wr_session),
       .eng_mss_wr_mss    (eng_mss_wr_mss),
@@ -1700,7 +1752,7 @@ module mst_toe #(
       .SESSIONS(SESSIONS)
   ) u_host_count (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst_copy[RST_HOST_COUNT]),
       .dma_seg_valid     (dma_seg_valid),
       .dma_seg_ready     (dma_seg_ready),
       .dma_seg_session   (dma_seg_session),
@@ -1733,8 +1785,8 @@ module mst_toe #(
       .SESSIONS(SESSIONS)
   ) u_dma (
       .clk             (clk),
-      .rst             (rst),
-      .rst_bus         (rst_bus),
+      .rst             (rst_copy[RST_DMA]),
+      .rst_bus         (rst_bus_copy[BUS_DMA]),
       .reg_req         (reg_req),
       .reg_we          (reg_we),
       .reg_addr        (reg_addr),
@@ -1815,8 +1867,8 @@ module mst_toe #(
       .ID_W  (MST_AXI_ID_W)
   ) u_axi_iso (
       .clk          (clk),
-      .rst          (rst),
-      .rst_bus      (rst_bus),
+      .rst          (rst_copy[RST_AXI_ISO]),
+      .rst_bus      (rst_bus_copy[BUS_AXI_ISO]),
       .s_axi_awid   (dma_axi_awid),
       .s_axi_awaddr (dma_axi_awaddr),
       .s_axi_awlen  (dma_axi_awlen),
@@ -1877,7 +1929,7 @@ module mst_toe #(
     if (INSTR_EN != 0) begin : g_instr
       mst_instr u_instr (
           .clk              (clk),
-          .rst              (rst),
+          .rst              (rst_copy[RST_INSTR]),
           .cycle_count      (cycle_count),
           .ord_evt_valid    (ord_evt_valid),
           .ord_evt_kind     (ord_evt_kind),

@@ -7,3 +7,4 @@ mst_prio_enc.v
 mst_rr_arb.v
 mst_fifo.v
 mst_rate_limit.v
+mst_reset_copies.v
