@@ -33,11 +33,13 @@ port                              dir     width  meaning
 ================================  ======  =====  ===================================================
 ``clk``                           in      1      clock
 ``rst``                           in      1      synchronous reset of the whole block but the AXI
-                                                 isolation stage and the register port's handshake
+                                                 isolation stage and the register port's handshake,
+                                                 acting one edge after the port
 ``rst_bus``                       in      1      synchronous reset of the DMA, the AXI isolation stage,
                                                  the AXI link and the register port's handshake. It is
                                                  asserted with ``rst`` at power-on and whenever the
-                                                 host interconnect is reset
+                                                 host interconnect is reset, and acts one edge after
+                                                 the port
 ``m_mii_tx_data``                 out     64     25GMII transmit data, lane 0 in bits 7:0
 ``m_mii_tx_ctrl``                 out     8      25GMII transmit control, one bit per lane
 ``s_mii_rx_data``                 in      64     25GMII receive data
@@ -63,7 +65,15 @@ port                              dir     width  meaning
 ``irq``                           out     1      level interrupt, ``IRQ_STATUS`` and ``IRQ_MASK``
 ================================  ======  =====  ===================================================
 
-From the first edge on which ``rst`` is sampled high until it falls,
+Both resets are registered once as they enter the block, in a copy for
+each unit, before any logic sees them. A reset therefore acts one edge
+after its port. Everywhere in this document, a reset that is high on edge
+E is one whose port was sampled high on the edge before E, and a reset
+falls on the first edge after one on which its port was sampled low. The
+logic is in an unknown state until a reset has acted, so at power-on both
+ports are held high for at least two edges.
+
+From the first edge on which ``rst`` is high until it falls,
 ``s_strat_ready`` and ``m_strat_status_valid`` are low, and the transmit bus
 carries idle characters (``0x07`` in every lane with every control bit set).
 Every port that ``rst_bus`` does not cover accepts a transfer on the first
@@ -261,8 +271,8 @@ regions answer later, after a latency that this document does not bound.
 service and the response registers), and ``rst`` does not. The global
 registers are reset by ``rst`` alone. While ``rst`` or ``rst_bus`` is high,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low. They
-follow both resets without a register, so no part of an access is taken on
-an edge on which either reset is high.
+follow the registered resets without a further register, so no part of an
+access is taken on an edge on which either reset is high.
 
 These rules hold for ``rst``:
 
@@ -323,6 +333,8 @@ These rules hold for ``rst_bus``, where X is the first edge of a pulse:
 
 Because the port drops its responses on X without a handshake, ``rst_bus``
 must be high on exactly the edges on which the host's master is in reset.
+Its port therefore rises one edge before the master enters reset and falls
+one edge before the master leaves it (Ports).
 A master that leaves reset before ``rst_bus`` rises can take an old
 response as the answer to a new access, and a master that is not reset
 waits forever for a dropped response. At power-on ``rst_bus`` is asserted

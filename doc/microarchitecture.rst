@@ -2,7 +2,12 @@ Microarchitecture
 =================
 
 The engine is one synchronous block on ``clk`` (390.625 MHz) with one
-synchronous active-high reset ``rst``. This note fixes the units, the buses
+synchronous active-high reset ``rst``, with ``rst_bus`` beside it for the
+host bus side. The top registers each reset once, in a copy for each unit
+(``mst_reset_copies``), and every unit and the glue logic of the top take
+their copy, so that no reset port has to reach the whole die in one cycle.
+The units therefore enter and leave reset together, one edge after the
+ports. This note fixes the units, the buses
 between them and the cycle at which each bus is valid. A designer of one unit
 must be able to build and test it against the tables here without reading the
 other units. Widths, codes and region bases are named in
@@ -37,9 +42,10 @@ Units
 folder                 modules                              job
 =====================  ===================================  ==========================================
 rtl/common             mst_ram_sp, mst_ram_1r1w,            RAM wrappers and macro models, FIFOs,
-                       mst_ram_queued, mst_ram_banked,      arbiters, request limiter
-                       mst_fakeram_*, mst_fifo,
-                       mst_rr_arb, mst_rate_limit
+                       mst_ram_queued, mst_ram_banked,      arbiters, request limiter, reset
+                       mst_fakeram_*, mst_fifo,             registers
+                       mst_rr_arb, mst_rate_limit,
+                       mst_reset_copies
 rtl/mac                mst_mac_tx, mst_mac_rx,              25GMII framing, CRC-32, error
                        mst_crc32_d64                        termination, start lane alignment
 rtl/checksum           mst_csum_*                           modulo 2^16-1 and 2^64-1 arithmetic
