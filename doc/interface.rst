@@ -67,11 +67,22 @@ port                              dir     width  meaning
 
 Both resets are registered once as they enter the block, in a copy for
 each unit, before any logic sees them. A reset therefore acts one edge
-after its port. Everywhere in this document, a reset that is high on edge
-E is one whose port was sampled high on the edge before E, and a reset
-falls on the first edge after one on which its port was sampled low. The
-logic is in an unknown state until a reset has acted, so at power-on both
-ports are held high for at least two edges.
+after its port. Everywhere in this document, a reset is high on edge E when
+its port was sampled high on the edge before E, and low on E otherwise. It
+falls between its last high edge and its first low edge, so the first edge
+after ``rst`` falls is the second edge on which its port is sampled low.
+The outputs are unknown at power-on until an edge on which a reset is high
+has passed.
+
+Every neighbour of the block (the strategy, the host's master on the
+register port, and the interconnect and memory on the AXI link) is either
+reset on exactly the edges on which the reset that covers its port is high,
+or reset by the port signal itself. In the second case every pulse of that
+port lasts at least two edges. A one-edge pulse shared with a neighbour
+leaves the block running on the edge on which the neighbour is in reset and
+resets the block on the edge on which the neighbour is out of it, so a
+beat raised on the first edge, such as an AXI address or a status beat,
+would cross to a neighbour that has forgotten it or been reset under it.
 
 From the first edge on which ``rst`` is high until it falls,
 ``s_strat_ready`` and ``m_strat_status_valid`` are low, and the transmit bus
@@ -332,9 +343,8 @@ These rules hold for ``rst_bus``, where X is the first edge of a pulse:
 * On an edge on which both resets are high, the rules of ``rst_bus`` apply.
 
 Because the port drops its responses on X without a handshake, ``rst_bus``
-must be high on exactly the edges on which the host's master is in reset.
-Its port therefore rises one edge before the master enters reset and falls
-one edge before the master leaves it (Ports).
+must be high on exactly the edges on which the host's master is in reset,
+or shared with the master's reset in pulses of at least two edges (Ports).
 A master that leaves reset before ``rst_bus`` rises can take an old
 response as the answer to a new access, and a master that is not reset
 waits forever for a dropped response. At power-on ``rst_bus`` is asserted

@@ -618,8 +618,8 @@ it was:
   counters, not kept in a register of its own, so an order request
   (``ord_rsv_req``) ends at the credit count and at the registers of
   ``rtb_rsv_ok``.
-* ``rst_bus`` must act on the edge on which it is high, so it is not
-  registered. The free list sums each booking and FIFO count that the edge
+* ``rst_bus`` must act on the edge on which its copy is high, so it is not
+  registered again in the unit. The free list sums each booking and FIFO count that the edge
   can load from registers beforehand, and the bus reset only picks one.
 * An SND.UNA update (``eng_una_valid`` with its session and value) is applied
   one cycle after the port. An update on the edge of its session's reset is
@@ -1076,8 +1076,8 @@ response registers are reset by ``rst_bus``, and ``rst`` leaves them:
   the port goes to a drain state and starts nothing until that answer, or
   an ``rst`` edge, arrives. The request pulse is a register, so a region
   may take it on the first edge of ``rst_bus``.
-* The readies are the only outputs that follow ``rst`` and ``rst_bus``
-  directly.
+* The readies are the only outputs that follow the unit's copies of ``rst``
+  and ``rst_bus`` without a register.
 
 DMA write path
 --------------

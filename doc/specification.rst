@@ -59,7 +59,11 @@ Reset
 
 There is one synchronous reset for the block, ``rst``, and one for the AXI
 isolation stage and the register port's handshake, ``rst_bus``. Both are
-active high and both act on the edge.
+active high. Each is registered once as it enters the block, so it acts on
+the edge after the one on which its port is sampled high. Here and in the
+interface, a reset is high on edge E when its port was sampled high on the
+edge before E. The interface, under Ports, gives the rule for the
+neighbours that share a reset with the block.
 
 * ``rst`` returns every control register of the block to its reset value:
   every session goes to CLOSED, order slots and the status FIFO are emptied,
@@ -133,7 +137,9 @@ active high and both act on the edge.
   interface does not bound.
 * The cycle counter is 0 while ``rst`` is high. It counts the edges since
   ``rst`` fell, so it reads n in the cycle after the n-th edge, and the
-  timestamp of an edge is the count that the edge loads.
+  timestamp of an edge is the count that the edge loads. The first edge
+  after ``rst`` falls, which loads 1, is the second edge on which the port
+  is sampled low.
 * Every other port accepts a transfer on the first edge after the reset that
   covers it falls. The register port takes an address or data beat on the
   first edge after both resets are low on which it holds no part of that
