@@ -30,20 +30,20 @@ module mst_axi_iso_chk (
 
   // VALID HELD UNTIL READY
   aw_hold :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus))
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen));
   ar_hold :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus))
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) && $stable(m_axi_arlen));
   w_hold :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus))
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wlast));
 
   // NOTHING REACHES A DMA IN RESET OR BEFORE THE OLD WORK IS DONE
   no_response_in_reset :
-  assert property (@(posedge clk) disable iff (rst_bus) (rst || !quiet) |-> !s_axi_rvalid && !s_axi_bvalid);
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus)) (rst || !quiet) |-> !s_axi_rvalid && !s_axi_bvalid);
   no_request_in_reset :
-  assert property (@(posedge clk) disable iff (rst_bus) (rst || !quiet) |-> !s_axi_awready && !s_axi_arready);
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus)) (rst || !quiet) |-> !s_axi_awready && !s_axi_arready);
 
   // LINK RESET IN MID-TRAFFIC
   closed_in_bus_reset :
@@ -54,7 +54,7 @@ module mst_axi_iso_chk (
 
   // OLD WORK ENDS
   drains :
-  assert property (@(posedge clk) disable iff (rst_bus || rst) !quiet |-> ##[1:4096] quiet);
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus || rst)) !quiet |-> ##[1:4096] quiet);
 
   // W BURSTS AGAINST LINK AWS
   // An AW is counted when first shown, because a W beat may pass before its AW is accepted.
@@ -106,22 +106,22 @@ module mst_axi_iso_chk (
   end
 
   w_after_aw :
-  assert property (@(posedge clk) disable iff (rst_bus) m_axi_wvalid |-> w_queue_count != 2'd0 || aw_issue);
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus)) m_axi_wvalid |-> w_queue_count != 2'd0 || aw_issue);
   w_burst_length :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus))
     m_axi_wvalid |-> m_axi_wlast == (w_beat == {1'b0, w_head_len}));
   one_write_burst :
-  assert property (@(posedge clk) disable iff (rst_bus) w_queue_count <= 2'd1);
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus)) w_queue_count <= 2'd1);
 
   // FILLER BEATS AND THE END OF OLD WORK
   filler_no_strobe :
-  assert property (@(posedge clk) disable iff (rst_bus) !quiet && m_axi_wvalid |-> m_axi_wstrb == '0);
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus)) !quiet && m_axi_wvalid |-> m_axi_wstrb == '0);
   quiet_link_clean :
-  assert property (@(posedge clk) disable iff (rst_bus) !quiet ##1 quiet |->
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus)) !quiet ##1 quiet |->
     !m_axi_awvalid && w_queue_count == 2'd0 && w_beat == 9'd0 && b_aw_count == 4'd0 &&
     b_w_count == 4'd0 && r_open_count == 2'd0);
   no_write_data_in_reset :
-  assert property (@(posedge clk) disable iff (rst_bus) (rst || !quiet) |-> !s_axi_wready);
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus)) (rst || !quiet) |-> !s_axi_wready);
 
 endmodule
 
@@ -162,10 +162,10 @@ module mst_axi_iso_aw_chk (
   // A link AW must come from a DMA handshake that has already completed, or the DMA may
   // still offer the same address and have it sent twice.
   aw_handed_over :
-  assert property (@(posedge clk) disable iff (rst_bus)
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus))
     show |-> owed != 2'd0 && {m_axi_awaddr, m_axi_awlen} == owed_aw);
   aw_one_owed :
-  assert property (@(posedge clk) disable iff (rst_bus) owed <= 2'd1);
+  assert property (@(posedge clk) disable iff ($sampled(rst_bus)) owed <= 2'd1);
 
 endmodule
 

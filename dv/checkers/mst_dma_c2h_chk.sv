@@ -99,46 +99,46 @@ module mst_dma_c2h_chk (
 
   // OPEN BURSTS
   at_most_eight_open :
-  assert property (@(posedge clk) disable iff (reset) open_count <= OPEN_MAX);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) open_count <= OPEN_MAX);
   no_address_at_eight :
-  assert property (@(posedge clk) disable iff (reset) open_count == OPEN_MAX && !b_fire |-> !aw_fire);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) open_count == OPEN_MAX && !b_fire |-> !aw_fire);
   response_after_burst :
-  assert property (@(posedge clk) disable iff (reset) b_fire |-> open_count != 0);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) b_fire |-> open_count != 0);
 
   // PAGES
   no_page_crossing :
-  assert property (@(posedge clk) disable iff (reset)
+  assert property (@(posedge clk) disable iff ($sampled(reset))
     m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + 13'(({5'd0, m_axi_awlen} + 13'd1) << 4) <= 13'd4096);
   burst_size :
-  assert property (@(posedge clk) disable iff (reset) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
 
   // PRODUCER INDICES
   // The difference wraps to a large value as soon as an index passes the answered count.
   event_index_covers_answered :
-  assert property (@(posedge clk) disable iff (reset) 16'(records_answered - evt_prod) <= 16'd64);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) 16'(records_answered - evt_prod) <= 16'd64);
   receive_index_covers_answered :
-  assert property (@(posedge clk) disable iff (reset) 16'(headers_answered - rx_prod) <= 16'd8);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) 16'(headers_answered - rx_prod) <= 16'd8);
   header_after_payload :
-  assert property (@(posedge clk) disable iff (reset)
+  assert property (@(posedge clk) disable iff ($sampled(reset))
     m_axi_awvalid && !aw_shown && kind_of(m_axi_awaddr) == HEADER |-> !payload_open_in(m_axi_awaddr));
   indices_catch_up :
-  assert property (@(posedge clk) disable iff (reset)
+  assert property (@(posedge clk) disable iff ($sampled(reset))
     open_count == 0 |-> records_answered == evt_prod && headers_answered == rx_prod);
 
   // RX FIFO RELEASE
   // The RX FIFO gives an entry back on the edge on which RX_PROD covers it, and never in reset.
   release_on_header_answer :
-  assert property (@(posedge clk) disable iff (reset) rx_release == (b_fire && head_kind == HEADER));
+  assert property (@(posedge clk) disable iff ($sampled(reset)) rx_release == (b_fire && head_kind == HEADER));
   release_with_index :
-  assert property (@(posedge clk) disable iff (reset) rx_release |=> rx_prod == $past(rx_prod) + 16'd1);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) rx_release |=> rx_prod == $past(rx_prod) + 16'd1);
   no_release_in_reset :
   assert property (@(posedge clk) reset |-> !rx_release);
 
   // SOURCES
   record_there :
-  assert property (@(posedge clk) disable iff (reset) s_evt_ready |-> s_evt_valid);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) s_evt_ready |-> s_evt_valid);
   entry_fits :
-  assert property (@(posedge clk) disable iff (reset) s_rx_valid |-> s_rx_len != 11'd0 && s_rx_len <= 11'd2032);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) s_rx_valid |-> s_rx_len != 11'd0 && s_rx_len <= 11'd2032);
 
   // RECEIVED BEATS
   // Framed by the length that comes with the first beat of each entry. Either reset restarts
@@ -161,15 +161,15 @@ module mst_dma_c2h_chk (
   end
 
   last_on_final_beat :
-  assert property (@(posedge clk) disable iff (reset) rx_taken |-> s_rx_last == rx_final_beat);
+  assert property (@(posedge clk) disable iff ($sampled(reset)) rx_taken |-> s_rx_last == rx_final_beat);
   no_beat_in_reset :
   assert property (@(posedge clk) reset |-> !s_rx_ready);
 
   // COVER
   eight_open :
-  cover property (@(posedge clk) disable iff (reset) open_count == OPEN_MAX);
+  cover property (@(posedge clk) disable iff ($sampled(reset)) open_count == OPEN_MAX);
   full_record_burst :
-  cover property (@(posedge clk) disable iff (reset) aw_fire && kind_of(m_axi_awaddr) == RECORDS &&
+  cover property (@(posedge clk) disable iff ($sampled(reset)) aw_fire && kind_of(m_axi_awaddr) == RECORDS &&
     m_axi_awlen == 8'd15);
 
 endmodule

@@ -16,7 +16,7 @@ module mst_instr_trace_chk (
   a_read_once :
   assert property (@(posedge clk) disable iff ($sampled(rst)) fetch_start |=> !fetch_start);
 
-  c_pair_waits : cover property (@(posedge clk) disable iff (rst) pair_pending_reg && fetch_start);
+  c_pair_waits : cover property (@(posedge clk) disable iff ($sampled(rst)) pair_pending_reg && fetch_start);
 
 endmodule
 

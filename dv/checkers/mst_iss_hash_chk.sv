@@ -18,12 +18,12 @@ module mst_iss_hash_chk #(
 
   // REQUEST SIDE
   a_request_held :
-  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=>
+  assert property (@(posedge clk) disable iff ($sampled(rst)) s_valid && !s_ready |=>
                    s_valid && $stable(s_key) && $stable(s_message))
   else $error("hash request dropped or changed before it was taken");
 
   a_one_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) (busy_reg || m_valid) |-> !s_ready)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (busy_reg || m_valid) |-> !s_ready)
   else $error("hash request taken while one is in flight");
 
   a_nothing_in_reset :
@@ -32,17 +32,17 @@ module mst_iss_hash_chk #(
 
   // RESULT SIDE
   a_result_latency :
-  assert property (@(posedge clk) disable iff (rst) s_valid && s_ready |->
+  assert property (@(posedge clk) disable iff ($sampled(rst)) s_valid && s_ready |->
                    ##LATENCY $rose(m_valid))
   else $error("hash result not after the fixed latency");
 
   a_result_owed :
-  assert property (@(posedge clk) disable iff (rst) $rose(m_valid) |->
+  assert property (@(posedge clk) disable iff ($sampled(rst)) $rose(m_valid) |->
                    $past(s_valid && s_ready, LATENCY))
   else $error("hash result without a request");
 
   a_result_held :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=>
+  assert property (@(posedge clk) disable iff ($sampled(rst)) m_valid && !m_ready |=>
                    m_valid && $stable(m_hash))
   else $error("hash result dropped or changed before it was taken");
 

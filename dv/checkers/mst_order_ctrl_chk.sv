@@ -63,66 +63,66 @@ module mst_order_ctrl_chk (
   a_not_ready_in_reset :
   assert property (@(posedge clk) rst |-> !s_strat_ready);
   a_ready_rule :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       s_strat_ready == (status_count <= 4'd3 && evt_count <= 5'd8));
   a_known_op :
-  assert property (@(posedge clk) disable iff (rst) s_strat_valid && s_strat_ready |-> s_strat_op <= OP_CTRL);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) s_strat_valid && s_strat_ready |-> s_strat_op <= OP_CTRL);
 
   // STATUS QUEUE
   a_no_status_overflow :
-  assert property (@(posedge clk) disable iff (rst) !status_overflow);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !status_overflow);
   a_status_count :
-  assert property (@(posedge clk) disable iff (rst) status_count <= 4'd8);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) status_count <= 4'd8);
   a_status_code :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       m_strat_status_valid |-> m_strat_status_code <= 4'd4 ||
       (m_strat_status_code >= 4'd8 && m_strat_status_code <= 4'd14));
 
   // EVENT QUEUE
   // The ready rule leaves room for every event still owed after an accepted beat.
   a_held_event_kept :
-  assert property (@(posedge clk) disable iff (rst) ins_evt_hold && ord_evt_valid |=>
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ins_evt_hold && ord_evt_valid |=>
       ord_evt_valid && $stable(ord_evt_kind) && $stable(ord_evt_tag) && $stable(ord_evt_order_id));
   a_no_event_overflow :
-  assert property (@(posedge clk) disable iff (rst) !evt_overflow);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !evt_overflow);
   a_event_count :
-  assert property (@(posedge clk) disable iff (rst) evt_count <= 5'd16);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) evt_count <= 5'd16);
 
   // METADATA AND BLOCKS
   // Every reader opens the slot on the request and the buffer's answer together.
   wire ord_open_valid = ord_open_req && rtb_rsv_ok;
   a_open_as_decided :
-  assert property (@(posedge clk) disable iff (rst) ord_open_valid == (arming_any && arm_ok));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ord_open_valid == (arming_any && arm_ok));
   a_open_request_reserves :
-  assert property (@(posedge clk) disable iff (rst) ord_open_req == ord_rsv_req);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ord_open_req == ord_rsv_req);
   a_meta_read_on_arm :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       ord_meta_rd_en |-> s_strat_valid && s_strat_ready && s_strat_op == OP_ARM);
   a_open_after_arm :
-  assert property (@(posedge clk) disable iff (rst) ord_open_valid |-> $past(ord_meta_rd_en));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ord_open_valid |-> $past(ord_meta_rd_en));
   a_open_slot_busy :
-  assert property (@(posedge clk) disable iff (rst) ord_open_valid |-> ord_tmpl_busy[ord_open_tag]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ord_open_valid |-> ord_tmpl_busy[ord_open_tag]);
   a_block_count :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       ord_rsv_req |-> ord_rsv_count == 2'd1 || ord_rsv_count == 2'd2);
   a_release_count :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       ord_rsv_release |-> ord_rsv_release_count != 4'd0 && ord_rsv_release_count <= 4'd8);
 
   // START
   a_start_pulse :
-  assert property (@(posedge clk) disable iff (rst) ord_start |=> !ord_start);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ord_start |=> !ord_start);
   a_start_after_ok :
-  assert property (@(posedge clk) disable iff (rst) ord_start |-> $past(sch_order_ok));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ord_start |-> $past(sch_order_ok));
   a_start_slot_busy :
-  assert property (@(posedge clk) disable iff (rst) ord_start |-> ord_tmpl_busy[ord_start_tag]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) ord_start |-> ord_tmpl_busy[ord_start_tag]);
 
   // PATCHER HANDOVER
   a_field_for_live_slot :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       ord_fld_wr |-> ord_tmpl_busy[ord_fld_tag] || (ord_open_valid && ord_open_tag == ord_fld_tag));
   a_done_for_live_slot :
-  assert property (@(posedge clk) disable iff (rst) pt_done_valid |-> ord_tmpl_busy[pt_done_tag]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) pt_done_valid |-> ord_tmpl_busy[pt_done_tag]);
 
   // TAG OWNERSHIP
   localparam [3:0] ST_REJ_TAG = 4'd8;
@@ -134,7 +134,7 @@ module mst_order_ctrl_chk (
       m_strat_status_code != ST_REJ_TAG;
 
   a_arm_opens_free_tag :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       ord_meta_rd_en == (arm_accept && !ord_tmpl_busy[s_strat_tag]));
 
   // Final beats still owed per tag, counted so that an order is matched to its beat in tag order.
@@ -156,16 +156,16 @@ module mst_order_ctrl_chk (
 
   for (genvar g = 0; g < 4; g++) begin : g_tag
     a_busy_from_arm :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         !ord_tmpl_busy[g] ##1 ord_tmpl_busy[g] |-> $past(ord_meta_rd_en && s_strat_tag == g));
     a_owed_range :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         owed_count[g] <= 4'd9 && owed_count[g] >= {3'd0, ord_tmpl_busy[g]});
     a_final_after_free :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         final_beat && m_strat_status_tag == g |-> owed_count[g] > {3'd0, ord_tmpl_busy[g]});
     a_final_in_time :
-    assert property (@(posedge clk) disable iff (rst) late_count[g] < STATUS_LATENCY);
+    assert property (@(posedge clk) disable iff ($sampled(rst)) late_count[g] < STATUS_LATENCY);
   end
 
   // TRACKED ORDER
@@ -206,34 +206,34 @@ module mst_order_ctrl_chk (
   end
 
   a_tracked_no_early_final :
-  assert property (@(posedge clk) disable iff (rst) track_state == 2'd1 |-> !track_beat);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) track_state == 2'd1 |-> !track_beat);
   a_tracked_final_id :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       track_state == 2'd2 && final_beat && m_strat_status_tag == track_tag |->
       track_beat == (track_ahead == 4'd0));
   a_tracked_one_final :
-  assert property (@(posedge clk) disable iff (rst) track_state == 2'd3 |-> !track_beat);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) track_state == 2'd3 |-> !track_beat);
 
   // THROTTLE CHECK
   localparam [3:0] ST_REJ_THROTTLED = 4'd14;
 
   a_take_at_check :
-  assert property (@(posedge clk) disable iff (rst) thr_chk_take |-> arming_any && arm_ok);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) thr_chk_take |-> arming_any && arm_ok);
   a_take_not_throttled :
-  assert property (@(posedge clk) disable iff (rst) thr_chk_take |-> !thr_throttled);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) thr_chk_take |-> !thr_throttled);
   a_take_unless_ended :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       arming_any && arm_ok |-> thr_chk_take == !final_valid[arming_tag]);
   a_throttled_reserves_nothing :
-  assert property (@(posedge clk) disable iff (rst) arming_any && thr_throttled |-> !ord_rsv_req);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) arming_any && thr_throttled |-> !ord_rsv_req);
   a_throttled_opens_nothing :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       arming_any && thr_throttled |-> !ord_open_valid);
   a_throttled_code :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       arming_any && !arm_ok && arm_code == ST_REJ_THROTTLED |-> thr_throttled);
   a_blocks_after_throttle :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       ord_rsv_req |-> !thr_throttled);
 
   // TOKEN OWNERS
@@ -246,15 +246,15 @@ module mst_order_ctrl_chk (
   end
 
   a_holders_are_open_slots :
-  assert property (@(posedge clk) disable iff (rst) took == (slot_live & ~slot_arming));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) took == (slot_live & ~slot_arming));
   a_end_of_holder :
-  assert property (@(posedge clk) disable iff (rst) (thr_slot_end & ~took) == 4'd0);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (thr_slot_end & ~took) == 4'd0);
   a_end_is_final :
-  assert property (@(posedge clk) disable iff (rst) (thr_slot_end & ~final_valid) == 4'd0);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (thr_slot_end & ~final_valid) == 4'd0);
   a_sent_is_end :
-  assert property (@(posedge clk) disable iff (rst) (thr_slot_end_sent & ~thr_slot_end) == 4'd0);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (thr_slot_end_sent & ~thr_slot_end) == 4'd0);
   a_no_end_of_arming :
-  assert property (@(posedge clk) disable iff (rst) (thr_slot_end & slot_arming) == 4'd0);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (thr_slot_end & slot_arming) == 4'd0);
 
   // PROTOCOL ID OF A TAG UNUSED SINCE RESET
   logic [3:0] used_tag;
@@ -264,7 +264,7 @@ module mst_order_ctrl_chk (
   end
 
   a_protocol_unused_id :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       m_strat_status_valid && m_strat_status_code == ST_PROTOCOL && !used_tag[m_strat_status_tag] |->
       m_strat_status_order_id == 16'd0);
 
@@ -288,7 +288,7 @@ module mst_order_ctrl_chk (
   end
 
   a_report_after_update :
-  assert property (@(posedge clk) disable iff (rst) blocked_now |-> !reported[candidate_tag]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) blocked_now |-> !reported[candidate_tag]);
 
 endmodule
 

@@ -104,34 +104,34 @@ module mst_order_throttle_chk #(
   // and keeps a slot's session while it holds a token, through the edge after its end. The
   // scheduler prepares one host frame at a time.
   a_take_not_throttled :
-  assert property (@(posedge clk) disable iff (rst) chk_take |-> chk_valid && !chk_throttled);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) chk_take |-> chk_valid && !chk_throttled);
   a_take_free_tag :
-  assert property (@(posedge clk) disable iff (rst) chk_valid && chk_take |-> !slot_held[chk_tag]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) chk_valid && chk_take |-> !slot_held[chk_tag]);
   a_take_slot_session :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       take_reg |-> slot_session[take_tag_reg*SW+:SW] == take_session_reg);
   a_host_take_ok :
-  assert property (@(posedge clk) disable iff (rst) host_take |-> host_ok[host_take_session]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) host_take |-> host_ok[host_take_session]);
   a_host_one_frame :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       host_take && host_hold_reg |-> host_return || host_spend);
 
   generate
     for (genvar i = 0; i < 4; i++) begin : g_slot
       a_slot_session_kept :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff ($sampled(rst))
           slot_held[i] && !end_due[i] |=> slot_session[i*SW+:SW] == $past(slot_session[i*SW+:SW]));
       a_slot_end_once :
-      assert property (@(posedge clk) disable iff (rst) end_due[i] |-> !slot_end[i]);
+      assert property (@(posedge clk) disable iff ($sampled(rst)) end_due[i] |-> !slot_end[i]);
     end
   endgenerate
 
   // REFILL
   a_no_refill_at_burst :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       refill_added |-> level[scan_session_reg] < int'(burst_reg[scan_session_reg]));
   a_refill_from_visit :
-  assert property (@(posedge clk) disable iff (rst) refill |-> scan_reg && en_reg[scan_session_reg]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) refill |-> scan_reg && en_reg[scan_session_reg]);
 
   // EXPECTED MOVES
   // Outside loads, BURST writes and the state over the burst, F moves only by returns, refills,
@@ -156,20 +156,20 @@ module mst_order_throttle_chk #(
   generate
     for (genvar s = 0; s < SESSIONS; s++) begin : g_session
       a_free_not_negative :
-      assert property (@(posedge clk) disable iff (rst) free_view[s] >= 0);
+      assert property (@(posedge clk) disable iff ($sampled(rst)) free_view[s] >= 0);
       a_level_in_burst :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff ($sampled(rst))
           level[s] <= int'(burst_reg[s]) ||
           (holds[s] > int'(burst_reg[s]) && free_view[s] == 0 && !credit_reg[s]));
       a_over_flag :
-      assert property (@(posedge clk) disable iff (rst) over_reg[s] == (holds[s] > int'(burst_reg[s])));
+      assert property (@(posedge clk) disable iff ($sampled(rst)) over_reg[s] == (holds[s] > int'(burst_reg[s])));
       a_count_flags :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff ($sampled(rst))
           zero_reg[s] == (free_reg[s] == 10'd0) && one_reg[s] == (free_reg[s] == 10'd1));
       a_free_moves :
-      assert property (@(posedge clk) disable iff (rst) move_due[s] |-> free_view[s] == free_expected[s]);
+      assert property (@(posedge clk) disable iff ($sampled(rst)) move_due[s] |-> free_view[s] == free_expected[s]);
       a_load :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff ($sampled(rst))
           load_due[s] |-> !credit_reg[s] &&
           free_view[s] == ((load_burst[s] > holds[s]) ? load_burst[s] - holds[s] : 0));
     end
@@ -230,14 +230,14 @@ module mst_order_throttle_chk #(
   end
 
   a_holds_tracked :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       slot_held == g_held && host_hold_reg == g_host_held &&
       (!g_host_held || int'(host_session_reg) == g_host_session));
 
   generate
     for (genvar s = 0; s < SESSIONS; s++) begin : g_ghost
       a_tokens_conserved :
-      assert property (@(posedge clk) disable iff (rst) level[s] == g_tokens[s]);
+      assert property (@(posedge clk) disable iff ($sampled(rst)) level[s] == g_tokens[s]);
     end
   endgenerate
 
@@ -256,18 +256,18 @@ module mst_order_throttle_chk #(
   end
 
   c_level_reaches_burst :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff ($sampled(rst))
       refill_added && level_visit + 1 == int'(burst_reg[scan_session_reg]));
-  c_refill_lost : cover property (@(posedge clk) disable iff (rst) refill && !refill_added);
-  c_several_returns : cover property (@(posedge clk) disable iff (rst) returns_most >= 2);
+  c_refill_lost : cover property (@(posedge clk) disable iff ($sampled(rst)) refill && !refill_added);
+  c_several_returns : cover property (@(posedge clk) disable iff ($sampled(rst)) returns_most >= 2);
   c_host_from_credit :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff ($sampled(rst))
       host_take && en_reg[host_take_session] && host_en_reg[host_take_session] &&
       credit_reg[host_take_session]);
-  c_refill_to_credit : cover property (@(posedge clk) disable iff (rst) refill_to_credit);
-  c_over_burst : cover property (@(posedge clk) disable iff (rst) |over_reg);
+  c_refill_to_credit : cover property (@(posedge clk) disable iff ($sampled(rst)) refill_to_credit);
+  c_over_burst : cover property (@(posedge clk) disable iff ($sampled(rst)) |over_reg);
   c_refill_lost_on_spend :
-  cover property (@(posedge clk) disable iff (rst) refill && !refill_added && spend_on_visit);
+  cover property (@(posedge clk) disable iff ($sampled(rst)) refill && !refill_added && spend_on_visit);
 
 endmodule
 

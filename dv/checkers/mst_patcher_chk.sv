@@ -31,27 +31,27 @@ module mst_patcher_chk (
 
   // BUILDER CONTRACT
   a_tag_matches_start :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       bld_valid && bld_first && bld_order |-> bld_tag == ftag);
   a_positions :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       bld_valid && bld_first && bld_order |->
       bld_payload_pos >= FIRST_PATCH_POS && bld_csum_pos >= FIRST_PATCH_POS);
   a_no_bubble :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       bld_valid && bld_order && !bld_last && !pt_abort |=> bld_valid);
 
   // PATCH POINT
   a_passthrough :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       bld_valid && !bld_order |-> pt_data == bld_data);
   a_abort_in_frame :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       pt_abort |-> (bld_valid && bld_order) || post_last_reg);
   a_abort_once :
-  assert property (@(posedge clk) disable iff (rst) pt_abort |=> !pt_abort);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) pt_abort |=> !pt_abort);
   a_post_last :
-  assert property (@(posedge clk) disable iff (rst) post_last_reg |-> $past(bld_valid && bld_last));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) post_last_reg |-> $past(bld_valid && bld_last));
 
   // EARLY DEADLINES
   // A field due before the first data word is checked by order control at the start, so every
@@ -68,15 +68,15 @@ module mst_patcher_chk (
     wire early = frame_fld_en[g] && !frame_slot_en && {1'b0, bld_csum_pos[6:3]} < margin;
     wire in_before_start = accepted[slot_field] && !taken_last[slot_field];
     a_early_field_in :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff ($sampled(rst))
         bld_valid && bld_first && bld_order && early |-> in_before_start);
   end
 
   // OUTCOME
   a_done_once :
-  assert property (@(posedge clk) disable iff (rst) pt_done_valid |=> !pt_done_valid);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) pt_done_valid |=> !pt_done_valid);
   a_range_onehot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(pt_rc_fail));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) $onehot0(pt_rc_fail));
 
 endmodule
 

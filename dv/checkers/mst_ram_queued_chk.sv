@@ -22,8 +22,8 @@ module mst_ram_queued_chk #(
       !wr_ready && !rd_en && !wr_en |=> wr_ready);
 
   // COVER
-  c_write_queued : cover property (@(posedge clk) disable iff (rst) wr_en && rd_en);
-  c_queue_full : cover property (@(posedge clk) disable iff (rst) !wr_ready);
+  c_write_queued : cover property (@(posedge clk) disable iff ($sampled(rst)) wr_en && rd_en);
+  c_queue_full : cover property (@(posedge clk) disable iff ($sampled(rst)) !wr_ready);
 
 endmodule
 

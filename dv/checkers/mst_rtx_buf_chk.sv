@@ -71,14 +71,14 @@ module mst_rtx_buf_chk #(
   // DMA HANDSHAKES
   // A DMA reset may take back a beat that waits
   dma_seg_held :
-  assert property (@(posedge clk) disable iff (rst || rst_bus)
+  assert property (@(posedge clk) disable iff ($sampled(rst || rst_bus))
     dma_seg_valid && !dma_seg_ready |=> dma_seg_valid && $stable(
       dma_seg_session
   ) && $stable(
       dma_seg_len
   ));
   dma_dat_held :
-  assert property (@(posedge clk) disable iff (rst || rst_bus)
+  assert property (@(posedge clk) disable iff ($sampled(rst || rst_bus))
     dma_dat_valid && !dma_dat_ready |=> dma_dat_valid && $stable(
       dma_dat_data
   ) && $stable(
@@ -92,9 +92,9 @@ module mst_rtx_buf_chk #(
 
   // SEGMENT LOOKUP: one answer within eight cycles, one request at a time
   lookup_answered :
-  assert property (@(posedge clk) disable iff (rst) bld_seg_req |-> ##[1:8] rtb_seg_ack);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) bld_seg_req |-> ##[1:8] rtb_seg_ack);
   lookup_single :
-  assert property (@(posedge clk) disable iff (rst) bld_seg_req |=> !bld_seg_req until_with rtb_seg_ack);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) bld_seg_req |=> !bld_seg_req until_with rtb_seg_ack);
 
   // PAYLOAD STREAM: words from edge k+4 on, no gap, last on the final word
   logic [8:0] words_left;
@@ -113,12 +113,12 @@ module mst_rtx_buf_chk #(
     end
   end
   stream_no_overlap :
-  assert property (@(posedge clk) disable iff (rst) bld_pay_start |-> words_left == 0 || (lead == 0 && words_left == 1));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) bld_pay_start |-> words_left == 0 || (lead == 0 && words_left == 1));
   stream_on_time :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     !bld_pay_start |-> rtb_pay_valid == (lead == 0 && words_left != 0));
   stream_last :
-  assert property (@(posedge clk) disable iff (rst) rtb_pay_valid |-> rtb_pay_last == (words_left == 1));
+  assert property (@(posedge clk) disable iff ($sampled(rst)) rtb_pay_valid |-> rtb_pay_last == (words_left == 1));
 
   // BLOCK OWNERSHIP
   // Every block is free or owned; a take needs a free block, a return an owned one.
@@ -135,36 +135,36 @@ module mst_rtx_buf_chk #(
   end
 
   take_free_block :
-  assert property (@(posedge clk) disable iff (rst) take |-> !owned[alloc_block]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) take |-> !owned[alloc_block]);
   return_owned_block :
-  assert property (@(posedge clk) disable iff (rst) free_push |-> owned[free_push_block]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) free_push |-> owned[free_push_block]);
   prep_pinned_not_returned :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     give && prep_pin_valid_reg |-> chain_first != prep_pin_block_reg);
   send_pinned_not_returned :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     give && send_pin_valid_reg |-> chain_first != send_pin_block_reg);
   streamed_not_returned :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     give && stream_valid_reg |-> chain_first != stream_block_reg);
   stream_owned_block :
-  assert property (@(posedge clk) disable iff (rst) bld_pay_start |-> owned[bld_pay_handle[BLOCK_W-1:0]]);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) bld_pay_start |-> owned[bld_pay_handle[BLOCK_W-1:0]]);
   write_owned_block :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     (copy_wr_grant |-> owned[copy_wr_row[BLOCK_W+1:2]])
     and (dma_wr_grant |-> owned[dma_wr_row[BLOCK_W+1:2]]));
   // an order event waits for its copy and is taken before the next copied order frame ends
   order_event_taken :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     bld_txe_valid && bld_txe_kind == 3'd0 && copy_seen_reg |-> !order_evt_reg || do_order);
   // An event without a copy (a frame aborted on its first word) never replaces or drops the
   // one that waits, or the copy of the earlier frame would take the later SEQ.
   // the session and SEQ of a waiting host event are loaded by every host event
   host_event_taken :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     bld_txe_valid && bld_txe_kind == 3'd1 |-> !host_evt_reg || do_host);
   order_event_kept :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     order_evt_reg && !do_order |=> order_evt_reg && $stable(order_seq_reg)
         && $stable(order_good_reg) && $stable(order_owner_reg));
 
@@ -197,28 +197,28 @@ module mst_rtx_buf_chk #(
   end
 
   prepared_segment_kept :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     give && held_prep_valid |-> chain_first != held_prep_block);
   sent_segment_kept :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     give && held_send_valid |-> chain_first != held_send_block);
   stream_of_sent_segment :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     bld_pay_start |-> held_send_valid && bld_pay_handle[BLOCK_W-1:0] == held_send_block);
   handover_of_prepared :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     (bld_seg_start || bld_seg_cancel) |-> held_prep_valid);
 
   // SESSION RESET
   host_pending_drops :
-  assert property (@(posedge clk) disable iff (rst) eng_reset_stb |=> !rtb_host_pending[$past(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) eng_reset_stb |=> !rtb_host_pending[$past(
       eng_reset_session
   )]);
 
   copy_row_kept :
-  assert property (@(posedge clk) disable iff (rst) copy_row_full && copy_emit |-> copy_pend_free);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) copy_row_full && copy_emit |-> copy_pend_free);
   one_write_a_bank :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     copy_wr_grant && dma_wr_grant |-> copy_wr_row[0] != dma_wr_row[0]);
 
 endmodule
@@ -272,17 +272,17 @@ module mst_rtx_copy_chk #(
 
   // An idle copy with no result waiting holds no block under a credit.
   copy_blocks_accounted :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     !copy_active && !copy_ending && !copy_abort_wait && !copy_row_full && !copy_pend_valid
         && !done_valid |-> copy_held == '0);
   copy_good_count :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     done_valid && !done_aborted |-> done_count == ((done_len > 9'd128) ? 2'd2 : 2'd1));
   // The rows of an ended frame are written before the next frame's first payload word.
   copy_tail_drained :
-  assert property (@(posedge clk) disable iff (rst) copy_ending && copy_active |-> !copy_emit);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) copy_ending && copy_active |-> !copy_emit);
   copy_result_room :
-  assert property (@(posedge clk) disable iff (rst) copy_result_push |-> copy_head_free || !copy_next_valid);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) copy_result_push |-> copy_head_free || !copy_next_valid);
 
 endmodule
 

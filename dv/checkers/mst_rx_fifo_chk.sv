@@ -436,9 +436,9 @@ module mst_rx_fifo_chk #(
 
   // COVER
   c_rewind_behind_read :
-  cover property (@(posedge clk) disable iff (rst) rewind && slots_read > 2);
+  cover property (@(posedge clk) disable iff ($sampled(rst)) rewind && slots_read > 2);
   c_release_passes_discard :
-  cover property (@(posedge clk) disable iff (rst) retire && !e_deliver[retire_e] && slots_read > 1);
+  cover property (@(posedge clk) disable iff ($sampled(rst)) retire && !e_deliver[retire_e] && slots_read > 1);
 
 endmodule
 

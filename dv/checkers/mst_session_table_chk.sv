@@ -30,38 +30,38 @@ module mst_session_table_chk (
   endfunction
 
   a_hop_match :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
     stb_hop_match[8*bld_stb_session+:8] == hop_matches(checked_next_hop, checked_peer_ip, arp_ips))
   else $error("next-hop match bits of session %0d disagree with the table", bld_stb_session);
 
   // Each region answers a request exactly once, on the third edge.
   a_session_answer :
-  assert property (@(posedge clk) disable iff (rst) reg_req && reg_sel_session |-> ##3 session_reg_ack)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) reg_req && reg_sel_session |-> ##3 session_reg_ack)
   else $error("session region request not answered");
 
   a_arp_answer :
-  assert property (@(posedge clk) disable iff (rst) reg_req && reg_sel_arp |-> ##3 arp_reg_ack)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) reg_req && reg_sel_arp |-> ##3 arp_reg_ack)
   else $error("ARP region request not answered");
 
   a_session_ack_owed :
-  assert property (@(posedge clk) disable iff (rst) session_reg_ack |-> $past(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) session_reg_ack |-> $past(
       reg_req && reg_sel_session, 3
   ))
   else $error("session region ack without a request");
 
   a_arp_ack_owed :
-  assert property (@(posedge clk) disable iff (rst) arp_reg_ack |-> $past(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) arp_reg_ack |-> $past(
       reg_req && reg_sel_arp, 3
   ))
   else $error("ARP region ack without a request");
 
   a_err_with_ack :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
                    (session_reg_err |-> session_reg_ack) and (arp_reg_err |-> arp_reg_ack))
   else $error("error flag without an ack");
 
   a_cam_pulse :
-  assert property (@(posedge clk) disable iff (rst) stb_cam_wr_valid |=> !stb_cam_wr_valid)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) stb_cam_wr_valid |=> !stb_cam_wr_valid)
   else $error("CAM write longer than one cycle");
 
   // THROTTLE WRITES
@@ -73,26 +73,26 @@ module mst_session_table_chk (
   // A throttle write leaves two edges after its request, so the throttle loads it on the edge
   // before the answer is sampled, and it is never refused.
   a_thr_write_owed :
-  assert property (@(posedge clk) disable iff (rst) thr_wr_valid |-> $past(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) thr_wr_valid |-> $past(
       reg_req && reg_sel_session, 2
   ))
   else $error("throttle write without a session register request");
 
   a_thr_write_answered :
-  assert property (@(posedge clk) disable iff (rst) thr_wr_valid |=> session_reg_ack && !session_reg_err)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) thr_wr_valid |=> session_reg_ack && !session_reg_err)
   else $error("throttle write not answered OKAY on the next edge");
 
   a_thr_burst_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
                    thr_wr_valid && thr_wr_sel == SEL_BURST |-> thr_wr_data >= 16'd1 && thr_wr_data <= 16'd1023)
   else $error("THR_BURST write of %0d", thr_wr_data);
 
   a_thr_period_range :
-  assert property (@(posedge clk) disable iff (rst) thr_wr_valid && thr_wr_sel == SEL_PERIOD |-> thr_wr_data != 16'd0)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) thr_wr_valid && thr_wr_sel == SEL_PERIOD |-> thr_wr_data != 16'd0)
   else $error("THR_PERIOD write of 0");
 
   a_thr_bit_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
                    thr_wr_valid && (thr_wr_sel == SEL_EN || thr_wr_sel == SEL_HOST) |-> thr_wr_data <= 16'd1)
   else $error("THR_EN or THR_HOST write of %0d", thr_wr_data);
 

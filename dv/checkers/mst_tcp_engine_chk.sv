@@ -44,20 +44,20 @@ module mst_tcp_engine_chk #(
 
   // QUEUE SIZING
   a_summary_taken :
-  assert property (@(posedge clk) disable iff (rst) prs_sum_valid |-> prs_sum_ready)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) prs_sum_valid |-> prs_sum_ready)
   else $error("receive summary refused");
 
   a_txe_taken :
-  assert property (@(posedge clk) disable iff (rst) bld_txe_valid |-> txq_in_ready)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) bld_txe_valid |-> txq_in_ready)
   else $error("transmit event queue overflow");
 
   // PIPELINE CADENCE
   a_issue_cadence :
-  assert property (@(posedge clk) disable iff (rst) issue |=> !issue)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) issue |=> !issue)
   else $error("two events issued back to back");
 
   a_no_clash :
-  assert property (@(posedge clk) disable iff (rst) issue |-> !pick_clash)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) issue |-> !pick_clash)
   else $error("event issued against an unforwarded write");
 
   // ONE DECISION PER SUMMARY
@@ -71,11 +71,11 @@ module mst_tcp_engine_chk #(
   end
 
   a_decision_owed :
-  assert property (@(posedge clk) disable iff (rst) eng_rxc_valid |-> summaries_open > 0)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) eng_rxc_valid |-> summaries_open > 0)
   else $error("payload decision without a summary");
 
   a_decisions_bounded :
-  assert property (@(posedge clk) disable iff (rst) summaries_open <= 8)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) summaries_open <= 8)
   else $error("summaries wait without decisions");
 
   // ONE ANSWER PER COMMAND REQUEST
@@ -91,25 +91,25 @@ module mst_tcp_engine_chk #(
   end
 
   a_ack_owed :
-  assert property (@(posedge clk) disable iff (rst) command_reg_ack |-> request_open)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) command_reg_ack |-> request_open)
   else $error("command ack without a request");
 
   a_one_request :
-  assert property (@(posedge clk) disable iff (rst) (reg_req && reg_sel_command) |-> !request_open)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (reg_req && reg_sel_command) |-> !request_open)
   else $error("second command request before the ack");
 
   // OPENS HELD FOR THE ISS HASH
   a_open_held :
-  assert property (@(posedge clk) disable iff (rst) hash_state_reg != 2'd0 |-> !cmd_pending_reg)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) hash_state_reg != 2'd0 |-> !cmd_pending_reg)
   else $error("command queued while its hash runs");
 
   a_hash_awaited :
-  assert property (@(posedge clk) disable iff (rst) hash_m_valid |-> hash_state_reg == 2'd3)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) hash_m_valid |-> hash_state_reg == 2'd3)
   else $error("hash result with no open waiting for it");
 
   // PULSES
   a_reset_pulse :
-  assert property (@(posedge clk) disable iff (rst) eng_reset_stb |=> !eng_reset_stb)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) eng_reset_stb |=> !eng_reset_stb)
   else $error("session reset strobe longer than one cycle");
 
   // FIN HELD WHILE ORDERS OR HOST SEGMENTS ARE OPEN
@@ -119,21 +119,21 @@ module mst_tcp_engine_chk #(
   end
 
   a_fin_hold :
-  assert property (@(posedge clk) disable iff (rst) (fin_bits & $past(ord_busy)) == '0)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (fin_bits & $past(ord_busy)) == '0)
   else $error("FIN requested while an order is open");
 
   a_fin_host_hold :
-  assert property (@(posedge clk) disable iff (rst) (fin_bits & $past(rtb_host_pending)) == '0)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (fin_bits & $past(rtb_host_pending)) == '0)
   else $error("FIN requested while host segments wait");
 
   // SESSION FLAGS
   a_sendable_open :
-  assert property (@(posedge clk) disable iff (rst) (eng_sendable & eng_closed) == '0)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (eng_sendable & eng_closed) == '0)
   else $error("closed session marked sendable");
 
   // The estimator has no forwarding, so samples of one session are four cycles apart.
   a_sample_spacing :
-  assert property (@(posedge clk) disable iff (rst) sample_valid_reg |->
+  assert property (@(posedge clk) disable iff ($sampled(rst)) sample_valid_reg |->
                    !($past(sample_valid_reg, 1) && $past(sample_session_reg, 1) == sample_session_reg) &&
                    !($past(sample_valid_reg, 2) && $past(sample_session_reg, 2) == sample_session_reg) &&
                    !($past(sample_valid_reg, 3) && $past(sample_session_reg, 3) == sample_session_reg))
@@ -160,14 +160,14 @@ module mst_tcp_engine_chk #(
   end
 
   a_radv_never_left :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
                    (c_valid_reg && c_state >= ST_SYN_RCVD && c_state <= ST_TIME_WAIT &&
                     n_state >= ST_SYN_RCVD) |-> !radv_step[31])
   else $error("R.adv moved left");
 
   // A window kept at R.adv may show up to one scale unit less, because the field rounds down.
   a_edge_never_left :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
                    (wnd_valid_reg && !wnd_syn_reg && !radv_ahead[31]) |->
                    (shown_behind[31] || shown_behind <= round_limit))
   else $error("advertised right edge left of R.adv by more than the rounding");

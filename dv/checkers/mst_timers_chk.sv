@@ -17,7 +17,7 @@ module mst_timers_chk #(
 );
 
   a_exp_held :
-  assert property (@(posedge clk) disable iff (rst) tmr_exp_valid && !tmr_exp_ready |=>
+  assert property (@(posedge clk) disable iff ($sampled(rst)) tmr_exp_valid && !tmr_exp_ready |=>
                    tmr_exp_valid && $stable(
       tmr_exp_session
   ) && $stable(
@@ -26,12 +26,12 @@ module mst_timers_chk #(
   else $error("expiry changed while waiting");
 
   a_exp_kinds :
-  assert property (@(posedge clk) disable iff (rst) tmr_exp_valid |-> tmr_exp_kinds != 3'd0)
+  assert property (@(posedge clk) disable iff ($sampled(rst)) tmr_exp_valid |-> tmr_exp_kinds != 3'd0)
   else $error("expiry without a kind");
 
   // The scan steps by one session, or returns to the session whose expiry waited.
   a_scan_step :
-  assert property (@(posedge clk) disable iff (rst) tmr_scan_valid && $past(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) tmr_scan_valid && $past(
       tmr_scan_valid
   ) && !$past(
       rst
@@ -45,7 +45,7 @@ module mst_timers_chk #(
   else $error("scan skipped a session");
 
   a_clock_steps :
-  assert property (@(posedge clk) disable iff (rst) !$past(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) !$past(
       rst
   ) |-> (tmr_now - $past(
       tmr_now

@@ -19,30 +19,30 @@ module mst_tmpl_store_chk (
 
   // ONE ANSWER PER REQUEST
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (rst) template_reg_ack |=> !template_reg_ack);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) template_reg_ack |=> !template_reg_ack);
   a_no_request_while_busy :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       reg_req && reg_sel_template |-> state_reg == ST_IDLE);
   a_err_with_ack :
-  assert property (@(posedge clk) disable iff (rst) template_reg_err |-> template_reg_ack);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) template_reg_err |-> template_reg_ack);
   a_quiet_in_reset :
   assert property (@(posedge clk) rst |=> !template_reg_ack);
 
   // BUILDER PRIORITY
   a_builder_reads :
-  assert property (@(posedge clk) disable iff (rst) bld_tpl_rd_req |-> ram_en && !ram_we);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) bld_tpl_rd_req |-> ram_en && !ram_we);
   a_read_requested :
-  assert property (@(posedge clk) disable iff (rst) bld_tpl_rd_en |-> bld_tpl_rd_req);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) bld_tpl_rd_en |-> bld_tpl_rd_req);
 
   // ROWS HELD BETWEEN READS
   a_row_changes_after_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff ($sampled(rst))
       !$isunknown($past(tpl_rd_data)) && tpl_rd_data != $past(tpl_rd_data) |->
       $past(bld_tpl_rd_en, 2));
 
   // VALID ONLY SET BY A COMMIT
   a_valid_from_commit :
-  assert property (@(posedge clk) disable iff (rst) $countones(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) $countones(
       valid_reg
   ) > $countones(
       $past(valid_reg)

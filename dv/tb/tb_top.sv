@@ -32,6 +32,14 @@ module tb_top;
 
   always @(posedge clk) edge_count <= edge_count + 1;
 
+  // The engine's reset registers are unknown until the first edge loads them, so the bound
+  // checkers start after that edge.
+  initial begin
+    $assertoff;
+    @(negedge clk);
+    $asserton;
+  end
+
   // The engine sees both resets 0.1 ns after the testbench drives them. A reset released on an
   // edge is then still high when the bound checkers evaluate their disable iff on that edge.
   wire dut_rst;
