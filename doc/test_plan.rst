@@ -30,16 +30,19 @@ exchange peer              dv/bfm/mst_bfm_pkg.sv   TCP endpoint with its own che
                                                    in both directions
 host memory                mst_axi_mem_bfm.sv      AXI4 slave, 128-bit INCR bursts, latency and
                                                    backpressure, 4 KiB and 256-byte burst checks. It
-                                                   takes no W beat before its AW, and is reset with
-                                                   ``rst_bus``. SLVERR or DECERR can be given to the
-                                                   read beats and write bursts of an address range.
+                                                   takes no W beat before its AW, and is in reset on
+                                                   the edges on which ``rst_bus`` is high. SLVERR or
+                                                   DECERR can be given to the read beats and write
+                                                   bursts of an address range.
                                                    It counts the write bursts open from AW to B, and
                                                    can hold the bytes of a burst until its response
-register master            mst_axil_master_bfm.sv  AXI4-Lite read and write tasks
+register master            mst_axil_master_bfm.sv  AXI4-Lite read and write tasks, in reset on the
+                                                   edges on which ``rst_bus`` is high
 strategy driver            mst_strat_bfm.sv        beats aimed at an exact edge, status monitor
 scoreboard                 dv/tb/mst_tb_pkg.sv     wire against model byte for byte, status beats
                                                    against model outcomes, stream invariants
-top                        dv/tb/tb_top.sv         clock (2.56 ns), resets, watchdog, cover groups,
+top                        dv/tb/tb_top.sv         clock (2.56 ns), reset ports and the resets as
+                                                   the engine sees them, watchdog, cover groups,
                                                    test selection by ``+TEST=name``
 =========================  ======================  ==================================================
 
@@ -49,6 +52,19 @@ loads it into the MAC output register, so the monitor sees it in the cycle
 after that edge. The strategy driver raises valid half a cycle before the
 edge a beat is aimed at and records the edge on which it was taken, so a
 beat that meets a low ready is reported as late.
+
+The engine registers each reset port once, so its reset is high on an edge
+when the port was sampled high on the edge before, as the interface document
+sets out under Ports. The testbench forms both resets of the engine from the
+ports, and every monitor, model and check reads these, while the tests drive
+the ports. The strategy driver, the register master and the host memory are
+in reset on the edges on which the engine's reset that covers their port is
+high, one of the two ways that the interface allows a neighbour. In this
+plan a reset that is high or low on an edge is the engine's, and the first
+edge after a reset falls is its first low edge. A
+test that aims a reset at an edge, such as the edge after a chosen beat,
+raises the port one edge earlier, when it sees the beat's valid and ready
+before its edge.
 
 The scoreboard takes a strategy beat only after its edge has passed, and
 takes the status beats that left on that edge first. A status beat that
@@ -118,7 +134,7 @@ arm, and a rejected one counts nothing. A commit counts on every beat that
 carries it without an abort and is not refused, the ARM included. An order
 that ends with ``RANGE`` or ``SESSION_RESET`` counts as an abort.
 
-Timestamps are edge numbers less the last edge that sampled ``rst`` high.
+Timestamps are edge numbers less the last edge on which ``rst`` is high.
 First-word and last-word entries must carry the exact edge of the start word
 and of the terminate word (the word after the /E/ of an aborted frame), and
 their latency from the ARM. An order event is stamped a few edges after its
@@ -164,12 +180,12 @@ The model also builds the host ring formats from the interface document: the
 transmit descriptor, the receive entry header and the 32-byte event record.
 An order record comes from the judged order and its final status, with the
 arm, first-word and last-word edges turned into cycle counts from the last
-edge that sampled ``rst`` high. Only the bytes that a record type defines are
+edge on which ``rst`` is high. Only the bytes that a record type defines are
 compared. The specification gives no completion status codes, so a good
 completion must read 0 and a refused one anything else.
 
 The register port model follows the AXI4-Lite port edge by edge, with both
-resets as sampled on each edge, and keeps a register file model of the
+resets as they are on each edge, and keeps a register file model of the
 registers that the reset tests use: identification, the global timer
 settings, the receive limits, the ARP addresses and the DMA ring registers,
 each with its reset value and the resets that return it. From these it gives
@@ -289,9 +305,9 @@ status-fifo                     four open orders end by a host abort       ``SES
 fin-after-orders                close while a committed order waits for    FIN after the order              DR1.14, DR2.4
                                 its window
 reset-core                      ``rst`` three words into a frame, quiet    outputs in reset, first edge     RST
-                                outputs from the first edge that samples   after reset
-                                ``rst`` high, a register read and an ARM
-                                on the first edge after it
+                                outputs from the first edge on which       after reset
+                                ``rst`` is high, a register read and an
+                                ARM on the first edge after it
 reset-core-random               the same from a random start state         random start                     RST
 rx-replies                      segments to a CLOSED session (untagged     ACK and RST,ACK forms, VLAN,     R3
                                 and tagged) and to no session draw         limit reached
@@ -335,12 +351,12 @@ regs-rst-core                   ``rst`` placed on every phase of writes    acces
                                 changed its register. Four orders on two
                                 sessions follow
 regs-rst-bus                    the same phases with ``rst_bus`` alone,    access ended by rst_bus on each  RST
-                                with the host's master reset with the      part and each edge to its
-                                port. Every access that the port holds     response, first edge after
-                                must end without a response, no response   rst_bus
-                                may follow, and the read-back must show
-                                the write of an ended access only where
-                                it had started
+                                with the host's master in reset on the     part and each edge to its
+                                edges of ``rst_bus``. Every access that    response, first edge after
+                                the port holds must end without a          rst_bus
+                                response, no response may follow, and the
+                                read-back must show the write of an ended
+                                access only where it had started
 latency-targets                 arm to start word and commit to start      worst case of 16 each            T
                                 word on an idle link, on a speculative
                                 and a conservative session set up before

@@ -213,6 +213,11 @@ module mst_axi_mem_bfm #(
     end
   end
 
+  // Called between edges: a write response becomes valid on the coming edge
+  function automatic bit b_rises();
+    return !rst && (!bvalid || bready) && b_queue.size() > 0 && b_queue[0].due <= now + 1;
+  endfunction
+
   // READ CHANNELS
 
   typedef struct {

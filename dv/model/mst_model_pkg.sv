@@ -1081,7 +1081,7 @@ package mst_model_pkg;
   endfunction
 
   // Order record of an order that ended with code; edges become cycle counts by time_base,
-  // the last edge that sampled rst high. An order that never started has both wire times 0.
+  // the last edge on which rst is high. An order that never started has both wire times 0.
   function automatic event_record_t order_record(mst_order o, bit [3:0] code, longint time_base);
     event_record_t r;
     r.kind = EVENT_ORDER;
@@ -1239,7 +1239,7 @@ package mst_model_pkg;
   endfunction
 
   // Counters, order records and trace events of one run, in cycle-counter time (edge number minus
-  // the last edge that sampled rst high)
+  // the last edge on which rst is high)
   class mst_instr_model;
     longint        counters[64][COUNTERS];
     trace_event_t  events[$];
@@ -1494,7 +1494,7 @@ package mst_model_pkg;
 
   // REGISTER PORT ACROSS RST AND RST_BUS
 
-  // What the port showed in the cycle before one edge, and the resets sampled on that edge
+  // What the port showed in the cycle before one edge, and the resets that are high on that edge
   typedef struct {
     bit        rst;
     bit        rst_bus;

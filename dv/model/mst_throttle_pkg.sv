@@ -24,7 +24,7 @@ package mst_throttle_pkg;
   // lo in one copy of the state and on hi in the other, and an outcome is determined only when
   // both copies agree.
   typedef enum int {
-    THR_EV_RESET,       // last edge on which rst was sampled high
+    THR_EV_RESET,       // last edge on which rst is high
     THR_EV_TICK_WRITE,  // THR_TICK_CYCLES write, on the edge that raises its bvalid
     THR_EV_REG_WRITE,   // THR_* session register write, one edge before its bvalid rises
     THR_EV_OPEN,        // the edge after an open command is answered without error
@@ -409,7 +409,7 @@ package mst_throttle_pkg;
   // has posted every event whose window starts at or before h.
   //
   // The edges it needs and where the testbench finds them:
-  //   reset        the last edge that samples rst high. The cycle counter reads e - that edge
+  //   reset        the last edge on which rst is high. The cycle counter reads e - that edge
   //                after edge e, and the tick fires on edges whose count is a multiple of
   //                THR_TICK_CYCLES until the register is written.
   //   tick write   THR_TICK_CYCLES applies from the edge that raises s_axil_bvalid of its

@@ -1,8 +1,8 @@
 // THROTTLE MODEL GLUE
 // A test turns the model on with throttle_on(). From then on every THR_* write, THR_TICK_CYCLES
-// write, open command and rst seen at the ports is posted to it, the scoreboard posts the ARMs and
-// order ends, and the model is stepped a fixed lag behind the current edge, far enough for the
-// scoreboard to have judged every order that ended before it.
+// write and open command seen at the ports and every reset of the engine is posted to it, the
+// scoreboard posts the ARMs and order ends, and the model is stepped a fixed lag behind the
+// current edge, far enough for the scoreboard to have judged every order that ended before it.
 
 localparam [19:0] REG_THR_TICK_CYCLES = MST_REG_GLOBAL + 20'h068;
 localparam [19:0] REG_S_THR_EN        = 20'h20;
@@ -53,7 +53,7 @@ function automatic void thr_shadow_reset();
 endfunction
 
 always @(posedge clk) begin
-  if (rst) begin
+  if (engine_rst) begin
     thr_rst_edge = edge_count + 1;
     thr_rst_pending = 1'b1;
   end
@@ -90,7 +90,7 @@ endfunction
 always @(negedge clk) begin
   #0.7;
   if (sb != null && sb.thr != null) begin
-    if (thr_rst_pending && !rst) begin
+    if (thr_rst_pending && !engine_rst) begin
       // ARMs whose status rst took away are judged no more
       sb.thr.forget_unobserved();
       sb.thr_open.delete();
@@ -101,7 +101,7 @@ always @(negedge clk) begin
     end
     if (axil_bvalid === 1'b1 && (!thr_b_was_valid || thr_b_taken)) begin
       thr_b_rise = edge_count;
-      if (axil_bresp == MST_RESP_OKAY && !rst) thr_on_write(edge_count);
+      if (axil_bresp == MST_RESP_OKAY && !engine_rst) thr_on_write(edge_count);
     end
     if (edge_count > THR_LAG) throttle_advance((thr_hold >= 0 && thr_hold <= edge_count - THR_LAG) ? thr_hold - 1 : edge_count - THR_LAG);
   end

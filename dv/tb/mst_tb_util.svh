@@ -6,14 +6,22 @@ endfunction
 
 // RESETS
 
-// Both resets together, released on one edge
+// Both resets together, released on one edge. Returns on the first edge on which the engine's
+// resets are low.
 task automatic reset_all(int edges = 16);
   rst <= 1'b1;
   rst_bus <= 1'b1;
   repeat (edges) @(posedge clk);
   rst <= 1'b0;
   rst_bus <= 1'b0;
-  @(posedge clk);
+  repeat (1 + RESET_LAG) @(posedge clk);
+endtask
+
+// Called after a test raises or releases a reset port, returns on the edge that samples the port,
+// the last one before the engine's reset follows. What the caller does next therefore meets the
+// first edge of the engine's new reset state.
+task automatic reset_lag();
+  repeat (RESET_LAG) @(posedge clk);
 endtask
 
 // Engine reset alone: every session and order is lost, the register bus keeps running
@@ -21,6 +29,7 @@ task automatic reset_core_alone(int edges = 8);
   rst <= 1'b1;
   repeat (edges) @(posedge clk);
   rst <= 1'b0;
+  reset_lag();
   forget_engine_state();
 endtask
 
@@ -46,6 +55,7 @@ task automatic reset_bus_alone(int edges = 8);
   rst_bus <= 1'b1;
   repeat (edges) @(posedge clk);
   rst_bus <= 1'b0;
+  reset_lag();
 endtask
 
 task automatic wait_edges(int n);
@@ -186,8 +196,8 @@ int                port_errors_reported;
 always @(posedge clk)
   if (port_model_on) begin
     axil_edge_t p;
-    p.rst     = rst === 1'b1;
-    p.rst_bus = rst_bus === 1'b1;
+    p.rst     = engine_rst === 1'b1;
+    p.rst_bus = engine_rst_bus === 1'b1;
     p.awvalid = axil_awvalid === 1'b1;
     p.awready = axil_awready === 1'b1;
     p.wvalid  = axil_wvalid === 1'b1;

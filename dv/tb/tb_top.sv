@@ -40,12 +40,19 @@ module tb_top;
     $asserton;
   end
 
-  // The engine sees both resets 0.1 ns after the testbench drives them. A reset released on an
-  // edge is then still high when the bound checkers evaluate their disable iff on that edge.
-  wire dut_rst;
-  wire dut_rst_bus;
-  assign #0.1 dut_rst = rst;
-  assign #0.1 dut_rst_bus = rst_bus;
+  // RESETS AS THE ENGINE SEES THEM
+  // The engine registers each reset port once, so its reset is high on an edge exactly when the
+  // port was sampled high on the edge before. Tests drive the ports, and monitors, models and
+  // checks read these wherever they mean the engine's reset. A test that aims at the first edge
+  // of a reset, or the first edge after it, counts RESET_LAG more edges from the port.
+  localparam int RESET_LAG = 1;
+  logic engine_rst = 1'b1;
+  logic engine_rst_bus = 1'b1;
+
+  always @(posedge clk) begin
+    engine_rst <= rst;
+    engine_rst_bus <= rst_bus;
+  end
 
   // DUT PORTS
   wire [ 63:0] mii_tx_data;
@@ -131,8 +138,8 @@ module tb_top;
   ) dut (
 `endif
       .clk                    (clk),
-      .rst                    (dut_rst),
-      .rst_bus                (dut_rst_bus),
+      .rst                    (rst),
+      .rst_bus                (rst_bus),
       .m_mii_tx_data          (mii_tx_data),
       .m_mii_tx_ctrl          (mii_tx_ctrl),
       .s_mii_rx_data          (mii_rx_data),
@@ -206,7 +213,7 @@ module tb_top;
   // BUS-FUNCTIONAL MODELS
   mst_pcs_bfm pcs (
       .clk       (clk),
-      .rst       (rst),
+      .rst       (engine_rst),
       .edge_count(edge_count),
       .tx_data   (mii_tx_data),
       .tx_ctrl   (mii_tx_ctrl),
@@ -216,7 +223,7 @@ module tb_top;
 
   mst_strat_bfm strat (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (engine_rst),
       .edge_count     (edge_count),
       .valid          (strat_valid),
       .ready          (strat_ready),
@@ -237,7 +244,7 @@ module tb_top;
 
   mst_axil_master_bfm axil (
       .clk    (clk),
-      .rst    (rst_bus),
+      .rst    (engine_rst_bus),
       .awaddr (axil_awaddr),
       .awprot (axil_awprot),
       .awvalid(axil_awvalid),
@@ -261,7 +268,7 @@ module tb_top;
 
   mst_axi_mem_bfm host_mem (
       .clk    (clk),
-      .rst    (rst_bus),
+      .rst    (engine_rst_bus),
       .awid   (axi_awid),
       .awaddr (axi_awaddr),
       .awlen  (axi_awlen),

@@ -68,17 +68,35 @@ function automatic bit cut_in_ring(bit [63:0] address);
   return address >= rx_ring_addr && address < rx_ring_addr + 64'(RX_ENTRY_BYTES << CUT_RING_LOG2);
 endfunction
 
+// Called between edges. The engine's reset follows on the edge after the next one, so a header
+// response taken on the next edge is not in flight at the reset.
 task automatic cut_fire();
   rst_bus <= 1'b1;
   cut_fired = 1'b1;
   cut_hold = 0;
   cut_in_flight = cut_started.size();
+  if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && cut_b_queue.size() > 0 && cut_started.exists(cut_b_queue[0]))
+    cut_in_flight--;
 endtask
 
 // WRITE MONITOR
 
+// A beat or a response is seen before its edge, and the port raised at once puts the engine's
+// reset on the edge after it
+always @(negedge clk)
+  if (!engine_rst_bus && cut_point >= 0 && !cut_fired && cut_software_idle) begin
+    bit [63:0] address;
+    if (axi_wvalid === 1'b1 && axi_wready === 1'b1 && cut_aw_queue.size() > 0) begin
+      address = cut_aw_queue[0] + 64'(16 * cut_beat);
+      if (cut_in_ring(address) && cut_hit(cut_point, int'(address[10:0]))) cut_fire();
+    end
+    if (cut_point == CUT_ANSWERED && axi_bvalid === 1'b1 && axi_bready === 1'b1 && cut_b_queue.size() > 0 &&
+        cut_in_ring(cut_b_queue[0]) && cut_b_queue[0][10:0] == 11'd0)
+      cut_fire();
+  end
+
 always @(posedge clk) begin
-  if (rst_bus) begin
+  if (engine_rst_bus) begin
     cut_aw_queue.delete();
     cut_b_queue.delete();
     cut_started.delete();
@@ -92,9 +110,6 @@ always @(posedge clk) begin
       bit [63:0] address;
       address = cut_aw_queue[0] + 64'(16 * cut_beat);
       if (cut_in_ring(address) && address[10:0] == 11'(RX_HEADER_BYTES)) cut_started[{address[63:11], 11'd0}] = 1'b1;
-      if (cut_point >= 0 && !cut_fired && cut_software_idle && cut_in_ring(address) &&
-          cut_hit(cut_point, int'(address[10:0])))
-        cut_fire();
       if (cut_trace && axi_wlast === 1'b1)
         $display("edge %0d: write burst at %h ends at entry offset %0d", edge_count, cut_aw_queue[0], address[10:0]);
       cut_beat++;
@@ -109,23 +124,31 @@ always @(posedge clk) begin
       if (cut_in_ring(address) && address[10:0] == 11'd0) begin
         cut_answered[address] = 1'b1;
         if (cut_started.exists(address)) cut_started.delete(address);
-        if (cut_point == CUT_ANSWERED && !cut_fired && cut_software_idle) cut_fire();
       end
     end
   end
-  if (cut_fired && !cut_released) begin
+
+  // the port is released after it was sampled high on CUT_HOLD_EDGES edges
+  if (cut_fired && !cut_released && rst_bus === 1'b1) begin
     cut_hold++;
-    if (cut_hold > CUT_HOLD_EDGES) begin
+    if (cut_hold >= CUT_HOLD_EDGES) begin
       rst_bus <= 1'b0;
       cut_released = 1'b1;
     end
   end
 end
 
-always @(negedge clk)
-  if (dut_rst_bus === 1'b1 && (axi_awvalid !== 1'b0 || axi_arvalid !== 1'b0 || axi_wvalid !== 1'b0 ||
-                               axi_rready !== 1'b0 || axi_bready !== 1'b0))
+// Outputs seen between edges are sampled on the next edge, so they are judged against the
+// engine's reset of that edge. At power-on they are unknown until the reset has acted once.
+bit cut_reset_acted;
+
+always @(negedge clk) begin
+  if (cut_reset_acted && engine_rst_bus === 1'b1 &&
+      (axi_awvalid !== 1'b0 || axi_arvalid !== 1'b0 || axi_wvalid !== 1'b0 || axi_rready !== 1'b0 ||
+       axi_bready !== 1'b0))
     cut_link_active++;
+  if (engine_rst_bus === 1'b1) cut_reset_acted = 1'b1;
+end
 
 // HOST SOFTWARE
 
@@ -451,12 +474,14 @@ task automatic cut_round_ring_off(int length, int spacing, bit wait_quiet);
     cut_peer_send(length);
     wait_edges(20);
   end else wait_edges(20);
+  rst_bus <= 1'b1;
+  reset_lag();
   open_bursts = host_mem.open_writes;
   cut_in_flight = cut_started.size();
   if (cut_in_flight > cut_in_flight_max) cut_in_flight_max = cut_in_flight;
-  rst_bus <= 1'b1;
-  wait_edges(CUT_HOLD_EDGES);
+  wait_edges(CUT_HOLD_EDGES - RESET_LAG);
   rst_bus <= 1'b0;
+  reset_lag();
   wait_edges(2);
   $display("rst_bus %s: %0d write bursts open", what, open_bursts);
   if (!wait_quiet && open_bursts == 0) tb_error($sformatf("rst_bus %s found no write burst open", what));

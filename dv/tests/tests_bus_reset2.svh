@@ -13,24 +13,28 @@ bit [15:0] entries_taken;               // entries that software has taken since
 int        entries_from_old_ring;       // of those, taken from an old ring through RX_ENTRIES after a reset
 int        entries_from_old_ring_late;  // the same in the rounds cut one to four edges after a response
 
-// The response is seen before its edge, so a cut can land on the edge itself
+// A header's response is seen before the edge that takes it, and the memory knows one edge
+// earlier that it raises the response. The port raised between edges is sampled on the next one,
+// and the engine's reset follows on the edge after that, so offset 0 fires when the memory is
+// about to raise the response and offset k fires k-1 edges after the one seen due.
 always @(negedge clk) begin
-  answer_due = !rst_bus && axi_bvalid === 1'b1 && axi_bready === 1'b1 && cut_b_queue.size() > 0 &&
+  bit rising;
+  int next;
+  answer_due = !engine_rst_bus && axi_bvalid === 1'b1 && axi_bready === 1'b1 && cut_b_queue.size() > 0 &&
                cut_in_ring(cut_b_queue[0]) && cut_b_queue[0][10:0] == 11'd0;
-  if (answer_offset == 0 && answer_due && !cut_fired && cut_software_idle) cut_fire();
-end
-
-// rst_bus set on edge e is sampled from edge e+1, so offset k fires k-1 edges after the response
-always @(posedge clk) begin
+  next = (axi_bvalid === 1'b1) ? 1 : 0;
+  rising = host_mem.b_rises() && cut_b_queue.size() > next && cut_in_ring(cut_b_queue[next]) &&
+           cut_b_queue[next][10:0] == 11'd0;
   if (answer_countdown > 0) begin
     if (cut_fired || !cut_software_idle) answer_countdown = 0;
     else begin
       answer_countdown--;
       if (answer_countdown == 0) cut_fire();
     end
-  end else if (answer_offset > 0 && answer_due && !rst_bus && !cut_fired && cut_software_idle) begin
-    if (answer_offset == 1) cut_fire();
-    else answer_countdown = answer_offset - 1;
+  end else if (!cut_fired && cut_software_idle) begin
+    if (answer_offset == 0 && rising) cut_fire();
+    else if (answer_offset == 1 && answer_due) cut_fire();
+    else if (answer_offset > 1 && answer_due) answer_countdown = answer_offset - 1;
   end
 end
 
@@ -298,7 +302,7 @@ bit [63:0] watch_ar_queue[$];
 int        watch_beat;
 
 always @(posedge clk) begin
-  if (rst_bus) begin
+  if (engine_rst_bus) begin
     watch_ar_queue.delete();
     watch_beat = 0;
   end else begin
@@ -681,7 +685,7 @@ endtask
 
 // REGISTER ACCESSES DURING RST_BUS
 
-localparam int PORT_HOLD = 8;   // edges on which rst_bus is sampled high
+localparam int PORT_HOLD = 8;   // edges on which rst_bus is high
 
 longint port_ar_edge, port_r_edge, port_aw_edge, port_w_edge, port_b_edge;
 longint port_reset_first, port_reset_last;
@@ -695,11 +699,11 @@ always @(posedge clk) begin
   if (axil_awvalid === 1'b1 && axil_awready === 1'b1) port_aw_edge = edge_count;
   if (axil_wvalid === 1'b1 && axil_wready === 1'b1) port_w_edge = edge_count;
   if (axil_bvalid === 1'b1 && axil_bready === 1'b1) port_b_edge = edge_count;
-  if (rst_bus === 1'b1) begin
+  if (engine_rst_bus === 1'b1) begin
     if (!port_reset_before) port_reset_first = edge_count;
     port_reset_last = edge_count;
   end
-  port_reset_before = rst_bus === 1'b1;
+  port_reset_before = engine_rst_bus === 1'b1;
 end
 
 task automatic wait_until_edge(longint e);
@@ -751,7 +755,7 @@ task automatic port_calibrate();
 endtask
 
 // rst_bus high for PORT_HOLD edges and one access aimed to be accepted 'at' edges after its
-// first edge. The host's master is reset with the port, so an access offered in rst_bus is not
+// first edge. The host's master is reset with the engine, so an access offered in rst_bus is not
 // taken and is dropped, and the master offers it again after the reset. An access taken before
 // rst_bus and not answered is ended on both sides. The register port model gives every response,
 // whether an ended access was carried out, and the value read back.
@@ -767,7 +771,7 @@ task automatic port_case(string what, bit write, int at, bit [19:0] addr, bit [3
   @(posedge clk);
   start = edge_count;
   delay = write ? port_write_delay : port_read_delay;
-  target = start + 5 + at;
+  target = start + 5 + RESET_LAG + at;
   first_new = port_model.finished.size();
   fork
     begin

@@ -68,10 +68,10 @@ event_record_t events_got[$];
 event_record_t states_expected[$];
 int            events_checked;
 
-// Timestamps count edges from the last edge that sampled rst high
+// Timestamps count edges from the last edge on which the engine's reset is high
 longint        time_base;
 
-always @(posedge clk) if (rst) time_base <= edge_count + 1;
+always @(posedge clk) if (engine_rst) time_base <= edge_count + 1;
 
 // RING SET-UP
 
@@ -1016,10 +1016,10 @@ int     strobed_writes_in_reset;
 int     bursts_started_in_reset;
 logic   awvalid_before, arvalid_before;
 
-// After the first edge of rst, open write bursts may only finish with every strobe low, and no
-// new burst may start
+// After the first edge of the engine's reset, open write bursts may only finish with every strobe
+// low, and no new burst may start
 always @(posedge clk) begin
-  if (reset_window && rst === 1'b1) reset_edges_seen++;
+  if (reset_window && engine_rst === 1'b1) reset_edges_seen++;
   if (reset_window && reset_edges_seen > 0) begin
     if (axi_wvalid === 1'b1 && axi_wready === 1'b1 && axi_wstrb !== 16'h0000) strobed_writes_in_reset++;
     if ((axi_awvalid === 1'b1 && awvalid_before !== 1'b1) || (axi_arvalid === 1'b1 && arvalid_before !== 1'b1))
@@ -1044,7 +1044,8 @@ task automatic rx_drain_ring(int rounds = 60);
   end
 endtask
 
-// Register read and strategy ARM offered for the first edge after the reset falls
+// Register read and strategy ARM offered for the first edge after the reset falls, called on the
+// last edge of the engine's reset
 task automatic first_edge_access(string which, bit [19:0] addr, bit [31:0] expected, bit with_arm = 1'b1);
   bit [31:0] value;
   bit [1:0] resp;
@@ -1073,22 +1074,22 @@ task automatic test_host_reset_core();
   wait_edges(100);
   host_traffic_load(16, 12);
 
-  // rst alone while a payload read burst is open
-  wait (axi_rvalid === 1'b1 && axi_rready === 1'b1);
-  @(posedge clk);
+  // rst alone while a payload read burst is open, the engine's reset on the edge after a beat
+  @(negedge clk iff (axi_rvalid === 1'b1 && axi_rready === 1'b1));
   reset_window = 1'b1;
   reset_edges_seen = 0;
   rst <= 1'b1;
   check_quiet_in_reset(8);
   @(posedge clk);
   rst <= 1'b0;
+  reset_lag();
   forget_engine_state();
   foreach (sb.host_queue[s]) sb.host_queue[s].delete();
   tx_done_expected.delete();
   states_expected.delete();
   sb.judged.delete();
   first_edge_access("rst", REG_DMA_CONTROL, 32'd0);
-  $display("rst sampled high on %0d edges", reset_edges_seen);
+  $display("rst high on %0d edges", reset_edges_seen);
 
   // the isolation stage finishes what was open, then the link stays quiet
   repeat (200) begin
@@ -1137,16 +1138,17 @@ task automatic test_host_reset_bus();
       wait_edges(30);
     end
     begin
-      wait (axi_wvalid === 1'b1 && axi_wready === 1'b1);
-      @(posedge clk);
+      // the engine's reset on the edge after a write beat
+      @(negedge clk iff (axi_wvalid === 1'b1 && axi_wready === 1'b1));
       rst_bus <= 1'b1;
+      @(posedge clk);
       repeat (8) begin
         @(negedge clk);
         if (axi_awvalid !== 1'b0 || axi_arvalid !== 1'b0 || axi_wvalid !== 1'b0 || axi_rready !== 1'b0 || axi_bready !== 1'b0)
           tb_error("AXI link active in rst_bus");
       end
-      @(posedge clk);
       rst_bus <= 1'b0;
+      reset_lag();
       first_edge_access("rst_bus", REG_DMA_CONTROL, 32'd0, 1'b0);
     end
   join

@@ -34,8 +34,8 @@ localparam int     ORDER_RECORD      = 3;
 // Margin kept at both ends of the buffer when looking for missing entries, the model's stamp span
 localparam int     STAMP_WINDOW      = 16;
 
-// Cycle-counter origin: the last edge that sampled rst high
-always @(posedge clk) if (rst) sb.instr.origin = edge_count + 1;
+// Cycle-counter origin: the last edge on which the engine's reset is high
+always @(posedge clk) if (engine_rst) sb.instr.origin = edge_count + 1;
 
 // COUNTERS
 

@@ -46,20 +46,23 @@ int         keep_r_beat;
 host_segment_t keep_wanted[KEEP_SESSIONS][$];
 bit [63:0]     keep_buffer_next;
 
+// The beat is seen before its edge, and the port raised at once puts the engine's reset on the
+// edge after the beat
+always @(negedge clk)
+  if (!engine_rst_bus && keep_armed && keep_software_idle && !keep_fired && axi_rvalid === 1'b1 &&
+      axi_rready === 1'b1 && keep_ar_queue.size() > 0 && keep_ar_queue[0] + 64'(16 * keep_r_beat) == keep_cut_address) begin
+    rst_bus <= 1'b1;
+    keep_fired = 1'b1;
+    keep_hold = 0;
+  end
+
 always @(posedge clk) begin
-  if (rst_bus) begin
+  if (engine_rst_bus) begin
     keep_ar_queue.delete();
     keep_r_beat = 0;
   end else begin
     if (axi_arvalid === 1'b1 && axi_arready === 1'b1) keep_ar_queue.push_back(axi_araddr);
     if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && keep_ar_queue.size() > 0) begin
-      bit [63:0] address;
-      address = keep_ar_queue[0] + 64'(16 * keep_r_beat);
-      if (keep_armed && keep_software_idle && !keep_fired && address == keep_cut_address) begin
-        rst_bus <= 1'b1;
-        keep_fired = 1'b1;
-        keep_hold = 0;
-      end
       keep_r_beat++;
       if (axi_rlast === 1'b1) begin
         void'(keep_ar_queue.pop_front());
@@ -67,9 +70,11 @@ always @(posedge clk) begin
       end
     end
   end
-  if (keep_fired && !keep_released) begin
+
+  // the port is released after it was sampled high on RELEASE_HOLD_EDGES edges
+  if (keep_fired && !keep_released && rst_bus === 1'b1) begin
     keep_hold++;
-    if (keep_hold > RELEASE_HOLD_EDGES) begin
+    if (keep_hold >= RELEASE_HOLD_EDGES) begin
       rst_bus <= 1'b0;
       keep_released = 1'b1;
     end

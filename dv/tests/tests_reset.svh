@@ -1,9 +1,9 @@
 // RESET ALONE IN MID-TRAFFIC
 
 // Checks the outputs that must be quiet while the engine is held in reset, from the first edge
-// that samples rst high
+// of the engine's reset
 task automatic check_quiet_in_reset(int edges);
-  @(posedge clk iff rst === 1'b1);
+  @(posedge clk iff engine_rst === 1'b1);
   repeat (edges) begin
     @(negedge clk);
     if (strat_ready !== 1'b0) tb_error($sformatf("s_strat_ready is not low in reset"));
@@ -26,11 +26,12 @@ task automatic test_reset_core();
   // reset three words into a frame
   pcs.tx_starts.delete();
   wait_start(w);
-  wait_edges(3);
+  wait_edges(3 - RESET_LAG);
   rst <= 1'b1;
   check_quiet_in_reset(8);
   @(posedge clk);
   rst <= 1'b0;
+  reset_lag();
   forget_engine_state();
 
   // strategy beat and register read on the first edge after reset
@@ -82,7 +83,7 @@ task automatic test_reset_bus();
       wait_edges(60);
       @(posedge clk);
       rst_bus <= 1'b1;
-      @(posedge clk iff rst_bus === 1'b1);
+      @(posedge clk iff engine_rst_bus === 1'b1);
       @(negedge clk);
       first = edge_count;
       repeat (8) begin
@@ -92,7 +93,8 @@ task automatic test_reset_bus();
         @(negedge clk);
       end
       rst_bus <= 1'b0;
-      $display("bus reset sampled high on edges %0d to %0d", first, edge_count);
+      $display("bus reset high on edges %0d to %0d", first, edge_count + RESET_LAG);
+      reset_lag();
       axil.read(REG_ID, id, resp);
       if (resp !== MST_RESP_OKAY || id != ID_VALUE) tb_error($sformatf("register read after the bus reset answered %b", resp));
 
@@ -122,7 +124,7 @@ endtask
 
 // REGISTER PORT ACROSS RST AND RST_BUS
 
-localparam int PORT_RESET_EDGES = 6;    // edges on which a case's reset is sampled high
+localparam int PORT_RESET_EDGES = 6;    // edges on which a case's reset is high
 localparam int PORT_SWEEP_LIMIT = 12;   // reset offsets tried after a handshake
 
 typedef enum int {
@@ -165,7 +167,9 @@ task automatic port_offer(bit write, bit [19:0] addr, bit [31:0] data, bit addre
   end
 endtask
 
-// Edge on which the last of the offered channels was taken, or -1
+// Edge on which the last of the offered channels is taken, or -1. Called between edges, it
+// returns between edges as well, before that edge, so that a reset port raised at once puts the
+// engine's reset on the edge after the handshake.
 task automatic port_wait_taken(bit write, bit address, bit with_data, output longint at, input int limit = 16);
   bit aw, w, ar;
   aw = !(write && address);
@@ -173,7 +177,7 @@ task automatic port_wait_taken(bit write, bit address, bit with_data, output lon
   ar = write;
   at = -1;
   repeat (limit) begin
-    @(posedge clk);
+    #0.2;
     if (axil_awvalid === 1'b1 && axil_awready === 1'b1) aw = 1'b1;
     if (axil_wvalid === 1'b1 && axil_wready === 1'b1) w = 1'b1;
     if (axil_arvalid === 1'b1 && axil_arready === 1'b1) ar = 1'b1;
@@ -181,6 +185,7 @@ task automatic port_wait_taken(bit write, bit address, bit with_data, output lon
       at = edge_count;
       return;
     end
+    @(negedge clk);
   end
 endtask
 
@@ -208,6 +213,7 @@ task automatic port_recover();
   wait_edges(4);
   rst <= 1'b0;
   rst_bus <= 1'b0;
+  reset_lag();
   forget_engine_state();
   wait_edges(4);
   port_model_report("recovery");
@@ -235,15 +241,18 @@ task automatic port_reset_case(bit bus, bit write, port_phase_t phase, int offse
   first_new = port_model.finished.size();
   axil.take_responses(!waiting);
 
+  // Edges count as the register port model numbers them, which is edge_count between an edge and
+  // the next one. A port raised there is sampled on the next edge, and the engine's reset follows
+  // RESET_LAG edges later.
   if (phase == PORT_FIRST_EDGE) begin
-    @(posedge clk);
-    port_reset_set(bus, 1'b1);
-    first_reset = edge_count + 1;
-    repeat (PORT_RESET_EDGES) @(posedge clk);
-    port_reset_set(bus, 1'b0);
-    fall = edge_count + 1;
-    if (!bus) forget_engine_state();
     @(negedge clk);
+    port_reset_set(bus, 1'b1);
+    first_reset = edge_count + RESET_LAG;
+    repeat (PORT_RESET_EDGES) @(negedge clk);
+    port_reset_set(bus, 1'b0);
+    fall = edge_count + RESET_LAG;
+    repeat (RESET_LAG) @(negedge clk);
+    if (!bus) forget_engine_state();
     axil.take_responses(1'b1);
     port_offer(write, addr, data, 1'b1, 1'b1);
     port_wait_taken(write, 1'b1, 1'b1, taken);
@@ -262,25 +271,24 @@ task automatic port_reset_case(bit bus, bit write, port_phase_t phase, int offse
       return;
     end
 
-    // reset first sampled 'offset' edges after the handshake, or on the edge after the response
-    // was seen valid
+    // the engine's reset first 'offset' edges after the handshake, or on the edge after the one
+    // on which the response is first seen valid
     if (waiting) begin
-      do @(posedge clk); while ((write ? axil_bvalid : axil_rvalid) !== 1'b1 && edge_count < taken + 64);
-    end else repeat (offset - 1) @(posedge clk);
+      do @(negedge clk); while ((write ? axil_bvalid : axil_rvalid) !== 1'b1 && edge_count < taken + 64);
+    end else repeat (offset - 1) @(negedge clk);
     port_reset_set(bus, 1'b1);
-    first_reset = edge_count + 1;
+    first_reset = edge_count + RESET_LAG;
+    repeat (RESET_LAG) @(negedge clk);
 
-    // the missing part of a write waits in rst, and rst_bus resets the master with the port
-    @(negedge clk);
+    // the missing part of a write waits in rst, and rst_bus resets the master with the engine
     if (!bus && write && (phase == PORT_ADDRESS || phase == PORT_DATA)) port_offer(1'b1, addr, data, !address, !with_data);
-    @(posedge clk);
     @(negedge clk);
     if (!bus && phase == PORT_WAITING) axil.take_responses(1'b1);
-    repeat (PORT_RESET_EDGES - 1) @(posedge clk);
+    repeat (PORT_RESET_EDGES - 1 - RESET_LAG) @(negedge clk);
     port_reset_set(bus, 1'b0);
-    fall = edge_count + 1;
+    fall = edge_count + RESET_LAG;
+    repeat (RESET_LAG) @(negedge clk);
     if (!bus) forget_engine_state();
-    @(negedge clk);
     axil.take_responses(1'b1);
   end
   port_settle(what);

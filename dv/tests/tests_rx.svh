@@ -158,10 +158,7 @@ task automatic test_rx_replies();
   end
   expect_counter(12'h018, 32'd8, "RST_SENT with transmit off");
   expect_counter(12'h01c, 32'd3, "RST_DROPPED with transmit off");
-  rst <= 1'b1;
-  wait_edges(4);
-  rst <= 1'b0;
-  forget_engine_state();
+  reset_core_alone(4);
   begin
     bit [31:0] limit;
     bit [1:0] resp;
