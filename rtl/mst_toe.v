@@ -561,6 +561,7 @@ module mst_toe #(
   wire                  dma_dat_error;
   wire                  rtb_rsv_ok;
   wire [  SESSIONS-1:0] rtb_host_pending;
+  wire [  SESSIONS-1:0] rtb_host_behind;
   wire [          10:0] rtb_host_head_len;
   wire                  rtb_seg_ack;
   wire                  rtb_seg_found;
@@ -1379,6 +1380,7 @@ module mst_toe #(
       .thr_rd_period          (thr_rd_period),
       .thr_rd_tokens          (thr_rd_tokens),
       .rtb_host_pending       (rtb_host_pending),
+      .rtb_host_behind        (rtb_host_behind),
       .thr_host_ok            (thr_host_ok),
       .sch_thr_take           (sch_thr_take),
       .sch_thr_take_session   (sch_thr_take_session),
@@ -1707,6 +1709,7 @@ module mst_toe #(
       .dma_dat_last(dma_dat_last),
       .dma_dat_error(dma_dat_error),
       .rtb_host_pending(rtb_host_pending),
+      .rtb_host_behind(rtb_host_behind),
       .sch_host_session(sch_host_session),
       .rtb_host_head_len(rtb_host_head_len),
       .bld_seg_req(bld_seg_req),

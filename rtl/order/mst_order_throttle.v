@@ -36,6 +36,7 @@ module mst_order_throttle #(
 
     // HOST SEGMENTS
     input  wire [        SESSIONS-1:0] host_pending,
+    input  wire [        SESSIONS-1:0] host_behind,        // queued behind the head, or loading
     output wire [        SESSIONS-1:0] host_ok,
     input  wire                        host_take,
     input  wire [$clog2(SESSIONS)-1:0] host_take_session,
@@ -160,9 +161,12 @@ module mst_order_throttle #(
   wire refill = visit_en && visit_reload;
   wire refill_added = refill && visit_level < {1'b0, visit_burst};
   // host_pending still shows a segment that is prepared or on the wire until the buffer takes it
-  // off its list, so the scheduler's served mask takes it out of the wait.
-  wire host_waiting = en_reg[visit_session] && host_en_reg[visit_session] &&
-      host_pending[visit_session] && !host_served[visit_session] && !visit_credit;
+  // off its list, so the scheduler's served mask takes it out of the wait. A segment behind that
+  // head is never prepared, so host_behind counts without the mask.
+  wire visit_host_queued = (host_pending[visit_session] && !host_served[visit_session]) ||
+      host_behind[visit_session];
+  wire host_waiting = en_reg[visit_session] && host_en_reg[visit_session] && visit_host_queued &&
+      !visit_credit;
   wire refill_to_credit = refill_added && host_waiting && phase_reg[visit_session];
   wire refill_to_free = refill_added && !refill_to_credit;
   wire phase_toggle = refill && host_waiting;

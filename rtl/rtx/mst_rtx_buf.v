@@ -63,6 +63,7 @@ module mst_rtx_buf #(
 
     // SCHEDULER
     output wire [SESSIONS-1:0] rtb_host_pending,
+    output wire [SESSIONS-1:0] rtb_host_behind,
     input  wire [         5:0] sch_host_session,
     output wire [        10:0] rtb_host_head_len,
 
@@ -553,6 +554,7 @@ module mst_rtx_buf #(
       .popping          (popping),
       .flush_req        (flush_req),
       .rtb_host_pending (rtb_host_pending),
+      .rtb_host_behind  (rtb_host_behind),
       .sch_host_session (sch_host_session),
       .rtb_host_head_len(rtb_host_head_len),
       .seq_wr_en        (seq_wr_en),

@@ -86,6 +86,7 @@ module mst_rtx_lists #(
 
     // SCHEDULER
     output wire [SESSIONS-1:0] rtb_host_pending,
+    output wire [SESSIONS-1:0] rtb_host_behind,
     input  wire [         5:0] sch_host_session,
     output wire [        10:0] rtb_host_head_len,
 
@@ -139,8 +140,11 @@ module mst_rtx_lists #(
   reg [ BLOCK_W-1:0] pend_tail_reg                                                   [0:SESSIONS-1];
   reg [        10:0] pend_head_len_reg                                               [0:SESSIONS-1];
   reg [SESSIONS-1:0] host_pending_reg;  // pending, not loading and not being flushed
+  reg [SESSIONS-1:0] pend_behind_reg;  // more than the head pending
+  reg [SESSIONS-1:0] host_behind_reg;  // behind the head or loading, not flushed
 
   assign rtb_host_pending  = rst ? {SESSIONS{1'b0}} : host_pending_reg;
+  assign rtb_host_behind   = host_behind_reg;
   assign rtb_host_head_len = pend_head_len_reg[sch_host_session[SESSION_W-1:0]];
 
   // DETACHED LISTS
@@ -381,26 +385,33 @@ module mst_rtx_lists #(
   // flags can be loaded into host_pending_reg on the same edge.
   reg [SESSIONS-1:0] pend_valid_next;
   reg [SESSIONS-1:0] pend_loading_next;
+  reg [SESSIONS-1:0] pend_behind_next;
   reg [SESSIONS-1:0] flush_req_next;
 
   always @(*) begin
     pend_valid_next   = pend_valid_reg;
     pend_loading_next = pend_loading_reg;
+    pend_behind_next  = pend_behind_reg;
     flush_req_next    = flush_req_reg;
     if (op_reg == OP_HOST_INFO) begin
       pend_loading_next[op_session_reg] = 1'b0;
     end
     if (do_host) begin
       if (pend_head_reg[host_s] == pend_tail_reg[host_s]) begin
-        pend_valid_next[host_s] = 1'b0;
+        pend_valid_next[host_s]  = 1'b0;
+        pend_behind_next[host_s] = 1'b0;
       end else begin
         pend_loading_next[host_s] = 1'b1;
       end
     end else if (do_detach) begin
-      pend_valid_next[det_s] = 1'b0;
-      flush_req_next[det_s]  = 1'b0;
+      pend_valid_next[det_s]  = 1'b0;
+      pend_behind_next[det_s] = 1'b0;
+      flush_req_next[det_s]   = 1'b0;
     end else if (dma_append) begin
       pend_valid_next[dma_session] = 1'b1;
+      if (pend_valid_reg[dma_session]) begin
+        pend_behind_next[dma_session] = 1'b1;
+      end
     end
     if (eng_reset_stb) begin
       flush_req_next[reset_session] = 1'b1;
@@ -417,6 +428,8 @@ module mst_rtx_lists #(
       pend_valid_reg   <= {SESSIONS{1'b0}};
       pend_loading_reg <= {SESSIONS{1'b0}};
       host_pending_reg <= {SESSIONS{1'b0}};
+      pend_behind_reg  <= {SESSIONS{1'b0}};
+      host_behind_reg  <= {SESSIONS{1'b0}};
       popping_reg      <= {SESSIONS{1'b0}};
       release_due_reg  <= {SESSIONS{1'b0}};
       una_known_reg    <= {SESSIONS{1'b0}};
@@ -434,6 +447,8 @@ module mst_rtx_lists #(
       pend_loading_reg <= pend_loading_next;
       flush_req_reg    <= flush_req_next;
       host_pending_reg <= pend_valid_next & ~pend_loading_next & ~flush_req_next;
+      pend_behind_reg  <= pend_behind_next;
+      host_behind_reg  <= (pend_behind_next | pend_loading_next) & ~flush_req_next;
 
       // acknowledgements
       if (una_in_valid_reg) begin
@@ -446,7 +461,10 @@ module mst_rtx_lists #(
 
       case (op_reg)
         OP_HOST_LINK: begin
+          // The new head is compared with the tail here and not in pend_behind_next, so that the
+          // link read stays off host_behind_reg. The session is still loading on this edge.
           pend_head_reg[op_session_reg] <= list_link;
+          pend_behind_reg[op_session_reg] <= list_link != pend_tail_reg[op_session_reg];
           op_reg <= OP_HOST_INFO;
         end
         OP_HOST_INFO: begin
