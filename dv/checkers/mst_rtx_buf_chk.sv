@@ -32,8 +32,10 @@ module mst_rtx_buf_chk #(
     input logic                eng_reset_stb,
     input logic [         5:0] eng_reset_session,
     input logic [SESSIONS-1:0] rtb_host_pending,
+    input logic [SESSIONS-1:0] rtb_host_behind,
 
     // internal state of the design
+    input logic [SESSIONS-1:0] pend_valid,
     input logic               order_evt_reg,
     input logic               host_evt_reg,
     input logic               do_host,
@@ -214,6 +216,14 @@ module mst_rtx_buf_chk #(
   assert property (@(posedge clk) disable iff ($sampled(rst)) eng_reset_stb |=> !rtb_host_pending[$past(
       eng_reset_session
   )]);
+  host_behind_drops :
+  assert property (@(posedge clk) disable iff (rst) eng_reset_stb |=> !rtb_host_behind[$past(
+      eng_reset_session
+  )]);
+
+  // PENDING LISTS
+  host_behind_needs_list :
+  assert property (@(posedge clk) disable iff (rst) (rtb_host_behind & ~pend_valid) == '0);
 
   copy_row_kept :
   assert property (@(posedge clk) disable iff ($sampled(rst)) copy_row_full && copy_emit |-> copy_pend_free);

@@ -55,6 +55,7 @@ module mst_order_ctrl_formal #(
     input wire [ 5:0] thr_open_session,
     input wire [ 5:0] thr_rd_session,
     input wire [63:0] rtb_host_pending,
+    input wire [63:0] rtb_host_behind,
     input wire        sch_thr_take,
     input wire [ 5:0] sch_thr_take_session,
     input wire        sch_thr_return,

@@ -36,6 +36,7 @@ module mst_order_throttle #(
 
     // HOST SEGMENTS
     input  wire [        SESSIONS-1:0] host_pending,
+    input  wire [        SESSIONS-1:0] host_behind,
     output wire [        SESSIONS-1:0] host_ok,
     input  wire                        host_take,
     input  wire [$clog2(SESSIONS)-1:0] host_take_session,

@@ -40,6 +40,8 @@ module tb_mst_order_throttle;
   logic [3:0] slot_end_sent = 4'd0;
   logic [4*SW-1:0] slot_session = '0;
   logic [SESSIONS-1:0] host_pending = '0;
+  logic [SESSIONS-1:0] host_behind = '0;
+  logic [SESSIONS-1:0] host_served = '0;
   logic [SESSIONS-1:0] host_ok;
   logic host_take = 1'b0;
   logic [SW-1:0] host_take_session = '0;
@@ -73,12 +75,13 @@ module tb_mst_order_throttle;
       .slot_end_sent    (slot_end_sent),
       .slot_session     (slot_session),
       .host_pending     (host_pending),
+      .host_behind      (host_behind),
       .host_ok          (host_ok),
       .host_take        (host_take),
       .host_take_session(host_take_session),
       .host_return      (host_return),
       .host_spend       (host_spend),
-      .host_served      ({SESSIONS{1'b0}})
+      .host_served      (host_served)
   );
 
   int checks = 0;
@@ -133,6 +136,12 @@ module tb_mst_order_throttle;
 
   function automatic bit model_throttled(int s);
     return en[s] && free_count[s] == 0;
+  endfunction
+
+  // A host segment is queued and not prepared where the buffer shows one behind its head, or
+  // shows its head and the scheduler does not serve it.
+  function automatic bit host_queued(int s);
+    return (host_pending[s] && !host_served[s]) || host_behind[s];
   endfunction
 
   function automatic bit model_host_ok(int s);
@@ -200,7 +209,7 @@ module tb_mst_order_throttle;
     if (visit >= 0 && en[visit]) begin
       refill = countdown[visit] <= 1;
       added = refill && level_of(visit) < burst[visit];
-      waiting = host_en[visit] && host_pending[visit] && !credit[visit];
+      waiting = host_en[visit] && host_queued(visit) && !credit[visit];
       visit_countdown = refill ? period[visit] : countdown[visit] - 1;
     end
 
@@ -388,7 +397,7 @@ module tb_mst_order_throttle;
         end
       end
       checks++;
-      if (chk_valid && host_pending[chk_session] && en[chk_session] && host_en[chk_session])
+      if (chk_valid && host_queued(chk_session) && en[chk_session] && host_en[chk_session])
         n_host_wait_chk++;
 
       exp_rd_en = en[rd_session];
@@ -536,6 +545,8 @@ module tb_mst_order_throttle;
     // host segments
     for (int s = 0; s < SESSIONS; s++) begin
       if ($urandom_range(0, 999) < pending_permille) host_pending[s] = !host_pending[s];
+      if ($urandom_range(0, 999) < pending_permille) host_served[s] = !host_served[s];
+      if ($urandom_range(0, 999) < pending_permille) host_behind[s] = !host_behind[s];
     end
     if (host_prepared && $urandom_range(0, 99) < host_end_percent) begin
       if ($urandom_range(0, 1)) host_return = 1'b1;
@@ -805,6 +816,97 @@ module tb_mst_order_throttle;
     settle();
   endtask
 
+  // SEGMENTS BEHIND A SERVED HEAD
+  // Steps to the edge after the next refill visit of session s.
+  task automatic pass_visit(int s);
+    int waits = edges_to_visit(s);
+    repeat (waits) step();
+    step();
+  endtask
+
+  // A head that the scheduler serves does not wait, while a segment behind it, or behind a
+  // head that the buffer still loads, waits. Every refill here adds a token, so while one
+  // waits they alternate between F and C, starting with F after the enable.
+  task automatic behind_directed();
+    int s = 6;
+
+    step();
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_end[i] = tag_open[i];
+      slot_end_sent[i] = 1'b1;
+    end
+    host_spend = host_prepared;
+    host_pending[s] = 1'b0;
+    host_served[s] = 1'b0;
+    host_behind[s] = 1'b0;
+    settle();
+    write(s, SEL_HOST, 1);
+    write(s, SEL_PERIOD, 65535);
+    write(s, SEL_BURST, 16);
+    write(s, SEL_EN, 0);
+    write(s, SEL_EN, 1);
+
+    // twelve tokens spent by orders, so refills have room
+    for (int round = 0; round < 3; round++) begin
+      for (int tag = 0; tag < SLOTS; tag++) begin
+        step();
+        arm(s, tag, 1'b1);
+      end
+      step();
+      slot_end = 4'b1111;
+      slot_end_sent = 4'b1111;
+      settle();
+    end
+    read_tokens(s, 4, "twelve tokens spent");
+    write(s, SEL_PERIOD, 1);
+
+    // the served head alone
+    host_pending[s] = 1'b1;
+    host_served[s] = 1'b1;
+    pass_visit(s);
+    read_tokens(s, 5, "refill with only the served head");
+    pass_visit(s);
+    read_tokens(s, 6, "second refill with only the served head");
+
+    // a segment behind the served head
+    host_behind[s] = 1'b1;
+    pass_visit(s);
+    read_tokens(s, 7, "first refill with a segment behind the served head");
+    pass_visit(s);
+    read_tokens(s, 7, "second refill with a segment behind the served head, to C");
+    pass_visit(s);
+    read_tokens(s, 8, "refill with the credit held");
+    step();
+    host_take = 1'b1;
+    host_take_session = SW'(s);
+    step();
+    host_spend = 1'b1;
+    settle();
+    read_tokens(s, 8, "host frame sent on the credit");
+
+    // the new head loading, its pending flag low
+    host_pending[s] = 1'b0;
+    host_served[s] = 1'b0;
+    pass_visit(s);
+    read_tokens(s, 9, "first refill while the new head loads");
+    pass_visit(s);
+    read_tokens(s, 9, "second refill while the new head loads, to C");
+    step();
+    host_take = 1'b1;
+    host_take_session = SW'(s);
+    step();
+    host_spend = 1'b1;
+    settle();
+
+    // nothing queued
+    host_behind[s] = 1'b0;
+    pass_visit(s);
+    pass_visit(s);
+    read_tokens(s, 11, "refills with no segment queued");
+    write(s, SEL_EN, 0);
+    settle();
+  endtask
+
   // RUN
   task automatic reset_for(int cycles);
     @(negedge clk);
@@ -819,6 +921,7 @@ module tb_mst_order_throttle;
     rst = 1'b0;
 
     directed();
+    behind_directed();
 
     // fast ticks and short periods, so refills are frequent
     cfg_tick_cycles = 16'd64;
@@ -882,6 +985,7 @@ module tb_mst_order_throttle;
     arm_percent = 60;
 
     directed();
+    behind_directed();
     run_random(RANDOM_CYCLES / 8);
 
     $display("events: throttled %0d takes %0d returns %0d spends %0d multi-return edges %0d",

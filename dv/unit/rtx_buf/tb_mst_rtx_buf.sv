@@ -57,6 +57,7 @@ module tb_mst_rtx_buf;
   logic dma_dat_last = 1'b0;
   logic dma_dat_error = 1'b0;
   logic [SESSIONS-1:0] rtb_host_pending;
+  logic [SESSIONS-1:0] rtb_host_behind;
   logic [5:0] sch_host_session = '0;
   logic [10:0] rtb_host_head_len;
   logic bld_seg_req = 1'b0;
@@ -122,6 +123,7 @@ module tb_mst_rtx_buf;
       .dma_dat_last         (dma_dat_last),
       .dma_dat_error        (dma_dat_error),
       .rtb_host_pending     (rtb_host_pending),
+      .rtb_host_behind      (rtb_host_behind),
       .sch_host_session     (sch_host_session),
       .rtb_host_head_len    (rtb_host_head_len),
       .bld_seg_req          (bld_seg_req),
@@ -175,6 +177,7 @@ module tb_mst_rtx_buf;
   int stat_reset = 0;
   int stat_dma_dropped = 0;
   int stat_dma_error = 0;
+  int stat_behind = 0;
   realtime reset_time[SESSIONS];  // edge of the last reset of each session
   string current = "";  // the frame being sent, for messages
 
@@ -815,9 +818,13 @@ module tb_mst_rtx_buf;
     int expected = BLOCKS - model_blocks();
     if (dut.u_free.free_reg != expected)
       $error("%s: %0d free blocks, model expects %0d", when, dut.u_free.free_reg, expected);
-    for (int s = 0; s < SESSIONS; s++)
+    for (int s = 0; s < SESSIONS; s++) begin
       if (rtb_host_pending[s] !== (pending[s].size() != 0))
         $error("%s: session %0d host pending flag %b", when, s, rtb_host_pending[s]);
+      if (rtb_host_behind[s] !== (pending[s].size() > 1))
+        $error("%s: session %0d flag of a segment behind the head %b with %0d pending", when, s,
+               rtb_host_behind[s], pending[s].size());
+    end
     checks++;
   endtask
 
@@ -1297,6 +1304,127 @@ module tb_mst_rtx_buf;
     drain();
   endtask
 
+  // SEGMENTS BEHIND THE HEAD
+  // The throttle counts a session's queued host segments that are not prepared from
+  // rtb_host_behind, and from rtb_host_pending only where the scheduler does not serve the head.
+  // The scheduler serves the head from its lookup until the pending flag falls after its event.
+  task automatic expect_behind(int s, bit expected, string when);
+    if (rtb_host_behind[s] !== expected)
+      $error("%s: session %0d flag of a segment behind the head %b, expected %b", when, s,
+             rtb_host_behind[s], expected);
+    checks++;
+  endtask
+
+  // Sends the head of session s with the others queued behind it and checks, on every cycle
+  // from the lookup until the new head is offered, that a queued segment is seen exactly when
+  // the model has one besides the head.
+  task automatic send_head_watched(int s);
+    bit found;
+    logic [31:0] seq;
+    int len;
+    logic [15:0] psum;
+    logic [7:0] flags;
+    logic [10:0] handle;
+    segment_t seg;
+    int others;
+    bit head_left = 1'b0;
+
+    sch_host_session <= 6'(s);
+    @(negedge clk);
+    seg = pending[s][0];
+    others = pending[s].size() - 1;
+    if (!rtb_host_pending[s]) $error("session %0d head not offered", s);
+    expect_behind(s, others > 0, "head offered");
+    lookup(s, 1'b0, found, seq, len, psum, flags, handle);
+    if (!found || len != seg.data.size() || psum !== seg.psum)
+      $error("session %0d host lookup %0b len %0d, expected len %0d", s, found, len,
+             seg.data.size());
+    expect_behind(s, others > 0, "head prepared");
+    seg_start();
+    expect_behind(s, others > 0, "head started");
+    current = $sformatf("watched host segment of session %0d, %0d bytes", s, seg.data.size());
+    stream_and_check(handle, seg.data);
+    expect_behind(s, others > 0, "head streamed");
+    seg.seq = snd_nxt[s];
+    txe(s, TXE_HOST, seg.seq, 1'b1);
+
+    for (int c = 0; c < 12; c++) begin
+      bit seen;
+      if (!rtb_host_pending[s]) head_left = 1'b1;
+      seen = rtb_host_behind[s] || (head_left && rtb_host_pending[s]);
+      if (seen !== (others > 0))
+        $error("session %0d cycle %0d after the head's event: queued segment seen %b with %0d behind",
+               s, c, seen, others);
+      checks++;
+      @(negedge clk);
+    end
+    if (!head_left) $error("session %0d head still offered 12 cycles after its event", s);
+    if (rtb_host_pending[s] !== (others > 0)) $error("session %0d new head not offered", s);
+    expect_behind(s, others > 1, "new head offered");
+
+    void'(pending[s].pop_front());
+    sent[s].push_back(seg);
+    snd_nxt[s] += seg.data.size();
+    stat_host++;
+    stat_behind++;
+  endtask
+
+  // Segments behind a served head, a segment appended while the only one is prepared, and a
+  // session reset with segments behind its prepared head.
+  task automatic behind_case();
+    int s = 35;
+    bit found;
+    logic [31:0] seq;
+    int len;
+    logic [15:0] psum;
+    logic [7:0] flags;
+    logic [10:0] handle;
+
+    settle();
+    queue_host(s, 400);
+    queue_host(s, 1300);
+    queue_host(s, 90);
+    wait_pending(s, 3);
+    expect_behind(s, 1'b1, "three segments pending");
+    repeat (3) send_head_watched(s);
+    expect_behind(s, 1'b0, "list emptied");
+
+    // a segment appended behind a prepared head
+    queue_host(s, 600);
+    wait_pending(s, 1);
+    lookup(s, 1'b0, found, seq, len, psum, flags, handle);
+    if (!found) $error("session %0d host lookup found nothing", s);
+    expect_behind(s, 1'b0, "one segment prepared");
+    queue_host(s, 300);
+    wait_pending(s, 2);
+    expect_behind(s, 1'b1, "segment appended behind the prepared head");
+    seg_cancel();
+    repeat (2) @(negedge clk);
+    expect_behind(s, 1'b1, "prepared head cancelled");
+    repeat (2) send_head_watched(s);
+
+    // a flush with segments behind the prepared head
+    queue_host(s, 500);
+    queue_host(s, 700);
+    wait_pending(s, 2);
+    lookup(s, 1'b0, found, seq, len, psum, flags, handle);
+    if (!found) $error("session %0d host lookup found nothing", s);
+    expect_behind(s, 1'b1, "second segment behind the prepared head");
+    session_reset(s);
+    expect_behind(s, 1'b0, "edge after the session reset");
+    seg_cancel();
+    settle(200);
+    check_blocks("after a reset with segments behind the prepared head");
+    reopen(s);
+    queue_host(s, 200);
+    wait_pending(s, 1);
+    expect_behind(s, 1'b0, "first segment after the reopen");
+    send_head_watched(s);
+    ack_all(s);
+    settle(100);
+    check_blocks("after the segments behind the head");
+  endtask
+
   task automatic drain();
     int rounds = 0;
     dma_stop = 0;
@@ -1371,9 +1499,12 @@ module tb_mst_rtx_buf;
     mixed_traffic(80);
     drain();
 
+    behind_case();
+    drain();
+
     if (stat_host < 50 || stat_order < 20 || stat_abort < 5 || stat_retx < 20 || stat_pin < 1
         || stat_overlap < 2 || stat_cancel < 2 || stat_stream_hold < 1 || stat_lookup_reset < 1
-        || stat_reset < 20 || stat_dma_dropped < 1 || stat_dma_error < 1)
+        || stat_reset < 20 || stat_dma_dropped < 1 || stat_dma_error < 1 || stat_behind < 6)
       $error("too little traffic");
     $display(
         "PASS tb_mst_rtx_buf: %0d checks, %0d host, %0d orders, %0d aborted, %0d retransmissions (%0d across the wrap), %0d pinned, %0d overlapped, %0d cancelled, %0d DMA segments held at the reserve, %0d session resets, %0d DMA segments dropped, %0d with a read error",
