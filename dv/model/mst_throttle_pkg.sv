@@ -30,7 +30,7 @@ package mst_throttle_pkg;
     THR_EV_OPEN,        // the edge after an open command is answered without error
     THR_EV_ARM,         // ARM accepted on edge e, checked on e + 1 (the event carries e + 1)
     THR_EV_END,         // token of an ended order moves: SENT spends, every other end returns
-    THR_EV_HOST_WAIT,   // a THR_HOST segment of the session is queued (value 1) or none is (0)
+    THR_EV_HOST_WAIT,   // a host segment of the session is queued (value 1) or prepared (0)
     THR_EV_HOST_TAKE,   // host segment prepared, takes the credit or a free token
     THR_EV_HOST_SPEND,  // prepared host frame started
     THR_EV_HOST_RETURN  // prepared host frame cancelled or dropped
@@ -75,7 +75,7 @@ package mst_throttle_pkg;
     int     credit[THR_SESSIONS];
     bit     phase[THR_SESSIONS];
     int     holds[THR_SESSIONS];
-    bit     host_queued[THR_SESSIONS];
+    int     host_queued[THR_SESSIONS];   // host segments queued and not prepared
     int     host_holds[THR_SESSIONS];
     int     held[int];                 // session of every order that holds a token, by order id
 
@@ -103,6 +103,8 @@ package mst_throttle_pkg;
     longint throttle_edges[THR_SESSIONS][$];
     longint reset_edges[$];
     longint refill_edges[THR_SESSIONS][$];   // visits that made a refill, added or lost
+    int     refill_to[THR_SESSIONS][$];      // where each of them went: 0 lost, 1 F, 2 C
+    bit     refill_toggled[THR_SESSIONS][$]; // each of them toggled the phase bit
     thr_sample_t supply[THR_SESSIONS][$];    // tokens made available by loads and refills, cumulative
     thr_sample_t history[THR_SESSIONS][$];
     int     results[int];              // thr_result_t of each ARM by order id
@@ -124,7 +126,7 @@ package mst_throttle_pkg;
         credit[s] = 0;
         phase[s] = 1'b0;
         holds[s] = 0;
-        host_queued[s] = 1'b0;
+        host_queued[s] = 0;
         host_holds[s] = 0;
         checked[s] = 0;
         throttled[s] = 0;
@@ -202,7 +204,7 @@ package mst_throttle_pkg;
         credit_before[s] = credit[s];
         en_before[s] = en[s];
         burst_before[s] = burst[s];
-        waiting_before[s] = en[s] && host_mode[s] && host_queued[s] && credit[s] == 0;
+        waiting_before[s] = en[s] && host_mode[s] && host_queued[s] > 0 && credit[s] == 0;
         checked_here[s] = 1'b0;
         clamp[s] = 1'b0;
         returns[s] = 0;
@@ -221,16 +223,21 @@ package mst_throttle_pkg;
           countdown[s] = period[s];
           refills[s]++;
           refill_edges[s].push_back(e);
-          if (level_before[s] >= burst_before[s]) lost[s]++;
-          else if (waiting_before[s] && phase[s]) begin
+          if (level_before[s] >= burst_before[s]) begin
+            lost[s]++;
+            refill_to[s].push_back(0);
+          end else if (waiting_before[s] && phase[s]) begin
             credit[s]++;
             to_credit[s]++;
             supplied(s, 1);
+            refill_to[s].push_back(2);
           end else begin
             free_count[s]++;
             added[s]++;
             supplied(s, 1);
+            refill_to[s].push_back(1);
           end
+          refill_toggled[s].push_back(waiting_before[s]);
           if (waiting_before[s]) phase[s] = !phase[s];
         end else countdown[s]--;
       end
@@ -281,7 +288,12 @@ package mst_throttle_pkg;
                 returns[s]++;
               end
             end
-          THR_EV_HOST_WAIT: host_queued[s] = v.value != 0;
+          // Segments are counted, because one queued behind a prepared or started segment waits
+          // as well
+          THR_EV_HOST_WAIT:
+            if (v.value != 0) host_queued[s]++;
+            else if (host_queued[s] > 0) host_queued[s]--;
+            else note($sformatf("session %0d: host segment prepared with none queued", s));
           THR_EV_HOST_TAKE:
             if (en_before[s] && host_mode[s]) begin
               if (checked_here[s]) note($sformatf("session %0d: host token taken on the check edge of an ARM", s));
@@ -429,7 +441,8 @@ package mst_throttle_pkg;
   //                miss or a range failure ended it, and every other order ends on its
   //                decision edge. Its token moves on the edge after the end.
   //   host moves   queued, prepared and cancelled are not seen at the top and are posted as
-  //                windows. The spend is the start word's edge on the wire.
+  //                windows, one wait of value 1 when a segment is queued and one of value 0 when
+  //                it is prepared. The spend is the start word's edge on the wire.
   // Outcomes that depend on where an event falls in its window are reported as undetermined
   // instead of guessed.
   class mst_throttle_model;
@@ -661,6 +674,25 @@ package mst_throttle_pkg;
       for (longint h = (a.now > after) ? a.now : after; h < after + limit; h += 1024) begin
         run(a, qa, h + 1024);
         for (int i = 0; i < a.refill_edges[s].size(); i++) if (a.refill_edges[s][i] > after) return a.refill_edges[s][i];
+      end
+      return -1;
+    endfunction
+
+    // First edge at or after 'from' on which a host segment of session s can be prepared, from the
+    // events posted so far: the state before the edge holds the credit or a free token, or the
+    // session's host segments no longer take tokens. An edge that checks an ARM of the session is
+    // skipped, because no preparation is made on it. -1 within 'limit' edges.
+    function longint first_host_token(int s, longint from, longint limit = 100_000);
+      mst_throttle_state a;
+      thr_event_t qa[$];
+      bit checks[longint];
+      a = new early;
+      qa = pending_early;
+      foreach (qa[i]) if (qa[i].kind == THR_EV_ARM && qa[i].session == s) checks[qa[i].lo] = 1'b1;
+      for (longint e = from; e < from + limit; e++) begin
+        run(a, qa, e - 1);
+        if (checks.exists(e)) continue;
+        if (!a.en[s] || !a.host_mode[s] || a.credit[s] > 0 || a.free_count[s] > 0) return e;
       end
       return -1;
     endfunction

@@ -812,6 +812,47 @@ module mst_model_selftest;
     check(m.early.credit[0] == 0 && m.tokens(0, 100 + 391 * 4 + 30) == 3 && m.early.host_spent[0] == 1,
           "host segment takes the credit before the free count");
 
+    // A segment queued behind a prepared one waits. Burst 1, a refill every sixth visit (2447 and
+    // 4793), H1 and H2 queued early and H1 prepared with the only token. The refill on 2447 comes
+    // while H1 is on the wire and goes to F, H2 takes it, and the next refill goes to C because H3
+    // waits with the phase bit set.
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 1, 6, 150);
+    m.reg_write(0, THR_REG_HOST, 1, 160);
+    m.host_wait(0, 1'b1, 300);
+    m.host_wait(0, 1'b1, 310);
+    m.host_take(0, 2400);
+    m.host_wait(0, 1'b0, 2400);
+    m.host_spend(0, 2420);
+    m.host_take(0, 2450);
+    m.host_wait(0, 1'b0, 2450);
+    m.host_spend(0, 2480);
+    m.host_wait(0, 1'b1, 3047);
+    m.arm(0, 1, 4793, 1'b1);
+    m.advance(4800);
+    check(m.early.refill_edges[0].size() == 2 && m.early.refill_edges[0][0] == 2447 && m.early.refill_edges[0][1] == 4793,
+          "period 6: refills on the sixth visits");
+    check(m.early.added[0] == 1 && m.early.to_credit[0] == 1 && m.early.credit[0] == 1 && m.result(1) == THR_THROTTLED,
+          "refill while H1 is on the wire toggles the phase for H2, so the next goes to C and the ARM is refused");
+
+    // the same with the refill lost while H1 holds the token: H2 waits for the next refill, which
+    // goes to C
+    m = new();
+    m.reset(100);
+    throttle_setup(m, 0, 1, 6, 150);
+    m.reg_write(0, THR_REG_HOST, 1, 160);
+    m.host_wait(0, 1'b1, 300);
+    m.host_wait(0, 1'b1, 310);
+    m.host_take(0, 2400);
+    m.host_wait(0, 1'b0, 2400);
+    m.host_spend(0, 2460);
+    m.arm(0, 1, 4793, 1'b1);
+    m.advance(4800);
+    check(m.early.lost[0] == 1 && m.early.to_credit[0] == 1 && m.result(1) == THR_THROTTLED,
+          "refill lost while H1 holds the token toggles the phase for H2 behind it");
+    check(m.early.notes.size() == 0, "segments behind a prepared one are not noted");
+
     // an end known only within a window makes the check it straddles undetermined
     m = new();
     m.reset(100);
