@@ -325,15 +325,9 @@ Known limits and weaknesses
 * The host credit's phase bit cannot be followed at the ports, because a
   host preparation is not seen there. ``test-top-thr-host-share`` checks
   only that the host queue gets at least half the refills while it waits.
-* A host segment that is queued behind one that is prepared or being sent
-  does not count as waiting until the buffer takes the first one off its
-  pending list, and neither does a new head during the two or three cycles
-  in which the buffer loads it. The throttle sees one pending flag for the
-  whole list and the scheduler's mask of its head, and has no count of the
-  segments behind it. A refill in that time goes to F and leaves the phase
-  bit as it is, where the specification counts the waiting segment. No test
-  places a refill there, because the top does not show where a host
-  preparation falls.
+* ``test-top-thr-host-behind`` sees the edge on which a host segment is
+  queued only at the end of its payload read on the AXI link, and bounds its
+  preparation by the model's tokens and its start word.
 * Some units' ports changed so that the chains across units meet their
   budgets, with the same transfers on the same edges at the block's ports.
   ``ord_evt_valid`` stays high under ``ins_evt_hold``, a slot opens where

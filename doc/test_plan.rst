@@ -994,7 +994,9 @@ order end                   the decision edge from the scoreboard's outcome mode
                             missing, and a deadline miss otherwise. The token moves on the
                             edge after the end
 host segment                queued from the doorbell's response and prepared before its
-                            start word, which is seen on the wire
+                            start word, which is seen on the wire. The model counts the
+                            segments that are queued and not prepared, so a segment behind
+                            a prepared or started one waits as well
 ==========================  ==============================================================
 
 An event that the top does not place exactly is given as a window, and the
@@ -1080,6 +1082,18 @@ test-top-thr-host-spend-edge      ``THR_HOST``, burst 1, a refill every 64   the
                                   visit to 1 edge after it, twice for each   the sweep has start words on the edge
                                   edge, and a probe ARM goes on the visit's  before the visit, on its edge and on the
                                   edge                                       edge after it
+test-top-thr-host-behind          ``THR_HOST``, burst 1, period 6, the tick  the probe is refused exactly when the
+                                  at its reset value, ``THR_EN`` written 0   model sends R' to C, in the engine and in
+                                  and 1 before each placement. Segments of   the model, the model decides every probe
+                                  session 1, then H1 (400 bytes) and H2 (72  and takes one at least, and R falls at
+                                  bytes) of session 0 are queued so that a   least twice with H1 queued and 16 or more
+                                  refill R falls before H1's start word, on  edges before its start word, twice in the
+                                  it, in its frame or just after it, with    4 edges up to it, four times in its frame
+                                  eight segments ahead in the first          and twice in the 3 edges after it
+                                  placement and one in the others. H3 (80
+                                  bytes) is queued 600 edges after R, and a
+                                  probe ARM with its commit goes on the
+                                  next refill R'
 test-top-thr-from-reset           ``THR_TICK_CYCLES`` at its reset value.    the refill edge case of
                                   The refill edge case with period 1, again  test-top-thr-last-token each time, so the
                                   after a period write of 3, then ``rst``    refills follow the tick from ``rst`` and
@@ -1127,11 +1141,25 @@ wherever the preparation falls: no good frame of the session is ever without
 a token, counting every refill visit as one, and each test checks its own
 rule of the race or the share. ``test-top-thr-host-persist`` places the
 preparation between the refill and the start word, where the model is exact.
+``test-top-thr-host-behind`` places the preparations itself. A segment is
+queued within 16 edges after the last beat of its payload read, which the
+testbench sees on the AXI read channel, because its sum and its read status
+are known only then. It is prepared between the first edge on which the
+model has a token for it, skipping the check edge of the probe, and its start
+word. The refills before R and R' are then decided the same way in both
+copies of the model, and a test error is raised for any undetermined probe.
+The doorbell to H1's start word moves by up to 15 edges between placements,
+so an aim that is missed is tried again, up to four times and 56 placements
+in all. The test was run with seeds 1, 2 and 3 on the RTL of ``6a1390b``,
+and each run made the same 33 placements in about 170,000 edges and failed on
+the same 19, which the known issues list.
+
 A test that holds a token with an open order also holds every later order of
 that session, which starts only once the older ones have started, so those
 tests commit or abort the held orders before they wait for the later ones.
 
-Every ``test-top-thr-*`` target was run with seeds 1, 2 and 3. While the
+Every ``test-top-thr-*`` target but ``test-top-thr-host-behind`` was run with
+seeds 1, 2 and 3 when the figures below were taken. While the
 throttle was brought up these tests found three disagreements with the
 specification, and each was settled: a sent order spent its token one edge
 early (the RTL now moves an order's token on the edge after its end), the

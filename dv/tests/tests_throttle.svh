@@ -1370,6 +1370,396 @@ task automatic test_thr_registers();
   thr_settle();
 endtask
 
+// T10: HOST SEGMENT QUEUED BEHIND A SERVED ONE
+
+localparam int BEHIND_PERIOD    = 6;
+localparam int BEHIND_CASE_BULK = 8;      // 1,460-byte segments of session 1 ahead of H1 in the first case
+localparam int BEHIND_TRIES     = 4;      // placements per aim at most
+localparam int BEHIND_BUDGET    = 56;     // placements in all at most, about 5,000 edges each
+localparam int BEHIND_H1        = 400;
+localparam int BEHIND_H2        = 72;
+localparam int BEHIND_H3        = 80;
+localparam int BEHIND_H3_AFTER  = 600;    // edges from R to the doorbell of H3
+localparam int BEHIND_SLACK     = 16;     // edges from a segment's last payload beat until it is queued, at most
+
+// Anchors of a placement: R falls 'offset' edges after H1's start word, after its terminate word,
+// or after the doorbell of the segments (before anything of session 0 is queued)
+typedef enum int {BEHIND_START, BEHIND_END, BEHIND_DOORBELL} behind_anchor_t;
+
+typedef struct {
+  int        length;
+  bit [63:0] address;
+  longint    doorbell;
+  longint    last_beat;
+  longint    start_edge;
+  longint    end_edge;
+} behind_segment_t;
+
+typedef struct {
+  behind_anchor_t anchor;
+  int             offset;
+  int             bulk;
+  longint         refill;
+  longint         next_refill;
+  longint         doorbell;
+  longint         queued;
+  int             latency;      // doorbell to H1's start word
+  int             frame_edges;  // H1's start word to its terminate word
+  longint         start_edge;
+  longint         end_edge;
+  string          where;
+  thr_result_t    model;
+  bit             refused;
+  bit             seen;
+} behind_row_t;
+
+// Payload read bursts of the DMA, which keeps one open at a time, with the edge of their last beat
+typedef struct {
+  bit [63:0] first_byte;
+  bit [63:0] last_byte;
+  longint    last_edge;
+} behind_burst_t;
+
+bit [63:0]     behind_ar_first[$];
+bit [63:0]     behind_ar_last[$];
+behind_burst_t behind_bursts[$];
+bit            behind_watch;
+
+// Forked by the test alone, because a process of the module's own would move the random seeds of
+// every other test
+task automatic behind_monitor();
+  forever begin
+    @(posedge clk);
+    if (rst_bus) begin
+      behind_ar_first.delete();
+      behind_ar_last.delete();
+    end else if (behind_watch) begin
+      if (axi_arvalid === 1'b1 && axi_arready === 1'b1) begin
+        behind_ar_first.push_back(axi_araddr);
+        behind_ar_last.push_back(axi_araddr + 64'(axi_arlen) * 16 + 15);
+      end
+      if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rlast === 1'b1 && behind_ar_first.size() > 0)
+        behind_bursts.push_back('{behind_ar_first.pop_front(), behind_ar_last.pop_front(), edge_count + 1});
+    end
+  end
+endtask
+
+// The buffer that host_segment_submit will give the next payload
+function automatic bit [63:0] behind_address(int length);
+  if (tx_data_next + length + 16 > TX_DATA_ADDR + TX_DATA_BYTES) tx_data_next = TX_DATA_ADDR;
+  return tx_data_next;
+endfunction
+
+task automatic behind_submit(int s, int length, bit ring_doorbell, output behind_segment_t g);
+  g.length = length;
+  g.address = behind_address(length);
+  g.doorbell = -1;
+  g.last_beat = -1;
+  g.start_edge = -1;
+  g.end_edge = -1;
+  host_segment_submit(s, host_payload(length, s), 8'h08, 1'b0, 0, ring_doorbell);
+endtask
+
+// Edge of the last beat of the read that brought the segment's last payload byte
+function automatic longint behind_last_beat(behind_segment_t g);
+  bit [63:0] last;
+  last = g.address + 64'(g.length) - 1;
+  for (int i = behind_bursts.size() - 1; i >= 0; i--)
+    if (behind_bursts[i].first_byte <= last && behind_bursts[i].last_byte >= last && behind_bursts[i].last_edge > g.doorbell)
+      return behind_bursts[i].last_edge;
+  return -1;
+endfunction
+
+// Good frame of session s with this payload length whose start word left after 'after'
+function automatic int behind_frame(int s, int length, longint after);
+  foreach (sb.kept[i]) begin
+    parsed_t p;
+    if (sb.kept[i].status != FRAME_GOOD || sb.kept[i].start_edge <= after) continue;
+    p = parse_frame(sb.kept[i].without_fcs());
+    if (p.ok && sb.session_of(p) == s && p.payload_len == length) return i;
+  end
+  return -1;
+endfunction
+
+task automatic behind_wait_frame(int s, ref behind_segment_t g, input string what, input int timeout = 20000);
+  int i;
+  i = -1;
+  repeat (timeout / 16) begin
+    i = behind_frame(s, g.length, g.doorbell);
+    if (i >= 0) break;
+    wait_edges(16);
+  end
+  if (i < 0) begin
+    tb_error($sformatf("%s: never seen on the wire", what));
+    return;
+  end
+  g.start_edge = sb.kept[i].start_edge;
+  g.end_edge = sb.kept[i].end_edge;
+  g.last_beat = behind_last_beat(g);
+  if (g.last_beat < 0) tb_error($sformatf("%s: the read of its last payload byte was not seen", what));
+endtask
+
+// Posts a segment to the model: prepared between the first edge on which the model has a token for
+// it and its start word
+function automatic void behind_post(ref behind_segment_t g, input longint earliest, input string what);
+  longint take;
+  if (g.start_edge < 0 || g.last_beat < 0) return;
+  take = sb.thr.first_host_token(0, earliest);
+  if (take < 0 || take > g.start_edge - 1) begin
+    tb_error($sformatf("%s: start word on edge %0d, but the model has no token for it before edge %0d", what, g.start_edge, take));
+    take = g.start_edge - 1;
+  end
+  sb.thr.host_take(0, take, g.start_edge - 1);
+  sb.thr.host_wait(0, 1'b0, take, g.start_edge - 1);
+  sb.thr.host_spend(0, g.start_edge);
+endfunction
+
+function automatic string behind_refill(longint e);
+  string where[3] = '{"is lost", "goes to F", "goes to C"};
+  for (int i = 0; i < sb.thr.early.refill_edges[0].size(); i++)
+    if (sb.thr.early.refill_edges[0][i] == e)
+      return $sformatf("%s%s", where[sb.thr.early.refill_to[0][i]],
+                       sb.thr.early.refill_toggled[0][i] ? " while a host segment waits, which toggles the phase bit" :
+                                                          " with no host segment waiting");
+  return "not made";
+endfunction
+
+// Where R falls around H1, as the top shows it
+function automatic string behind_where(longint r, longint start_edge, longint end_edge, longint doorbell);
+  if (r < doorbell) return "before session 0's segments are queued";
+  if (r <= start_edge) return $sformatf("%0d edges before H1's start word", start_edge - r);
+  if (r <= end_edge) return $sformatf("%0d edges into H1's frame", r - start_edge);
+  return $sformatf("%0d edges after H1's terminate word", r - end_edge);
+endfunction
+
+// One placement. THR_EN is written 0 and 1 just after a visit of session 0, so the sixth visit R
+// after the load is the first refill or, when the doorbell cannot be rung early enough for it, a
+// later one. 'bulk' 1,460-byte segments of session 1 and then H1 and H2 of session 0 are queued
+// so that R falls where the placement asks, H3 is queued 600 edges after R, and a probe ARM with
+// its commit is aimed at the next refill R'. THR_EN is cleared once the probe has its status, so
+// the segments still waiting leave without tokens.
+task automatic behind_once(behind_anchor_t anchor, int offset, int bulk, int tag, int latency, int frame_edges,
+                           ref int lead, output behind_row_t row);
+  behind_segment_t h1, h2, h3;
+  mst_strat_beat probe;
+  longint visit, load, r, r_next, target, called, written;
+  int write_latency, notes_early, notes_late;
+  string what;
+
+  row.anchor = anchor;
+  row.offset = offset;
+  row.bulk = bulk;
+  row.seen = 1'b0;
+
+  // load just after a visit of session 0
+  @(negedge clk);
+  called = edge_count;
+  thr_write_ok(0, THR_REG_EN, 0);
+  write_latency = int'(thr_b_rise - called);
+  visit = thr_rst_edge + 1 + ((edge_count + write_latency + 8 - thr_rst_edge) / THR_TICK_RESET + 1) * THR_TICK_RESET;
+  wait_until(visit + 2 - write_latency);
+  thr_write_ok(0, THR_REG_EN, 1);
+  load = thr_b_rise - 1;
+
+  // R, and the doorbell that puts it at the placement's offset
+  r = sb.thr.next_refill(0, load);
+  forever begin
+    case (anchor)
+      BEHIND_START: target = r - offset - latency;
+      BEHIND_END:   target = r - offset - frame_edges - latency;
+      default:      target = r - offset;
+    endcase
+    if (target - lead > edge_count + 8) break;
+    r = sb.thr.next_refill(0, r);
+  end
+  r_next = sb.thr.next_refill(0, r);
+  row.refill = r;
+  row.next_refill = r_next;
+  what = $sformatf("R on edge %0d", r);
+  probe = arm(2'(tag), 0, TMPL_NO_FIELDS, r_next, 1'b1);
+
+  // session 1's bulk, H1 and H2 with one doorbell
+  thr_hold = edge_count;
+  behind_watch = 1'b1;
+  wait_until(target - lead);
+  called = edge_count;
+  repeat (bulk) host_segment_submit(1, host_payload(1460, 1), 8'h08, 1'b0, 0, 1'b0);
+  behind_submit(0, BEHIND_H1, 1'b0, h1);
+  behind_submit(0, BEHIND_H2, 1'b1, h2);
+  h1.doorbell = thr_b_rise;
+  h2.doorbell = thr_b_rise;
+  lead = int'(thr_b_rise - called);
+  if (anchor != BEHIND_DOORBELL && r != sb.thr.next_refill(0, load) && r - THR_TICK_RESET * BEHIND_PERIOD >= h1.doorbell)
+    tb_error($sformatf("%s: the refill before R came after the doorbell on edge %0d", what, h1.doorbell));
+
+  // H3 about 600 edges after R, its doorbell being answered some 12 edges after the call
+  wait_until(r + BEHIND_H3_AFTER - 12);
+  behind_submit(0, BEHIND_H3, 1'b1, h3);
+  h3.doorbell = thr_b_rise;
+
+  // the probe on R', then the throttle off
+  thr_aimed(probe, r_next, $sformatf("%s: probe on R'", what));
+  wait_tag_idle(2'(tag));
+  thr_write_ok(0, THR_REG_EN, 0);
+  written = thr_b_rise - 1;
+
+  behind_wait_frame(0, h1, $sformatf("%s: H1", what));
+  behind_wait_frame(0, h2, $sformatf("%s: H2", what));
+  behind_wait_frame(0, h3, $sformatf("%s: H3", what));
+  wait_tx_consumed();
+  repeat (20000) begin
+    if (sb.host_queue[0].size() == 0 && sb.host_queue[1].size() == 0) break;
+    @(negedge clk);
+  end
+  if (sb.host_queue[1].size() != 0) tb_error($sformatf("%s: %0d segments of session 1 never sent", what, sb.host_queue[1].size()));
+
+  // the model's view of the three segments of session 0
+  notes_early = sb.thr.early.notes.size();
+  notes_late = sb.thr.late.notes.size();
+  // A segment is queued once its last payload beat is taken, because its sum and its read status
+  // are known only then
+  sb.thr.host_wait(0, 1'b1, h1.last_beat, h1.last_beat + BEHIND_SLACK);
+  sb.thr.host_wait(0, 1'b1, h2.last_beat, h2.last_beat + BEHIND_SLACK);
+  sb.thr.host_wait(0, 1'b1, h3.last_beat, h3.last_beat + BEHIND_SLACK);
+  behind_post(h1, h1.last_beat + 1, $sformatf("%s: H1", what));
+  behind_post(h2, (h2.last_beat + 1 > h1.start_edge) ? h2.last_beat + 1 : h1.start_edge, $sformatf("%s: H2", what));
+  behind_post(h3, (h3.last_beat + 1 > h2.start_edge) ? h3.last_beat + 1 : h2.start_edge, $sformatf("%s: H3", what));
+  thr_hold = -1;
+  behind_watch = 1'b0;
+  behind_bursts.delete();
+  thr_settle();
+
+  for (int i = notes_early; i < sb.thr.early.notes.size(); i++) tb_error($sformatf("%s: model: %s", what, sb.thr.early.notes[i]));
+  for (int i = notes_late; i < sb.thr.late.notes.size(); i++) tb_error($sformatf("%s: model, late copy: %s", what, sb.thr.late.notes[i]));
+  row.doorbell = h1.doorbell;
+  row.queued = h1.last_beat + BEHIND_SLACK;
+  row.latency = int'(h1.start_edge - h1.doorbell);
+  row.frame_edges = int'(h1.end_edge - h1.start_edge);
+  row.start_edge = h1.start_edge;
+  row.end_edge = h1.end_edge;
+  row.where = behind_where(r, h1.start_edge, h1.end_edge, h1.doorbell);
+  row.model = sb.thr.result(probe.arm_serial);
+  row.seen = sb.thr.observed.exists(probe.arm_serial);
+  row.refused = row.seen && sb.thr.observed[probe.arm_serial] != 0;
+  $display("%s (%s): doorbell %0d aimed at %0d, lead %0d, H1 start word %0d, terminate %0d, H2 start word %0d, H3 doorbell %0d and start word %0d, R' %0d, throttle off on %0d",
+           what, row.where, h1.doorbell, target, lead, h1.start_edge, h1.end_edge, h2.start_edge, h3.doorbell, h3.start_edge, r_next, written);
+  $display("%s: last payload beats of H1 %0d, H2 %0d, H3 %0d. Model: the refill on R %s. The refill on R' %s. Probe %s. Engine: probe %s", what,
+           h1.last_beat, h2.last_beat, h3.last_beat, behind_refill(r), behind_refill(r_next), row.model.name(),
+           !row.seen ? "without status" : row.refused ? "REJ_THROTTLED" : "not throttled");
+  if (!row.seen) tb_error($sformatf("%s: no status seen for the probe", what));
+  else if (row.model == THR_UNDETERMINED || row.model == THR_PENDING)
+    tb_error($sformatf("%s: the model leaves the probe %s, the case does not decide it", what, row.model.name()));
+  else if (row.refused != (row.model == THR_THROTTLED))
+    tb_error($sformatf("%s, %s: the refill on R %s. The refill on R' (edge %0d) %s, so the probe ARM on R' must be %s, and the engine has it %s",
+                       what, row.where, behind_refill(r), r_next, behind_refill(r_next),
+                       (row.model == THR_THROTTLED) ? "REJ_THROTTLED" : "taken",
+                       row.refused ? "REJ_THROTTLED" : "taken"));
+endtask
+
+// Edges from the placement's anchor to R
+function automatic int behind_reached(behind_row_t row);
+  case (row.anchor)
+    BEHIND_START: return int'(row.refill - row.start_edge);
+    BEHIND_END:   return int'(row.refill - row.end_edge);
+    default:      return int'(row.refill - row.doorbell);
+  endcase
+endfunction
+
+// The value measured most often, or 'otherwise' before any
+function automatic int behind_mode(int seen[int], int otherwise);
+  int best, count;
+  best = otherwise;
+  count = 0;
+  foreach (seen[v])
+    if (seen[v] > count) begin
+      best = v;
+      count = seen[v];
+    end
+  return best;
+endfunction
+
+task automatic test_thr_host_behind();
+  behind_anchor_t anchors[$];
+  int offsets[$], bulks[$], tolerances[$];
+  behind_row_t rows[$];
+  int latency_case[int], latency_sweep[int], frame_lengths[int], lead, wrong, early, late_prep, on_wire, just_after, passes, throttles;
+  thr_env(2, 1'b0, THR_TICK_RESET, 1'b1);
+  fork
+    behind_monitor();
+  join_none
+
+  // burst 1, a refill every sixth visit, host segments take tokens. THR_EN is written per placement.
+  thr_write_ok(0, THR_REG_BURST, 1);
+  thr_write_ok(0, THR_REG_PERIOD, BEHIND_PERIOD);
+  thr_write_ok(0, THR_REG_HOST, 1);
+
+  // The first placement is the case with eight segments of session 1 ahead and R 31 edges after H1's
+  // start word. The second puts R before anything of session 0 is queued, so R' goes to F and the
+  // probe is taken. The sweep then has one segment of session 1 ahead of H1, which holds H1 off the
+  // link for a frame with a start word that moves by a few edges at most.
+  anchors = '{BEHIND_START, BEHIND_DOORBELL,
+              BEHIND_START, BEHIND_START, BEHIND_START, BEHIND_START, BEHIND_START, BEHIND_START, BEHIND_START,
+              BEHIND_START, BEHIND_START, BEHIND_START, BEHIND_START,
+              BEHIND_END, BEHIND_END, BEHIND_END, BEHIND_END, BEHIND_END, BEHIND_END, BEHIND_END};
+  offsets = '{31, -60,
+              -100, -40, -20, -8, -4, -2, -1,
+              0, 1, 16, 31,
+              -1, 0, 1, 2, 3, 4, 8};
+  bulks = '{BEHIND_CASE_BULK, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  tolerances = '{1000, 1000, 10, 5, 3, 1, 0, 0, 0, 0, 0, 3, 5, 0, 0, 0, 0, 0, 0, 2};
+  lead = 60;
+
+  // The doorbell to H1's start word moves with the state of the link and the ticks by a few edges
+  // from one placement to the next, so an aim is tried again when it is missed. The estimates are
+  // the values measured most often.
+  latency_case[2090] = 1;
+  foreach (anchors[i]) begin
+    for (int attempt = 0; attempt < BEHIND_TRIES && rows.size() < BEHIND_BUDGET; attempt++) begin
+      behind_row_t row;
+      int reached;
+      behind_once(anchors[i], offsets[i], bulks[i], rows.size() % 4,
+                  (bulks[i] == 1) ? behind_mode(latency_sweep, 423) : behind_mode(latency_case, 2090),
+                  behind_mode(frame_lengths, 58), lead, row);
+      rows.push_back(row);
+      if (bulks[i] == 1) latency_sweep[row.latency] = latency_sweep.exists(row.latency) ? latency_sweep[row.latency] + 1 : 1;
+      frame_lengths[row.frame_edges] = frame_lengths.exists(row.frame_edges) ? frame_lengths[row.frame_edges] + 1 : 1;
+      reached = behind_reached(row);
+      if (reached >= offsets[i] - tolerances[i] && reached <= offsets[i] + tolerances[i]) break;
+    end
+  end
+
+  // every placement, and what the sweep reached
+  wrong = 0;
+  early = 0;
+  late_prep = 0;
+  on_wire = 0;
+  just_after = 0;
+  passes = 0;
+  throttles = 0;
+  foreach (rows[i]) begin
+    bit bad;
+    longint r;
+    r = rows[i].refill;
+    bad = !rows[i].seen || rows[i].model == THR_UNDETERMINED || rows[i].refused != (rows[i].model == THR_THROTTLED);
+    if (bad) wrong++;
+    if (rows[i].model == THR_PASS) passes++;
+    if (rows[i].model == THR_THROTTLED) throttles++;
+    if (r > rows[i].queued && r <= rows[i].start_edge - 16) early++;
+    else if (r > rows[i].start_edge - 4 && r <= rows[i].start_edge) late_prep++;
+    else if (r > rows[i].start_edge && r <= rows[i].end_edge) on_wire++;
+    else if (r > rows[i].end_edge && r <= rows[i].end_edge + 3) just_after++;
+    $display("placement %2d: %0d ahead, R - H1 start word %5d, R - terminate %5d, model %-13s engine %-13s %s", i, rows[i].bulk,
+             r - rows[i].start_edge, r - rows[i].end_edge, rows[i].model.name(),
+             !rows[i].seen ? "no status" : rows[i].refused ? "REJ_THROTTLED" : "not throttled", bad ? "WRONG" : "ok");
+  end
+  $display("host behind: %0d placements, %0d wrong. R with H1 queued and 16 or more edges before its start word in %0d, in the 4 edges up to it in %0d, in its frame in %0d, in the 3 edges after it in %0d",
+           rows.size(), wrong, early, late_prep, on_wire, just_after);
+  if (early < 2 || late_prep < 2 || on_wire < 4 || just_after < 2)
+    tb_error("the sweep did not place R often enough in each part of H1's way to the wire");
+  if (passes == 0 || throttles == 0) tb_error($sformatf("the model took %0d probes and refused %0d, both needed", passes, throttles));
+  host_final_check();
+endtask
+
 // DISPATCH
 task automatic run_throttle(input string name, output bit found);
   found = 1'b1;
@@ -1389,6 +1779,7 @@ task automatic run_throttle(input string name, output bit found);
     "thr_tick_lowered": fork test_thr_tick_lowered(); join
     "thr_burst_drop":  fork test_thr_burst_drop(); join
     "thr_registers":   fork test_thr_registers(); join
+    "thr_host_behind": fork test_thr_host_behind(); join
     default:           found = 1'b0;
   endcase
 endtask
