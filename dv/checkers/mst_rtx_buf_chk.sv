@@ -217,13 +217,13 @@ module mst_rtx_buf_chk #(
       eng_reset_session
   )]);
   host_behind_drops :
-  assert property (@(posedge clk) disable iff (rst) eng_reset_stb |=> !rtb_host_behind[$past(
+  assert property (@(posedge clk) disable iff ($sampled(rst)) eng_reset_stb |=> !rtb_host_behind[$past(
       eng_reset_session
   )]);
 
   // PENDING LISTS
   host_behind_needs_list :
-  assert property (@(posedge clk) disable iff (rst) (rtb_host_behind & ~pend_valid) == '0);
+  assert property (@(posedge clk) disable iff ($sampled(rst)) (rtb_host_behind & ~pend_valid) == '0);
 
   copy_row_kept :
   assert property (@(posedge clk) disable iff ($sampled(rst)) copy_row_full && copy_emit |-> copy_pend_free);
