@@ -837,3 +837,64 @@ held for the plan, and the plan was changed before the unit was written.
        event queue for a cycle so that a read is never starved.
      - ``test-top-thr-counters``, ``test-instr``, and the macro count in
        the physical design note
+
+Review of the registered resets
+-------------------------------
+
+Both resets used to reach every register straight from their ports, and the
+register port's readies followed them without a register. The block now
+registers each reset once as it enters, in a copy for each unit, and the
+documents read a reset that is high on edge E as one whose port was sampled
+high on the edge before E. One reviewer who had no part in the change read
+the requirements and the changed specification and interface, and worked
+cases through them. The table holds the faults found, each fixed in the
+documents before the testbench followed them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A one-edge ``rst_bus`` pulse is shared with the interconnect on the
+       AXI link. The DMA raises an address on the edge of the port, the
+       interconnect, out of reset on the next edge, takes it, and the DMA
+       is reset on that edge and never sends its data.
+     - serious
+     - Every neighbour is reset on exactly the edges on which the block's
+       reset that covers its port is high, or shares the port signal, and
+       then every pulse lasts at least two edges (Interface, Ports).
+     - The testbench's host memory, register master and strategy driver
+       follow the first way; the second is not tested (known issues)
+   * - The specification still said that both resets act on the edge and
+       that the cycle counter counts from the fall of ``rst``, so a model
+       written from it would stamp every event one edge early.
+     - medium
+     - The specification's Reset section states the convention and the
+       edge that loads the counter's 1, the second edge on which the port
+       is sampled low.
+     - ``test-top-instr-timestamps``, ``test-top-thr-from-reset``,
+       ``test-top-reset-arm-record``
+   * - "Falls on the first edge after the port is sampled low" and the
+       readies rule named two different first edges for an access after a
+       reset.
+     - medium
+     - A reset is high or low on an edge by its port on the edge before,
+       and it falls between its last high and its first low edge.
+     - ``test-top-reset-core``, ``test-top-regs-rst-core``,
+       ``test-top-regs-rst-bus``
+   * - A status beat or an AXI response raised on the edge on which a
+       shared one-edge pulse is sampled reaches a neighbour that has just
+       been reset, and at power-on the outputs are unknown for a longer
+       time than the old text said.
+     - medium
+     - The same neighbour rule, and the interface says that the outputs are
+       unknown until an edge with a reset high has passed.
+     - ``test-top-reset-core``, ``make gate`` (from unknown state)
+   * - The microarchitecture note still said that ``rst_bus`` is not
+       registered and that the readies follow the resets directly.
+     - low
+     - Both passages now speak of the unit's copy.
+     - text only

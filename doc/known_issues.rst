@@ -407,6 +407,10 @@ Unmet targets
 Unrun checks
 ------------
 
+* The testbench resets the strategy driver, the register master and the
+  host memory on the edges on which the block's reset that covers their
+  port is high. The other way that the interface allows a neighbour, the
+  port signal itself with pulses of at least two edges, is not tested.
 * The send MSS session register is checked by a unit test only
   (``test-session_table``). The send MSS check itself is also run at the top
   level by ``test-top-host-mss``.
