@@ -73,6 +73,18 @@ module tb_mst_top_smoke #(
 
   always #1.28 clk = ~clk;
 
+  // The engine registers each reset port once, so its reset is high on an edge when the port was
+  // sampled high on the edge before. The monitors read the engine's reset, and the bound checkers
+  // start after the first edge, which loads the engine's reset registers.
+  logic engine_rst = 1'b1;
+  always @(posedge clk) engine_rst <= rst;
+
+  initial begin
+    $assertoff;
+    @(negedge clk);
+    $asserton;
+  end
+
   // DUT PORTS
   wire  [ 63:0] m_mii_tx_data;
   wire  [  7:0] m_mii_tx_ctrl;
@@ -270,10 +282,11 @@ module tb_mst_top_smoke #(
   endfunction
 
   // Registered outputs hold their start state until the first edge in reset, so the reset
-  // checks begin one edge later.
-  int reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst ? reset_edges + 1 : 0;
-  wire reset_settled = rst && reset_edges > 0;
+  // checks begin one edge later. At power-on that is the second edge, because the first one only
+  // loads the engine's reset registers, so the count starts below 0.
+  int reset_edges = -1;
+  always @(posedge clk) reset_edges <= engine_rst ? reset_edges + 1 : 0;
+  wire reset_settled = engine_rst && reset_edges > 0;
 
   // TRANSMIT MONITOR
   // Frames are collected byte by byte from the lanes. Between frames every lane must idle.
@@ -294,7 +307,7 @@ module tb_mst_top_smoke #(
     for (int lane = 0; lane < 8; lane++) begin
       value   = m_mii_tx_data[8*lane+:8];
       is_ctrl = m_mii_tx_ctrl[lane];
-      if (rst) begin
+      if (engine_rst) begin
         tx_state = 0;
         if (reset_settled && !(is_ctrl && value == IDLE)) idle_faults++;
       end else begin
@@ -332,7 +345,7 @@ module tb_mst_top_smoke #(
   end
 
   // RESET BEHAVIOUR
-  // Every ready and valid output must be low while rst is high.
+  // Every ready and valid output must be low while the engine's reset is high.
   int reset_faults = 0;
   always @(posedge clk) begin
     if (reset_settled) begin
@@ -401,7 +414,7 @@ module tb_mst_top_smoke #(
   status_t statuses[$];
 
   always @(posedge clk) begin
-    if (!rst && m_strat_status_valid) begin
+    if (!engine_rst && m_strat_status_valid) begin
       statuses.push_back('{m_strat_status_tag, m_strat_status_order_id, m_strat_status_session,
                          m_strat_status_code});
     end
@@ -658,12 +671,15 @@ module tb_mst_top_smoke #(
     int waited;
     int payload_at;
 
-    // Reset, then a read of ID accepted on the first edge after it.
+    // Reset, then a read of ID refused on the edge that samples the ports low, while the engine
+    // is still in reset, and accepted on the first edge after the engine's reset.
     repeat (RESET_CYCLES) @(negedge clk);
     rst_bus = 1'b0;
     rst = 1'b0;
     s_axil_araddr = REG_ID;
     s_axil_arvalid = 1'b1;
+    @(posedge clk);
+    check(!s_axil_arready, "ID read accepted on the last edge of the engine's reset");
     @(posedge clk);
     check(s_axil_arready, "ID read not accepted on the first edge after reset");
     @(negedge clk);
