@@ -360,7 +360,7 @@ one host frame. Every input is free in every cycle, including
 ``THR_TICK_CYCLES`` from 2 to 65,535, every ``THR_BURST`` from 1 to 1,023 and
 every ``THR_PERIOD`` above 0. The one exception is ``host_served``, which is
 tied low, because the unit uses it only to mask ``host_pending``, which is
-free. The neighbours keep these rules:
+free, as is ``host_behind``. The neighbours keep these rules:
 
 * an ARM is checked only on a free slot, whose session input is the ARM's
   session from the check on, and it takes a token only when

@@ -515,6 +515,8 @@ signal                    dir         width  meaning
 ``sch_thr_spend``         sch to thr  1      comb pulse: the prepared host frame starts on this edge
 ``sch_host_served``       sch to thr  64     registered: the session's head host segment is prepared
                                              or sent, and its pending flag has not yet fallen
+``rtb_host_behind``       rtb to thr  64     registered: a host segment of the session is pending
+                                             behind the head, or the buffer loads a new head
 ========================  ==========  =====  =========================================================
 
 The scheduler prepares one frame at a time, so at most one host frame holds
@@ -531,11 +533,15 @@ on the same edge, and the unit then ends the old hold and takes the new one
 together, as it does for a return.
 
 A host segment waits for the refill's phase rule while ``rtb_host_pending``
-of its session is set and ``sch_host_served`` is clear. The pending flag
-stays set while the head segment is prepared and sent, until the buffer
-takes it off the pending list after its transmit event. The served mask is
-the scheduler's own mask of that head, so a segment that is prepared or
-started neither toggles the phase bit nor sends a refill to the credit.
+of its session is set and ``sch_host_served`` is clear, or while
+``rtb_host_behind`` is set. The pending flag stays set while the head
+segment is prepared and sent, until the buffer takes it off the pending
+list after its transmit event. The served mask is the scheduler's own mask
+of that head, so a head that is prepared or started neither toggles the
+phase bit nor sends a refill to the credit. A segment behind it is never
+prepared, so the buffer's flag of a segment behind the head counts without
+the mask. That flag is also set in the cycles in which the buffer loads the
+next head after the transmit event, when the pending flag is low.
 
 Order events can be held back by the instrumentation. While ``ins_evt_hold``
 is high the instrumentation does not take the event on ``ord_evt_valid``,
@@ -633,8 +639,9 @@ it was:
   full row waits for its write in the buffer where it was filled, with the
   same timing as before, and no row is copied from one register to another.
 
-``rtb_rsv_ok`` and ``rtb_host_pending`` come from registers loaded with the
-next-state values, and show the same value in every cycle as before. Only
+``rtb_rsv_ok``, ``rtb_host_pending`` and ``rtb_host_behind`` come from
+registers loaded with the next-state values. The first two show the same
+value in every cycle as before. Only
 ``rst``, and for ``rtb_rsv_ok`` the count, still reach them from an input.
 ``rtb_host_head_len`` remains a read of the pending head lengths by
 ``sch_host_session``, because that input selects it in the same cycle.
