@@ -338,11 +338,11 @@ Known limits and weaknesses
   template read, the store's SRAM port stays busy for that cycle, so a
   template window access or commit that wanted the port waits one cycle
   more. The interface does not bound that region's answer time.
-* Several layouts keep little margin on ``c825ce9``: the frame builder
-  14.0 ps of setup slack at WC and 8.3 ps of hold slack at BC, and the
-  retransmit buffer 28.9 ps at WC on its head-length lookup. Synthesis meets
-  by 0 ps in the DMA and the retransmit buffer by its estimate. A small
-  change in one of them may tip its layout.
+* Several layouts keep little margin: the frame builder 14.0 ps of setup
+  slack at WC and 8.3 ps of hold slack at BC on ``c825ce9``. Synthesis meets
+  by 0 ps in the DMA on ``c825ce9`` and by 2 ps in order control without
+  instrumentation on ``d3da4c2``, by its estimate. A small change in one of
+  them may tip its layout.
 * ``test-top-thr-burst-drop`` ends four orders with one session reset while
   their holds exceed a lowered ``THR_BURST``, and two tokens are kept. Four
   returns on one edge and four on four edges both keep two, so the test does
@@ -391,15 +391,6 @@ Known limits and weaknesses
 Unmet targets
 -------------
 
-* The whole block misses setup on its reset paths after placement and
-  repair (``place-mst_toe`` on ``13abd71``, not run again since the RTL
-  changes that closed the unit layouts): -1,583.6 ps at WC and
-  -447.4 ps at BC with ``rst`` and ``rst_bus`` timed, where every data path
-  meets (setup 120.8 ps at WC, hold 2.5 ps at BC with ideal clocks).
-  ``rst`` crosses the die to every unit and ``rst_bus`` to the five that
-  take it, and the latest reset path reaches its register 3.3 ns after the
-  reset enters the block. A reset register near each unit would close this, but it
-  changes the edge on which each unit leaves reset.
 * The glue logic of the top (the reset reply, the AXI isolation, the send
   MSS and host counters) has no unit budget, so only the whole-block run
   times it.
@@ -448,8 +439,13 @@ Unrun checks
   search from reset for the first difference of the patcher found one that
   the block cannot reach: the old patcher still wrote a field beat that
   arrived while ``rst`` was high, which order control never sends.
+* The registered resets, the retransmit buffer's flag of a segment behind
+  the head and the throttle's use of it change behaviour, so they have no
+  proof against the RTL before them. They rest on the tests, the throttle's
+  proofs (``formal-unit-order_throttle.prove``, with the flag free) and order
+  control's, and on the layouts and placement of ``d3da4c2``.
 * The full campaign (``make campaign``) was not run on the RTL of
-  ``c825ce9``. CI runs its 3,000-frame slice.
+  ``c825ce9`` or ``d3da4c2``. CI runs its 3,000-frame slice.
 * The 100,000-frame campaign (``make campaign``) is not in CI. CI runs the
   3,000-frame slice ``test-top-campaign-short``.
 * ``make coverage-full`` and its ``select.py --check`` were not run to the

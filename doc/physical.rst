@@ -71,7 +71,10 @@ missed clock in synthesis and at a failed sign-off check, so a unit that
 misses is laid out and proved with ``make -i``, which goes on past both
 into the proofs. On ``c825ce9``, from a clean checkout on 8 cores,
 ``make -j4 synth SYNTH_THREADS=2`` took 386 s and then
-``make -j4 pnr PNR_THREADS=2 SYNTH_THREADS=2`` 2,172 s.
+``make -j4 pnr PNR_THREADS=2 SYNTH_THREADS=2`` 2,172 s. On ``d3da4c2``
+the four layouts of order control and the retransmit buffer took 484 s
+with ``-j4`` and ``PNR_THREADS=2``, and ``make place-mst_toe`` 936 s with
+``PNR_THREADS=3`` beside them, in at most 5.4 GB.
 
 Constraints
 -----------
@@ -107,7 +110,10 @@ output load                2 fF                            every output
 
 The reset inputs (``rst``, ``rst_bus``) take the input delays of the data
 inputs in synthesis. In the layout they get them from clock tree synthesis
-on, as described below.
+on, as described below. In the whole block each reset port drives only its
+copy registers (``mst_reset_copies``), and each unit takes its reset from
+its own copy. A unit's layout still times its reset as an input that
+arrives at 768 ps, which is later than a copy beside it delivers it.
 
 Hold carries 20 ps of uncertainty, not the 50 ps of setup. A hold check
 compares two arrivals of the same edge, so the period jitter that most of
@@ -376,7 +382,9 @@ Synthesis results
 -----------------
 
 Every unit and build below was synthesized by the first step of its layout
-target in ``make pnr`` on ``c825ce9``. Slack is synthesis's estimate of the layout (wires,
+target in ``make pnr`` on ``c825ce9``, and order control in its three
+builds and the retransmit buffer again on ``d3da4c2``, after the throttle
+change that gave the buffer its flag of a segment behind the head. Slack is synthesis's estimate of the layout (wires,
 clock tree and port buffers), which is the figure that the synthesis check
 reads. Area is in square microns and includes macros. The timers unit sits
 inside the TCP engine and is also counted there.
@@ -393,17 +401,17 @@ mst_frame_builder         12,356  2,286      1,725.2    2           ``pnr-mst_fr
 mst_tcp_engine            73,360  16,001     14,882.4   22          ``pnr-mst_tcp_engine``
 mst_session_table         71,003  14,250     10,147.2   7           ``pnr-mst_session_table``
 mst_timers                836     153        106.0      3           ``pnr-mst_timers``
-mst_order_ctrl            54,914  5,813      6,811.0    15          ``pnr-mst_order_ctrl``
+mst_order_ctrl            55,140  5,813      6,844.0    5           ``pnr-mst_order_ctrl``
 mst_rx_fifo               15,682  4,007      7,772.3    46          ``pnr-mst_rx_fifo``
 mst_patcher               28,862  5,430      4,020.4    12          ``pnr-mst_patcher``
 mst_seq_acct              42,391  6,144      5,927.4    13          ``pnr-mst_seq_acct``
 mst_rx_parser             48,989  12,073     7,053.5    1           ``pnr-mst_rx_parser``
 mst_tmpl_store            17,442  1,610      68,230.3   2           ``pnr-mst_tmpl_store``
 mst_instr                 32,635  8,218      27,696.2   1           ``pnr-mst_instr``
-mst_rtx_buf               60,553  12,128     123,408.3  0           ``pnr-mst_rtx_buf``
-mst_order_ctrl (nospec)   49,637  5,777      6,246.6    21          ``pnr-nospec-mst_order_ctrl``
+mst_rtx_buf               61,586  12,256     123,531.2  12          ``pnr-mst_rtx_buf``
+mst_order_ctrl (nospec)   50,374  5,777      6,297.7    38          ``pnr-nospec-mst_order_ctrl``
 mst_patcher (nospec)      28,845  5,378      3,995.1    17          ``pnr-nospec-mst_patcher``
-mst_order_ctrl (noinstr)  48,370  4,576      5,871.4    13          ``pnr-noinstr-mst_order_ctrl``
+mst_order_ctrl (noinstr)  47,097  4,576      5,754.2    2           ``pnr-noinstr-mst_order_ctrl``
 mst_axil_regs (noinstr)   3,463   790        469.1      8           ``pnr-noinstr-mst_axil_regs``
 ========================  ======  =========  =========  ==========  ==============================
 
@@ -516,7 +524,10 @@ Layout results
 
 Every unit and build in the table was laid out whole, at full size, by
 ``make pnr`` on ``c825ce9`` from a clean checkout, with ``-j4`` and
-``PNR_THREADS=2`` on 8 cores. Slacks are in picoseconds, from the extracted
+``PNR_THREADS=2`` on 8 cores. Order control in its three builds and the
+retransmit buffer were laid out again by their own targets of ``make pnr``
+on ``d3da4c2``, from a clean checkout with the same settings. The RTL of
+every other unit is the same on both commits. Slacks are in picoseconds, from the extracted
 final layout. Cells after layout count standard cells without fill and
 taps, as ``syn/figures.py`` prints them. The equal column says whether both
 proofs of the target passed, the routed netlist against the synthesized one
@@ -535,17 +546,17 @@ mst_frame_builder         12,356       17,633  14.0      69.1      26.3     8.3 
 mst_tcp_engine            73,360       85,102  21.1      77.5      24.4     9.1      0         0    yes
 mst_session_table         71,003       80,393  98.0      140.4     31.9     10.1     0         0    yes
 mst_timers                836          1,093   151.1     625.0     26.9     11.1     0         0    yes
-mst_order_ctrl            54,914       59,726  33.1      146.5     26.1     12.4     0         0    yes
+mst_order_ctrl            55,140       60,175  52.8      155.7     31.6     14.4     0         0    yes
 mst_rx_fifo               15,682       16,973  184.5     271.0     39.5     14.4     0         0    yes
 mst_patcher               28,862       31,582  70.8      133.5     19.1     9.5      0         0    yes
 mst_seq_acct              42,391       48,282  34.9      249.4     62.4     25.5     0         0    yes
 mst_rx_parser             48,989       53,267  299.3     510.4     46.1     12.0     0         0    yes
 mst_tmpl_store            17,442       25,116  184.4     363.9     54.8     22.7     0         0    yes
 mst_instr                 32,635       36,942  259.2     590.5     24.2     11.0     0         0    yes
-mst_rtx_buf               60,553       71,820  28.9      124.3     26.5     13.8     0         0    yes
-mst_order_ctrl (nospec)   49,637       53,982  29.4      143.6     29.4     12.4     0         0    yes
+mst_rtx_buf               61,586       73,103  44.6      128.2     22.8     10.3     0         0    yes
+mst_order_ctrl (nospec)   50,374       55,089  38.8      143.9     28.9     12.2     0         0    yes
 mst_patcher (nospec)      28,845       31,063  81.6      140.3     25.2     9.2      0         0    yes
-mst_order_ctrl (noinstr)  48,370       52,522  57.8      155.0     29.0     12.6     0         0    yes
+mst_order_ctrl (noinstr)  47,097       51,193  40.5      148.2     22.9     10.7     0         0    yes
 mst_axil_regs (noinstr)   3,463        4,713   48.0      109.8     35.0     9.9      0         0    yes
 ========================  ===========  ======  ========  ========  =======  =======  ========  ===  =====
 
@@ -553,11 +564,13 @@ Every net is routed, the router reports no DRC violation, both proofs pass
 and setup and hold are met at both corners on every layout. The least setup
 slack at WC is 14.0 ps (the frame builder, from ``ord_start`` to
 ``bld_payload_pos``), then 21.1 ps (the TCP engine). The retransmit buffer keeps
-28.9 ps at its head-length lookup, from ``sch_host_session`` to
-``rtb_host_head_len``. The least hold slack is 19.1 ps at WC (the patcher)
+44.6 ps at its head-length lookup, from ``sch_host_session`` to
+``rtb_host_head_len``, and order control 38.8 to 52.8 ps in its three
+builds. The least hold slack is 19.1 ps at WC (the patcher)
 and 8.3 ps at BC (the frame builder), where repair aims at 10 ps. Synthesis
-meets the clock by its estimate with 1 or 2 ps to spare in four units, and
-with 0 ps in the DMA and the retransmit buffer, so those margins are thin.
+meets the clock by its estimate with 1 or 2 ps to spare in four units and
+order control without instrumentation, and with 0 ps in the DMA, so those
+margins are thin.
 
 Hold buffers
 ~~~~~~~~~~~~
@@ -578,17 +591,17 @@ mst_frame_builder         17,633  778           4.4 %
 mst_tcp_engine            85,102  2,018         2.4 %
 mst_session_table         80,393  301           0.4 %
 mst_timers                1,093   0             0.0 %
-mst_order_ctrl            59,726  203           0.3 %
+mst_order_ctrl            60,175  269           0.4 %
 mst_rx_fifo               16,973  73            0.4 %
 mst_patcher               31,582  662           2.1 %
 mst_seq_acct              48,282  4             0.0 %
 mst_rx_parser             53,267  292           0.5 %
 mst_tmpl_store            25,116  2,957         11.8 %
 mst_instr                 36,942  618           1.7 %
-mst_rtx_buf               71,820  883           1.2 %
-mst_order_ctrl (nospec)   53,982  234           0.4 %
+mst_rtx_buf               73,103  413           0.6 %
+mst_order_ctrl (nospec)   55,089  248           0.5 %
 mst_patcher (nospec)      31,063  518           1.7 %
-mst_order_ctrl (noinstr)  52,522  178           0.3 %
+mst_order_ctrl (noinstr)  51,193  159           0.3 %
 mst_axil_regs (noinstr)   4,713   92            2.0 %
 ========================  ======  ============  ======
 
@@ -608,30 +621,31 @@ Synthesis
 libraries and constraints of the units and without any timing exception.
 The whole block has no reference register, so its ports stay at the ideal
 edge of ``clk_port``, and ``rst`` and ``rst_bus`` are timed like the data
-inputs. ``make gate`` runs ``synth-mst_toe`` first and then the gate-level
-checks on its netlist. The figures below are from ``make synth`` and the
-gate-level checks of ``make pnr`` on ``c825ce9``.
+inputs, up to their copy registers. ``make gate`` runs ``synth-mst_toe``
+first and then the gate-level checks on its netlist. The figures below are
+from ``make gate`` on ``d3da4c2``.
 
 =======================================  =============  =================
-figure                                   ``c825ce9``    target
+figure                                   ``d3da4c2``    target
 =======================================  =============  =================
-cells                                    525,713        ``synth-mst_toe``
-registers                                101,785        ``synth-mst_toe``
-area, macros included                    287,385.7 um2  ``synth-mst_toe``
+cells                                    529,879        ``synth-mst_toe``
+registers                                102,189        ``synth-mst_toe``
+area, macros included                    287,831.8 um2  ``synth-mst_toe``
 macros                                   98             ``synth-mst_toe``
-slack by the layout estimate             31 ps          ``synth-mst_toe``
-worst path of the path report            -429.0 ps      ``synth-mst_toe``
-total negative slack of the path report  -637,845 ps    ``synth-mst_toe``
+slack by the layout estimate             23 ps          ``synth-mst_toe``
+worst path of the path report            -371.7 ps      ``synth-mst_toe``
+total negative slack of the path report  -142,983 ps    ``synth-mst_toe``
 gate-level checks                        passed         ``gate``
 =======================================  =============  =================
 
 The latest path by the estimate runs inside the TCP engine, from
-``u_tcp_engine.p_event_reg`` to its ISS choice
-(``u_tcp_engine.u_compare.iss_choice[31]``), with 31 ps to spare. The worst
-path of the path report lies in the instrumentation
-(``g_instr.u_instr.frame_head_reg`` to ``hold_last_reg``), through
-unbuffered nets of high fan-out, and the instrumentation's own layout meets
-every path with 259.2 ps to spare at WC. The gate-level checks found every
+``u_tcp_engine.p_event_reg`` to ``u_tcp_engine.u_compare.f_credit_update``,
+with 23 ps to spare. The worst path of the path report lies in the
+instrumentation (``g_instr.u_instr.frame_head_reg`` to ``hold_last_reg``),
+through unbuffered nets of high fan-out, and the instrumentation's own
+layout meets every path with 259.2 ps to spare at WC. Synthesis keeps the
+27 reset copies apart. No path runs from a reset port to an output, and
+each reset port reaches only its copies. The gate-level checks found every
 control output known after reset, and ``order_conservative`` sent 64 good
 frames, 56 of them orders, with no checksum, length or decimal error and
 no retransmission flagged.
@@ -674,42 +688,61 @@ reset inputs at their input delays. Clocks are still ideal, so the hold
 figures do not include the skew of a tree. The target fails on any negative
 figure of the four in ``place_timing.txt``. ``place_paths.rpt`` and
 ``place_reset_paths.rpt`` beside it give the worst endpoints and paths.
-The figures below are from ``make place-mst_toe`` on ``13abd71``, with
-PNR_THREADS=6. It was not run again after the RTL changes that closed the
-unit layouts.
+The figures below are from ``make place-mst_toe`` on ``d3da4c2``, with
+``PNR_THREADS=3``.
 
 ===========================  ===========  =================
-figure                       ``13abd71``  target
+figure                       ``d3da4c2``  target
 ===========================  ===========  =================
-cells after synthesis        511,115      ``place-mst_toe``
-synthesis estimate           20 ps        ``place-mst_toe``
-setup slack, WC              120.8 ps     ``place-mst_toe``
-setup slack, BC              388.2 ps     ``place-mst_toe``
-hold slack, WC               37.8 ps      ``place-mst_toe``
-hold slack, BC               2.5 ps       ``place-mst_toe``
-setup slack with resets, WC  -1,583.6 ps  ``place-mst_toe``
-setup slack with resets, BC  -447.4 ps    ``place-mst_toe``
-hold slack with resets, BC   2.5 ps       ``place-mst_toe``
-die area                     726,110 um2  ``place-mst_toe``
+cells after synthesis        529,879      ``place-mst_toe``
+synthesis estimate           23 ps        ``place-mst_toe``
+setup slack, WC              154.9 ps     ``place-mst_toe``
+setup slack, BC              417.0 ps     ``place-mst_toe``
+hold slack, WC               27.8 ps      ``place-mst_toe``
+hold slack, BC               10.4 ps      ``place-mst_toe``
+setup slack with resets, WC  154.9 ps     ``place-mst_toe``
+setup slack with resets, BC  417.0 ps     ``place-mst_toe``
+hold slack with resets, BC   10.4 ps      ``place-mst_toe``
+die area                     730,639 um2  ``place-mst_toe``
 ===========================  ===========  =================
 
-Every data path meets. The latest runs to the TCP engine's ISS choice
-(``u_tcp_engine.u_compare.iss_choice[31]``) with 120.8 ps at WC. The three
-chains that cross several units meet there as well: the latest endpoints in order control's status queue and throttle
-keep 160.5 ps and 162.1 ps at WC, and the patcher's latest (its decimal
-formatter) 160.3 ps. The least hold slack at BC, 2.5 ps with ideal clocks, is below
-the 10 ps that the layouts' hold repair aims at, which runs only after
-clock tree synthesis.
+Every path meets, the reset paths included, and the figures with the resets
+timed equal those without, so every reset path keeps more slack than the
+worst data path. The latest path ends at an AXI write data output
+(``m_axi_wdata[123]``) with 154.9 ps at WC, and the latest to a register
+inside the TCP engine's ISS hash with 196.6 ps. The least hold slack at BC,
+10.4 ps with ideal clocks, lies at a write data pin of an RX FIFO macro.
 
-The reset nets are the one miss. ``rst`` and ``rst_bus`` enter the block at
-768 ps and drive synchronous resets across a die of 852 um by 852 um.
-After repair a reset reaches the far registers up to 3.3 ns after it
-enters, and the latest reset path ends at the retransmit buffer's DMA
-input registers (``u_rtx_buf.u_dma_in.pend_data_reg``). A unit is small,
-so its own reset paths are short, and every reset path meets in the unit
-layouts. The whole block needs a reset that is registered near the units it drives,
-or a multicycle rule for the reset that the requirements would have to
-allow, and is listed as a known issue.
+Each reset port drives only its copy registers, one for every unit and one
+for the receive enable of the top, and placement puts each copy beside the
+logic that it resets. A reset therefore crosses the die in its own cycle,
+from the port at 768 ps to a few registers, and then reaches each unit's
+registers from a register in the next. Both resets act one edge after the
+port (Interface, Ports).
+
+Before the copies, each reset port drove every register of the block in one
+cycle. The reset nets are left untimed by the timing repair after
+placement, because the resets are timed only from clock tree synthesis on,
+so placement buffered them for fan-out alone, into chains of 22 to 27
+small buffers to the far registers at about 95 ps a stage. The register
+port's readies also followed both ports without a register, a path from an
+input to an output at the top. On ``13abd71`` the reset paths missed by
+1,583.6 ps at WC and 447.4 ps at BC. On ``c825ce9`` they missed by
+2,414.4 ps and 1,072.1 ps (total negative slack at WC -19.15 us, against
+-12.26 us). Between those commits the reset reached the same registers
+through about as many first gates at both, at no greater depth, and the
+latest reset path in the synthesized netlist got 85 ps of slack where it
+had -54 ps. Order control's logic built once for each outcome merged
+``rst`` into about 8,800 more gates (its reset cone went from 12,228 to
+21,044 cells), with no more loads and a shallower depth. The growth came
+from the placement that the changed netlist received: the units moved by
+up to about 250 um, ``rst`` moved from the right edge to the middle of the
+bottom edge, and ``s_axil_arready`` to the top edge, so the untimed tree
+and the port-to-port path crossed the whole die. The worst path to a
+register (``u_rtx_buf.u_free.fifo_count_reg``) took 3,628 ps from the port,
+3,296 ps of it in cells. Both placements were run twice and gave the same
+figures. The copies remove the path from a port to an output and the reset
+tree across the die, whatever the placement.
 
 Split proofs
 ------------
@@ -823,7 +856,7 @@ issues list this.
 Gate-level checks
 -----------------
 
-``make gate`` passed in ``make pnr`` on ``c825ce9`` with the whole-block netlist of
+``make gate`` passed on ``d3da4c2`` with the whole-block netlist of
 ``synth-mst_toe`` (see the whole block below). Every register and every macro word of a netlist starts
 unknown, because the kit's cell models and our macro models have no initial
 values.
