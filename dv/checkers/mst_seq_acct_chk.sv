@@ -1,3 +1,11 @@
+// The proof reads this checker as well, and its reader takes no $sampled. A formal reset never
+// changes on a clock edge, so the proof reads the reset itself.
+`ifdef MST_FORMAL
+`define MST_SEQ_ACCT_RESET rst
+`else
+`define MST_SEQ_ACCT_RESET $sampled(rst)
+`endif
+
 module mst_seq_acct_chk #(
     parameter integer SESSIONS  = 64,
     parameter integer SEQ_WIDTH = 32,
@@ -133,49 +141,49 @@ module mst_seq_acct_chk #(
 
   // READ PORTS
   snd_nxt_read :
-  assert property (@(posedge clk) disable iff ($sampled(rst)) sqa_snd_nxt == ref_nxt[bld_sqa_session]);
+  assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) sqa_snd_nxt == ref_nxt[bld_sqa_session]);
   snd_nxt_read_engine :
-  assert property (@(posedge clk) disable iff ($sampled(rst)) sqa_eng_snd_nxt == ref_nxt[eng_sqa_session]);
+  assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) sqa_eng_snd_nxt == ref_nxt[eng_sqa_session]);
   idle_read_order :
-  assert property (@(posedge clk) disable iff ($sampled(rst))
+  assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET)
     sqa_uw_idle == (ref_nxt[ord_uw_session] == ref_una[ord_uw_session]));
   idle_read_sched :
-  assert property (@(posedge clk) disable iff ($sampled(rst))
+  assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET)
     sqa_uw_idle_sch == (ref_nxt[sch_uw_session] == ref_una[sch_uw_session]));
   usable_read_order :
-  assert property (@(posedge clk) disable iff ($sampled(rst)) sqa_uw_bytes == usable_of(
+  assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) sqa_uw_bytes == usable_of(
       ref_una[ord_uw_session], ref_nxt[ord_uw_session], ref_wnd[ord_uw_session]
   ));
   usable_read_sched :
-  assert property (@(posedge clk) disable iff ($sampled(rst)) sqa_uw_bytes_sch == usable_of(
+  assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) sqa_uw_bytes_sch == usable_of(
       ref_una[sch_uw_session], ref_nxt[sch_uw_session], ref_wnd[sch_uw_session]
   ));
 
   // PER-SESSION INVARIANTS
   for (genvar s = 0; s < SESSIONS; s++) begin : g_session
     una_before_nxt :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) snd_nxt_reg[s] - snd_una_reg[s] < HALF);
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) snd_nxt_reg[s] - snd_una_reg[s] < HALF);
     // New data stays inside the window and SYN and FIN add one each, so the data in
     // flight never exceeds the largest window plus those two.
     flight_bound :
-    assert property (@(posedge clk) disable iff ($sampled(rst))
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET)
       {2'b00, ref_nxt[s] - ref_una[s]} <= {2'b00, wnd_peak[s]} + {{SEQ_WIDTH{1'b0}}, bumps[s]});
     window_below_half :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) wnd_peak[s] <= HALF - SEQ_WIDTH'(4));
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) wnd_peak[s] <= HALF - SEQ_WIDTH'(4));
     window_below_peak :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) ref_wnd[s] <= wnd_peak[s]);
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) ref_wnd[s] <= wnd_peak[s]);
     nxt_needs_event :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) saw_advance[s] || snd_nxt_reg[s] == last_nxt[s]);
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) saw_advance[s] || snd_nxt_reg[s] == last_nxt[s]);
     abort_keeps_nxt :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) !saw_abort_only[s] || snd_nxt_reg[s] == last_nxt[s]);
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) !saw_abort_only[s] || snd_nxt_reg[s] == last_nxt[s]);
     new_data_advances :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) !saw_new_data[s] || snd_nxt_reg[s] == expect_nxt[s]);
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) !saw_new_data[s] || snd_nxt_reg[s] == expect_nxt[s]);
     nxt_matches_reference :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) snd_nxt_reg[s] == ref_nxt[s]);
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) snd_nxt_reg[s] == ref_nxt[s]);
     una_matches_reference :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) snd_una_reg[s] == ref_una[s]);
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) snd_una_reg[s] == ref_una[s]);
     usable_register :
-    assert property (@(posedge clk) disable iff ($sampled(rst)) usable_reg[s] == exact_usable(
+    assert property (@(posedge clk) disable iff (`MST_SEQ_ACCT_RESET) usable_reg[s] == exact_usable(
         ref_una[s], ref_nxt[s], ref_wnd[s]
     ));
   end
@@ -187,3 +195,5 @@ bind mst_seq_acct mst_seq_acct_chk #(
     .SEQ_WIDTH(SEQ_WIDTH),
     .SESSION_W(SESSION_W)
 ) u_chk (.*);
+
+`undef MST_SEQ_ACCT_RESET

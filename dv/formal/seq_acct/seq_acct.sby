@@ -12,7 +12,7 @@ bmc: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -I. mst_seq_acct.v mst_seq_acct_chk.sv mst_seq_acct_formal.sv --top mst_seq_acct_formal
+read_slang -I. -D MST_FORMAL mst_seq_acct.v mst_seq_acct_chk.sv mst_seq_acct_formal.sv --top mst_seq_acct_formal
 prep -top mst_seq_acct_formal
 
 [files]
