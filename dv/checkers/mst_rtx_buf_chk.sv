@@ -36,6 +36,8 @@ module mst_rtx_buf_chk #(
 
     // internal state of the design
     input logic [SESSIONS-1:0] pend_valid,
+    input logic [SESSIONS-1:0] pend_loading,
+    input logic [SESSIONS-1:0] flush_req,
     input logic               order_evt_reg,
     input logic               host_evt_reg,
     input logic               do_host,
@@ -224,6 +226,10 @@ module mst_rtx_buf_chk #(
   // PENDING LISTS
   host_behind_needs_list :
   assert property (@(posedge clk) disable iff ($sampled(rst)) (rtb_host_behind & ~pend_valid) == '0);
+  // A new head is loaded behind the one just sent, so the throttle must see it waiting.
+  host_behind_while_loading :
+  assert property (@(posedge clk) disable iff ($sampled(rst))
+      (pend_loading & ~flush_req & ~rtb_host_behind) == '0);
 
   copy_row_kept :
   assert property (@(posedge clk) disable iff ($sampled(rst)) copy_row_full && copy_emit |-> copy_pend_free);

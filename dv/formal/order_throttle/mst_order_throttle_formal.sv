@@ -325,6 +325,8 @@ module mst_order_throttle_formal #(
       cover (g_returns[0] >= 3'd2);
       cover (g_host_grab && dut.credit_reg[host_take_session]);
       cover (dut.refill_to_credit);
+      cover (dut.refill_to_credit && host_behind[dut.scan_session_reg] &&
+             !host_pending[dut.scan_session_reg]);
       cover (dut.over_reg[0] && g_returns[0] != 3'd0);
       cover (dut.refill && !dut.refill_added && visit_spend);
       cover (chk_valid && chk_take && g_en_reg[chk_session] && freed_reg[chk_tag]);

@@ -182,6 +182,7 @@ module tb_mst_order_path #(
   wire [15:0] thr_rd_period;
   wire [9:0] thr_rd_tokens;
   logic [63:0] rtb_host_pending;
+  logic [63:0] rtb_host_behind;
   wire [63:0] thr_host_ok;
   logic sch_thr_take;
   logic [5:0] sch_thr_take_session;
@@ -330,6 +331,7 @@ module tb_mst_order_path #(
       .thr_rd_period          (thr_rd_period),
       .thr_rd_tokens          (thr_rd_tokens),
       .rtb_host_pending       (rtb_host_pending),
+      .rtb_host_behind        (rtb_host_behind),
       .thr_host_ok            (thr_host_ok),
       .sch_thr_take           (sch_thr_take),
       .sch_thr_take_session   (sch_thr_take_session),
@@ -1854,6 +1856,7 @@ module tb_mst_order_path #(
     thr_open_session = 6'd0;
     thr_rd_session = 6'd0;
     rtb_host_pending = 64'd0;
+    rtb_host_behind = 64'd0;
     sch_thr_take = 1'b0;
     sch_thr_take_session = 6'd0;
     sch_thr_return = 1'b0;
