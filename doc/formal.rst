@@ -430,6 +430,7 @@ a refill lost on the spend edge of the visited session     5
 a take on a tag two edges after its order ended            5
 a refill that brings the level to the burst                6
 a refill to the host credit                                7
+a refill to the host credit with only ``host_behind`` set  7
 a host frame prepared from the credit                      8
 =========================================================  ====
 
