@@ -466,14 +466,14 @@ Unrun checks
   testbench's throttle process are the candidates. On a machine loaded with
   two CI runs the campaign slice passed the 30 minutes that
   ``dv/coverage/sim.sh`` allowed one test, so the limit is now an hour.
-* ``.ci/run`` misses its aim of 30 minutes on 8 cores. On ``7d99535`` it
-  passed in 2,279 s (38.0 minutes) on 8 cores, beside layouts that were
-  finishing, and the coverage stage took 1,802 s of it. On ``13abd71``,
-  before the RTL changes that closed the unit layouts, it passed in 6,012 s
-  (100.2 minutes) on 2 cores (``taskset -c 0,1``), inside the limit of 120
-  minutes. It was not run on 2 cores since, and ``order_ctrl.bmc`` now
-  takes 991 s of the formal stage (1,205 s on a loaded machine) against
-  272 s before.
+* ``.ci/run`` misses its aim of 30 minutes on 8 cores. On ``886150d`` it
+  passed in 2,891 s (48.2 minutes) on 6 cores, beside a run on the other 2,
+  and the coverage stage took 2,045 s of it. It was not run alone on 8
+  cores. On ``d790a36`` it took 6,106 s (101.8 minutes) on 2 cores
+  (``taskset -c 0,1``), inside the limit of 120 minutes, where the sequence
+  accounting proof stopped at elaboration (131 s on ``886150d``) and every
+  other check passed. ``order_ctrl.bmc`` takes 974 s to 1,242 s of the
+  formal stage.
 * The cover points that ``make coverage`` collects are the three cover groups
   of the test plan. The "cover points" column of the directed test table is
   checked by each test's own checks and is not collected point by point.

@@ -150,15 +150,15 @@ Every figure names the make target that measured it and the commit it ran on.
 | back-to-back 64-byte frames at the MAC | `test-tx_rate` | 10.500 words per frame on `7fa3a95` | 10.5 |
 | checksum, length, decimal and stream errors | `campaign` | measured with seed 1 on `6dea4d3`: 0 in 100,004 order frames, and 0 stream errors, in both directions: 17,481,537 committed bytes compared with the peer's stream, and 10,264,305 bytes from the peer reached host memory exactly once. Statuses: `SENT` 99,708, `ABORTED` 7,990, `LATE_MISS` 392, `RANGE` 7,308, `REJ_WAITING` 7,208, `PROTOCOL` 7,483, none of the others. The engine's retransmit counters, 2,325, equal the data segments that tshark flags as retransmitted. With seed 2 on `6c6f18b`: 0 in 100,004 order frames, 0 stream errors, 17,706,446 bytes compared and 10,010,534 bytes to host memory, 2,161 retransmissions. CI runs the 3,000-frame slice `test-top-campaign-short`, which places an abort in each phase of a frame on purpose and passes with seeds 1, 2 and 3 on `6dea4d3`, both in the simulator and under Verilator (`COVERAGE=1`, in the model of all top-level groups) | 0 in 100,000 |
 | RTT estimator against the model | `test-top-rtt-estimator`, `test-rtt_est`, `campaign` | 4 of 4 samples bit-exact at the top level and 40,002 checks of the unit test on `7fa3a95`; in the campaign, 48,316 of 49,474 predicted samples (seed 1, `6dea4d3`) and 44,462 of 45,480 (seed 2, `6c6f18b`) confirmed by SRTT and RTO reads, no read unmatched, and 6,433 and 6,766 sessions seeded again from the registers after frames the engine may have lost (listed) | bit-exact |
-| tests | `test` | 277 tests (154 unit, 123 top-level) in `.ci/run` on `7d99535`: 276 pass in the simulator, with every unit checker bound at the top level, and `test-top-reload-beside-abort` fails as listed in the known issues. `test-top-campaign-short`, which places an abort in each phase of a frame, passes under Verilator with seeds 1, 2 and 3 on `6dea4d3` | all pass |
-| mutants | `mutants` | 39 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `7d99535` | none surviving |
-| line and branch coverage | `coverage`, `coverage-full` | 99.0 % lines (6,147 of 6,206), 98.1 % branches (3,076 of 3,136), 90 of 90 cover points hit, by `make coverage` in `.ci/run` on `7d99535` (every unit test, the 28 chosen top-level tests and every throttle test, all passing under Verilator). `make coverage-full` has not been run on the current RTL; on `1f829a5` it gave 99.1 % lines, 98.0 % branches and 82 of 82 cover points (known issues) | 90 %, every cover point hit |
+| tests | `test` | 278 tests (154 unit, 124 top-level) in `.ci/run` on `886150d`: all pass in the simulator, with every unit checker bound at the top level. `test-top-campaign-short`, which places an abort in each phase of a frame, passes under Verilator with seeds 1, 2 and 3 on `6dea4d3` | all pass |
+| mutants | `mutants` | 39 killed, 1 proved equivalent, 2 waived as equivalent, in `.ci/run` on `886150d` | none surviving |
+| line and branch coverage | `coverage`, `coverage-full` | 99.2 % lines (6,168 of 6,218), 98.2 % branches (3,081 of 3,138), 90 of 90 cover points hit, by `make coverage` in `.ci/run` on `886150d` (every unit test, the 28 chosen top-level tests and every throttle test, all passing under Verilator). `make coverage-full` has not been run on the current RTL; on `1f829a5` it gave 99.1 % lines, 98.0 % branches and 82 of 82 cover points (known issues) | 90 %, every cover point hit |
 | synthesis of every unit and build, and of the whole block, slow corner | `synth`, `synth-mst_toe` | on `c825ce9`: every unit and the 4 option builds meet the clock by the layout estimate (0 to 46 ps to spare). On `d3da4c2`, order control in its three builds (2 to 38 ps) and the retransmit buffer (12 ps) again, and the whole block with 529,879 cells (102,189 registers), 287,831.8 um2 and 98 macros, met with 23 ps to spare by the estimate, which decides; the path report gives -371.7 ps in the instrumentation, which the instrumentation's own layout meets with 259.2 ps | meet 2.56 ns |
 | layout of every unit, WC and BC, each unit's ports timed from the clock at one of its own registers | `pnr` | on `c825ce9` from a clean checkout, the 17 units and 4 option builds (order control without speculation and without instrumentation, the patcher without speculation, the register front end without instrumentation) meet every check: every net routed, no DRC violation, no negative setup or hold slack at WC or BC, and both proofs equal. Order control in its three builds and the retransmit buffer, changed since, were laid out again on `d3da4c2` and meet every check too (setup 38.8 to 52.8 ps and 44.6 ps at WC). Least setup slack 14.0 ps at WC (frame builder), least hold slack 19.1 ps at WC (patcher) and 8.3 ps at BC (frame builder) | every unit |
 | whole block after placement and timing repair, before the clock tree | `place-mst_toe` | on `d3da4c2`: 529,879 cells, every path meets with `rst` and `rst_bus` timed as without them, setup 154.9 ps at WC and 417.0 ps at BC, hold 27.8 ps at WC and 10.4 ps at BC with ideal clocks. On `13abd71` and `c825ce9`, before the resets were registered, the reset paths missed by 1,583.6 ps and 2,414.4 ps at WC | meet 2.56 ns |
 | synthesized netlist from unknown state, one top-level test | `gate` | passed on `d3da4c2` on the whole-block netlist: every control output known after reset (payload outputs not checked), and `order_conservative` sent 64 good frames with no checksum, length or decimal error | pass |
-| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts, throttle) | `formal` | 23 jobs, all passed in `.ci/run` on `7d99535` (1,121 s beside the other stages on 8 cores, of which `order_ctrl.bmc` took 991 s), the throttle's proof of its level bounds and token conservation at 2 sessions among them; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
-| CI time | `bash .ci/run` | on `7d99535`, 2,279 s (38.0 minutes) on 8 cores beside layouts that were finishing: lint 55 s, elab 4 s, mutants 109 s, test 309 s, coverage 1,802 s, formal 1,121 s beside. On `13abd71`, before the RTL changes that closed the layouts, 6,012 s (100.2 minutes) on 2 cores (`taskset -c 0,1`) | an aim of 30 minutes on 8 cores, and 120 minutes on 2 at most |
+| formal proofs (sequence accounting, FIFO, tag ownership, RX FIFO, AXI isolation with `rst_bus` and eight open write bursts, throttle) | `formal` | 23 jobs, all passed in `.ci/run` on `886150d` (2,225 s beside the other stages on 6 cores, of which `order_ctrl.bmc` took 974 s), the throttle's proof of its level bounds and token conservation at 2 sessions among them; the RX FIFO's delivery checks are proved by induction at 8 rows, 2 slots and 63-byte segments, and stay bounded at depth 13 at 128 rows; order control's properties bounded at depth 13 with an argument for the bound | proofs of ordering, ownership, nothing lost |
+| CI time | `bash .ci/run` | on `886150d`, 2,891 s (48.2 minutes) on 6 cores (`taskset -c 2-7`) beside a 2-core run: lint 54 s, elab 5 s, mutants 150 s, test 637 s, coverage 2,045 s, formal 2,225 s beside. On `d790a36`, 6,106 s (101.8 minutes) on 2 cores (`taskset -c 0,1`), where the sequence accounting proof stopped at elaboration (mended on `886150d`, where it takes 131 s) and every other check passed | an aim of 30 minutes on 8 cores, and 120 minutes on 2 at most |
 | Murphi protocol models | `model` | 2 of 2 pass (448,224 and 422,656 states) on `9fe9cc8` | pass |
 
 The gaps are listed in `doc/known_issues.rst`.
